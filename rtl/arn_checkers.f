@@ -1,0 +1,1 @@
+rtl/arn_fifo_checker.sv

@@ -1,0 +1,29 @@
+// Per-port epoch accounting
+
+interface arn_epoch_if
+  import arn_pkg::*;
+();
+
+  // Headers compared this cycle, all under one epoch
+  logic [1:0] count_valid;
+  logic [EPOCH_W-1:0] count_epoch;
+
+  // Responses that left this cycle, each with its own epoch
+  logic [1:0] uncount_valid;
+  logic [1:0][EPOCH_W-1:0] uncount_epoch;
+
+  // Epochs that still have requests outstanding
+  logic [NUM_EPOCHS-1:0] busy;
+
+  modport compare(output count_valid, output count_epoch);
+  modport retire(output uncount_valid, output uncount_epoch);
+  modport counter(
+      input count_valid,
+      input count_epoch,
+      input uncount_valid,
+      input uncount_epoch,
+      output busy
+  );
+  modport status(input busy);
+
+endinterface

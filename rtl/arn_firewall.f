@@ -1,0 +1,29 @@
+rtl/arn_pkg.sv
+rtl/arn_flit_if.sv
+rtl/arn_req_if.sv
+rtl/arn_dec_if.sv
+rtl/arn_table_if.sv
+rtl/arn_epoch_if.sv
+rtl/arn_viol_if.sv
+rtl/arn_apb_if.sv
+rtl/arn_cfg_if.sv
+rtl/arn_axi_if.sv
+rtl/arn_issue_if.sv
+rtl/arn_fabric_rsp_if.sv
+rtl/arn_alloc_if.sv
+rtl/arn_done_if.sv
+rtl/arn_retire_if.sv
+rtl/arn_ram_1r1w.sv
+rtl/arn_ram_sp.sv
+rtl/arn_fifo.sv
+rtl/arn_flit_rx.sv
+rtl/arn_hdr_unpack.sv
+rtl/arn_src_check.sv
+rtl/arn_range_matcher.sv
+rtl/arn_region_table.sv
+rtl/arn_regs.sv
+rtl/arn_req_tracker.sv
+rtl/arn_axi_bridge.sv
+rtl/arn_rsp_merger.sv
+rtl/arn_port.sv
+rtl/arn_firewall.sv

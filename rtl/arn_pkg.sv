@@ -1,0 +1,265 @@
+// Arnsberg-FW shared definitions
+
+package arn_pkg;
+
+  // Block sizes
+  localparam int unsigned NUM_PORTS = 4;
+  localparam int unsigned NUM_REGIONS = 128;
+  localparam int unsigned NUM_TAGS = 1024;
+  localparam int unsigned NUM_FAULT_SLOTS = 1024;
+  localparam int unsigned NUM_READ_LINES = 1024;
+  localparam int unsigned NUM_ORDER_SETS = 256;
+  localparam int unsigned NUM_ORDER_WAYS = 8;
+  localparam int unsigned RX_DEPTH = 64;
+  localparam int unsigned WDB_DEPTH = 64;
+  localparam int unsigned DQ_DEPTH = 16;
+  localparam int unsigned LOG_DEPTH = 2048;
+  localparam int unsigned LOG_BANKS = 8;
+
+  // Flits and lines
+  localparam int unsigned FLIT_BYTES = 128;
+  localparam int unsigned FLIT_W = FLIT_BYTES * 8;
+  localparam int unsigned SLOTS_PER_FLIT = 4;
+  localparam int unsigned SLOT_W = FLIT_W / SLOTS_PER_FLIT;
+  localparam int unsigned LINE_OFFSET_W = 7;
+  localparam int unsigned MAX_LINES = 3;
+
+  // Addresses and pages
+  localparam int unsigned ADDR_W = 52;
+  localparam int unsigned PAGE_OFFSET_W = 12;
+  localparam int unsigned PAGE_W = ADDR_W - PAGE_OFFSET_W;
+  localparam int unsigned LINE_W = ADDR_W - LINE_OFFSET_W;
+  localparam int unsigned LINES_PER_PAGE_W = PAGE_OFFSET_W - LINE_OFFSET_W;
+
+  // Header fields
+  localparam int unsigned OPCODE_W = 4;
+  localparam int unsigned AMO_W = 3;
+  localparam int unsigned RTAG_W = 12;
+  localparam int unsigned SRC_W = 12;
+  localparam int unsigned PART_W = 8;
+  localparam int unsigned NUM_PARTITIONS = 1 << PART_W;
+  localparam int unsigned STREAM_W = 6;
+  localparam int unsigned LEN_W = 9;
+  localparam int unsigned MAX_LEN = 256;
+  localparam int unsigned DCOUNT_W = 2;
+  localparam int unsigned CACHE_W = 4;
+  localparam int unsigned QOS_W = 4;
+  localparam int unsigned PRIORITY_W = 8;
+  localparam int unsigned EPOCH_W = 2;
+  localparam int unsigned NUM_EPOCHS = 1 << EPOCH_W;
+  localparam int unsigned REGION_IDX_W = 7;
+
+  // AXI5 manager
+  localparam int unsigned AXI_DATA_W = FLIT_W;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ADDR_W = ADDR_W;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned AXI_SIZE_W = 3;
+  localparam int unsigned AXI_BURST_W = 2;
+  localparam int unsigned AXI_RESP_W = 2;
+  localparam int unsigned AXI_ATOP_W = 6;
+  localparam int unsigned AXI_PROT_W = 3;
+  localparam logic [AXI_SIZE_W-1:0] AXI_SIZE_LINE = 3'd7;
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [AXI_PROT_W-1:0] AXI_PROT_DEFAULT = 3'b010;
+
+  // APB4
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+
+  // Request opcodes
+  typedef enum logic [OPCODE_W-1:0] {
+    OP_NOP            = 4'd0,
+    OP_READ           = 4'd1,
+    OP_WRITE          = 4'd2,
+    OP_ATOMIC_STORE   = 4'd3,
+    OP_ATOMIC_LOAD    = 4'd4,
+    OP_ATOMIC_SWAP    = 4'd5,
+    OP_ATOMIC_COMPARE = 4'd6
+  } opcode_e;
+
+  // Atomic operations, encoded as the low bits of AWATOP
+  typedef enum logic [AMO_W-1:0] {
+    AMO_ADD  = 3'd0,
+    AMO_CLR  = 3'd1,
+    AMO_EOR  = 3'd2,
+    AMO_SET  = 3'd3,
+    AMO_SMAX = 3'd4,
+    AMO_SMIN = 3'd5,
+    AMO_UMAX = 3'd6,
+    AMO_UMIN = 3'd7
+  } amo_e;
+
+  // AWATOP upper bits per atomic type
+  localparam logic [AXI_ATOP_W-1:0] ATOP_NONE = 6'b00_0000;
+  localparam logic [AXI_ATOP_W-1:0] ATOP_STORE = 6'b01_0000;
+  localparam logic [AXI_ATOP_W-1:0] ATOP_LOAD = 6'b10_0000;
+  localparam logic [AXI_ATOP_W-1:0] ATOP_SWAP = 6'b11_0000;
+  localparam logic [AXI_ATOP_W-1:0] ATOP_COMPARE = 6'b11_0001;
+
+  // Response status
+  typedef enum logic [1:0] {
+    ST_OK           = 2'd0,
+    ST_POISON       = 2'd1,
+    ST_FAULT        = 2'd2,
+    ST_FABRIC_ERROR = 2'd3
+  } status_e;
+
+  // Reasons, in decision precedence from OPCODE to PERMISSION
+  typedef enum logic [3:0] {
+    RSN_NONE       = 4'd0,
+    RSN_OPCODE     = 4'd1,
+    RSN_LENGTH     = 4'd2,
+    RSN_ALIGN      = 4'd3,
+    RSN_DCOUNT     = 4'd4,
+    RSN_SOURCE     = 4'd5,
+    RSN_PARTITION  = 4'd6,
+    RSN_NO_MATCH   = 4'd7,
+    RSN_STRADDLE   = 4'd8,
+    RSN_PERMISSION = 4'd9,
+    RSN_SLVERR     = 4'd10,
+    RSN_DECERR     = 4'd11
+  } reason_e;
+
+  localparam int unsigned NUM_VIOL_REASONS = 9;
+
+  // AXI response codes
+  typedef enum logic [AXI_RESP_W-1:0] {
+    AXI_OKAY   = 2'b00,
+    AXI_EXOKAY = 2'b01,
+    AXI_SLVERR = 2'b10,
+    AXI_DECERR = 2'b11
+  } axi_resp_e;
+
+  // Request header slot, bit 0 first
+  typedef struct packed {
+    logic [119:0] reserved2;
+    logic [QOS_W-1:0] qos;
+    logic [CACHE_W-1:0] cache;
+    logic [11:0] reserved1;
+    logic [ADDR_W-1:0] addr;
+    logic [6:0] reserved0;
+    logic [LEN_W-1:0] length;
+    logic [DCOUNT_W-1:0] dcount;
+    logic [STREAM_W-1:0] stream;
+    logic [PART_W-1:0] partition;
+    logic [SRC_W-1:0] source;
+    logic [RTAG_W-1:0] rtag;
+    logic unordered;
+    amo_e amo;
+    opcode_e opcode;
+  } req_hdr_t;
+
+  // Response header slot, bit 0 first
+  typedef struct packed {
+    logic [213:0] reserved;
+    logic [STREAM_W-1:0] stream;
+    logic [SRC_W-1:0] source;
+    logic [RTAG_W-1:0] rtag;
+    logic [DCOUNT_W-1:0] dcount;
+    reason_e reason;
+    status_e status;
+    opcode_e opcode;
+  } rsp_hdr_t;
+
+  // Unpacked request, carried down the check pipeline
+  typedef struct packed {
+    opcode_e opcode;
+    amo_e amo;
+    logic unordered;
+    logic [RTAG_W-1:0] rtag;
+    logic [SRC_W-1:0] source;
+    logic [PART_W-1:0] partition;
+    logic [STREAM_W-1:0] stream;
+    logic [DCOUNT_W-1:0] dcount;
+    logic [LEN_W-1:0] length;
+    logic [ADDR_W-1:0] addr;
+    logic [CACHE_W-1:0] cache;
+    logic [QOS_W-1:0] qos;
+    reason_e malformed;
+    logic [PAGE_W-1:0] start_page;
+    logic straddle;
+    logic [1:0] lines;
+  } req_t;
+
+  // Decision out of the range matcher
+  typedef struct packed {
+    req_t req;
+    logic permit;
+    reason_e reason;
+    logic region_hit;
+    logic [REGION_IDX_W-1:0] region;
+    logic [EPOCH_W-1:0] epoch;
+  } dec_t;
+
+  // Region table entry
+  typedef struct packed {
+    logic enable;
+    logic perm_read;
+    logic perm_write;
+    logic perm_atomic;
+    logic [PRIORITY_W-1:0] priority_level;
+    logic [PART_W-1:0] partition;
+    logic [SRC_W-1:0] source_low;
+    logic [SRC_W-1:0] source_high;
+    logic [PAGE_W-1:0] base_page;
+    logic [PAGE_W-1:0] limit_page;
+  } region_t;
+
+  // Port identity settings
+  typedef struct packed {
+    logic [SRC_W-1:0] source_low;
+    logic [SRC_W-1:0] source_high;
+    logic [NUM_PARTITIONS-1:0] partition_mask;
+  } ident_t;
+
+  // Violation record as a port reports it
+  typedef struct packed {
+    logic [SRC_W-1:0] source;
+    logic [PART_W-1:0] partition;
+    opcode_e opcode;
+    logic [ADDR_W-1:0] addr;
+    logic [LEN_W-1:0] length;
+    logic region_hit;
+    logic [REGION_IDX_W-1:0] region;
+    reason_e reason;
+    logic [STREAM_W-1:0] stream;
+    logic [RTAG_W-1:0] rtag;
+  } viol_t;
+
+  // Violation log entry
+  typedef struct packed {
+    logic [10:0] reserved;
+    logic [1:0] port;
+    viol_t viol;
+  } log_entry_t;
+
+  // Per-port statistics events of one cycle
+  typedef struct packed {
+    logic [1:0] accepted;
+    logic [1:0] permitted;
+    logic [1:0] denied;
+    logic [1:0] malformed;
+    logic [1:0] fabric_error;
+    logic [1:0] responses;
+  } stat_event_t;
+
+  // Opcode classes
+  function automatic logic is_atomic(opcode_e opcode);
+    return opcode inside {OP_ATOMIC_STORE, OP_ATOMIC_LOAD, OP_ATOMIC_SWAP, OP_ATOMIC_COMPARE};
+  endfunction
+
+  function automatic logic is_reserved_opcode(logic [OPCODE_W-1:0] opcode);
+    return opcode > OP_ATOMIC_COMPARE;
+  endfunction
+
+  function automatic logic returns_data(opcode_e opcode);
+    return opcode inside {OP_READ, OP_ATOMIC_LOAD, OP_ATOMIC_SWAP, OP_ATOMIC_COMPARE};
+  endfunction
+
+  function automatic logic carries_data(opcode_e opcode);
+    return opcode != OP_READ && opcode != OP_NOP;
+  endfunction
+
+endpackage
