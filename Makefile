@@ -4,8 +4,15 @@ BUILD ?= build
 SEED ?= 1
 JOBS ?= $(shell nproc)
 
+TOP := arn_firewall
 RTL_LIST := rtl/arn_firewall.f
 CHECKER_LIST := rtl/arn_checkers.f
+LINT_WAIVERS := rtl/lint_waivers.vlt
+SMALL_PARAMS := -GNumRegions=8 -GNumTags=8 -GNumFaultSlots=8 -GNumReadLines=8 \
+	-GNumOrderSets=2 -GNumOrderWays=2 -GRxDepth=4 -GWdbDepth=4 -GDqDepth=8
+SLANG_SMALL := -G NumRegions=8 -G NumTags=8 -G NumFaultSlots=8 -G NumReadLines=8 \
+	-G NumOrderSets=2 -G NumOrderWays=2 -G RxDepth=4 -G WdbDepth=4 -G DqDepth=8
+
 UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 
 VERILATOR_SIM := verilator --binary --timing --assert -j $(JOBS) \
@@ -13,21 +20,62 @@ VERILATOR_SIM := verilator --binary --timing --assert -j $(JOBS) \
 	--x-assign unique --x-initial unique
 SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab unit model clean
+.PHONY: all lint test elab unit top-run model clean
 
 all: lint test elab
+
+# Lint every shipped build
+lint:
+	@echo "== lint: verilator full size"
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_LIST) --top-module $(TOP)
+	@echo "== lint: verilator proof size"
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_LIST) --top-module $(TOP) $(SMALL_PARAMS)
+	@echo "== lint: slang full size"
+	slang -Werror -f $(RTL_LIST) --top $(TOP)
+	@echo "== lint: slang proof size"
+	slang -Werror -f $(RTL_LIST) --top $(TOP) $(SLANG_SMALL)
+	@echo "lint passed"
+
+# Elaborate in Yosys and reject latches, loops and bad drivers
+elab:
+	@mkdir -p $(BUILD)
+	@echo "== elab: yosys full size"
+	yosys -q -l $(BUILD)/elab.log -p "read_slang -f $(RTL_LIST) --top $(TOP); \
+		hierarchy -check -top $(TOP); proc; opt_clean; \
+		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+		check -assert -noinit"
+	@echo "elab passed"
 
 # Unit testbenches
 unit: $(addprefix unit-,$(UNITS))
 
-unit-%:
-	@echo "== unit $*"
+$(BUILD)/unit-%/sim: $(wildcard rtl/*.sv) dv/unit/%/tb.f $(wildcard dv/unit/%/*.sv dv/unit/%/*.svh)
 	@mkdir -p $(BUILD)/unit-$*
 	$(VERILATOR_SIM) -Mdir $(BUILD)/unit-$* -o sim -f dv/unit/$*/tb.f > $(BUILD)/unit-$*/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/unit-$*/build.log; exit 1)
+
+unit-%: $(BUILD)/unit-%/sim
+	@echo "== unit $*"
 	$(BUILD)/unit-$*/sim $(SIM_RUN_FLAGS)
 
-test: unit
+# Top-level testbench
+$(BUILD)/top/sim: $(RTL_LIST) $(CHECKER_LIST) dv/tb/tb.f $(wildcard rtl/*.sv dv/tb/*.sv dv/tb/*.svh)
+	@echo "== build top-level testbench"
+	@mkdir -p $(BUILD)/top
+	$(VERILATOR_SIM) -Mdir $(BUILD)/top -o sim -f dv/tb/tb.f > $(BUILD)/top/build.log 2>&1 \
+		|| (tail -40 $(BUILD)/top/build.log; exit 1)
+
+# Single top-level test, for example make top-run TEST=smoke SEED=3
+top-run: $(BUILD)/top/sim
+	$(BUILD)/top/sim $(SIM_RUN_FLAGS) +test=$(TEST) +seed=$(SEED)
+
+# Every unit and top-level test, known failures excepted
+test:
+	BUILD=$(BUILD) JOBS=$(JOBS) bash dv/run_tests.sh
+
+# Protocol models, outside CI
+model:
+	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model
 
 clean:
 	rm -rf $(BUILD)
