@@ -1,0 +1,1560 @@
+===================================
+Arnsberg-FW interface specification
+===================================
+
+Overview
+========
+
+Arnsberg-FW (top module ``arn_firewall``) is an ingress security firewall for
+four ports of a load-store scale-up link. Each port takes 128-byte request
+flits from its link layer, checks every request header against the port's
+source and partition identity and a shared table of 128 address regions, and
+passes permitted requests to its own AXI5 manager. Denied and malformed
+requests never reach AXI. They are answered inside the block with a POISON or
+FAULT response and recorded in a shared violation log. Fabric responses and
+local responses leave on the port's response link, in request order on every
+ordered stream.
+
+Software configures the regions and the port identities through an APB4
+slave. It writes a shadow bank and then commits it. The committed table
+governs new requests at once, while requests checked under older tables
+drain.
+
+The block runs on one clock (``clk``, 480 MHz) with one synchronous
+active-low reset (``rst_n``). Each port checks up to two headers per cycle and
+carries one flit per cycle in each direction. The four ports are independent
+except for the shared region table, violation log and registers.
+
+::
+
+             +----------------------- arn_firewall, one pipeline per port ------------------------+
+  rx_flit -->| receive --> header unpack --> identity and --> request --> AXI5 bridge             |--> AR, AW, W
+  credits <--| buffer      and malformed     region check     tracking                            |<-- R, B
+             |    |                                |                           |                  |
+             |    +----------------- write data ------------------------------>+                  |
+             |                                     |                           |                  |
+  tx_flit <--| response merger <--- POISON, FAULT -+ <-- fabric responses -----+                  |
+             |                                                                                    |
+             | shared: region table (shadow, active, epoch), violation log, registers,            |
+             |         statistics, interrupt                                                      |<-> APB4, irq
+             +------------------------------------------------------------------------------------+
+
+Parameters
+==========
+
+The sizes below are parameters of ``arn_firewall``. ``NumPorts`` is fixed at
+4. The formal proofs run at 8 regions and 8 tags, so every size must also work
+at small values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NumRegions``
+     - 128
+     - Regions in each bank of the region table
+   * - ``NumTags``
+     - 1024
+     - Permitted requests outstanding per port, and the AXI ID space
+       (``TagW`` = log2 ``NumTags`` ID bits)
+   * - ``NumFaultSlots``
+     - 1024
+     - Denied or malformed requests awaiting their response per port
+   * - ``NumReadLines``
+     - 1024
+     - 128-byte lines of read data held per port
+   * - ``NumOrderSets``
+     - 256
+     - Sets of the per-port order-list table
+   * - ``NumOrderWays``
+     - 8
+     - Ways per set, the number of keys one set can hold at once
+   * - ``RxDepth``
+     - 64
+     - Receive buffer entries per port, and the link credits
+   * - ``WdbDepth``
+     - 64
+     - Write data buffer entries per port
+   * - ``DqDepth``
+     - 16
+     - Decision queue entries per port
+
+The violation log holds 2,048 entries and is not a module parameter.
+
+Top-level ports
+===============
+
+Per-port signals are flat packed arrays with the port index outermost. The
+signal of port *p* is element ``[p]``, which is bits ``[p*W+W-1:p*W]`` of the
+vector for an element width of *W*. Inputs are sampled and outputs driven on
+the rising edge of ``clk``.
+
+Clock, reset and interrupt
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 18 50
+
+   * - Name
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - input
+     - 1
+     - Clock for the whole block
+   * - ``rst_n``
+     - input
+     - 1
+     - Synchronous reset, active low
+   * - ``irq``
+     - output
+     - 1
+     - Interrupt, high while any enabled status bit is set (registered)
+
+Link request and response flits
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 18 50
+
+   * - Name
+     - Direction
+     - Width
+     - Description
+   * - ``rx_valid``
+     - input
+     - 4
+     - Request flit valid
+   * - ``rx_ready``
+     - output
+     - 4
+     - Receive buffer has a free entry
+   * - ``rx_flit``
+     - input
+     - 4 x 1024
+     - Request flit
+   * - ``rx_credit_return``
+     - output
+     - 4
+     - One-cycle pulse per receive buffer entry freed
+   * - ``tx_valid``
+     - output
+     - 4
+     - Response flit valid
+   * - ``tx_ready``
+     - input
+     - 4
+     - Link layer takes the response flit
+   * - ``tx_flit``
+     - output
+     - 4 x 1024
+     - Response flit
+
+AXI5 manager ports
+------------------
+
+Each port has its own AXI5 manager with 1024-bit data and a 52-bit address.
+``TagW`` is log2 ``NumTags`` (10 by default).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 18 50
+
+   * - Name
+     - Direction
+     - Width
+     - Description
+   * - ``m_axi_arvalid``
+     - output
+     - 4
+     - Read address valid
+   * - ``m_axi_arready``
+     - input
+     - 4
+     - Read address ready
+   * - ``m_axi_arid``
+     - output
+     - 4 x ``TagW``
+     - Read ID (the request's tag)
+   * - ``m_axi_araddr``
+     - output
+     - 4 x 52
+     - Read address
+   * - ``m_axi_arlen``
+     - output
+     - 4 x 8
+     - Beats minus one
+   * - ``m_axi_arsize``
+     - output
+     - 4 x 3
+     - Always 7 (128 bytes)
+   * - ``m_axi_arburst``
+     - output
+     - 4 x 2
+     - Always INCR (2'b01)
+   * - ``m_axi_arcache``
+     - output
+     - 4 x 4
+     - From the header ``cache`` field
+   * - ``m_axi_arprot``
+     - output
+     - 4 x 3
+     - Always 3'b010
+   * - ``m_axi_arqos``
+     - output
+     - 4 x 4
+     - From the header ``qos`` field
+   * - ``m_axi_awvalid``
+     - output
+     - 4
+     - Write address valid
+   * - ``m_axi_awready``
+     - input
+     - 4
+     - Write address ready
+   * - ``m_axi_awid``
+     - output
+     - 4 x ``TagW``
+     - Write ID (the request's tag)
+   * - ``m_axi_awaddr``
+     - output
+     - 4 x 52
+     - Write address
+   * - ``m_axi_awlen``
+     - output
+     - 4 x 8
+     - Beats minus one
+   * - ``m_axi_awsize``
+     - output
+     - 4 x 3
+     - 7 for writes, log2 of the length for atomics
+   * - ``m_axi_awburst``
+     - output
+     - 4 x 2
+     - Always INCR (2'b01)
+   * - ``m_axi_awcache``
+     - output
+     - 4 x 4
+     - From the header ``cache`` field
+   * - ``m_axi_awprot``
+     - output
+     - 4 x 3
+     - Always 3'b010
+   * - ``m_axi_awqos``
+     - output
+     - 4 x 4
+     - From the header ``qos`` field
+   * - ``m_axi_awatop``
+     - output
+     - 4 x 6
+     - Atomic operation, 0 for writes
+   * - ``m_axi_wvalid``
+     - output
+     - 4
+     - Write data valid
+   * - ``m_axi_wready``
+     - input
+     - 4
+     - Write data ready
+   * - ``m_axi_wdata``
+     - output
+     - 4 x 1024
+     - Write data, lane-aligned
+   * - ``m_axi_wstrb``
+     - output
+     - 4 x 128
+     - Byte strobes
+   * - ``m_axi_wlast``
+     - output
+     - 4
+     - Last beat of a burst
+   * - ``m_axi_rvalid``
+     - input
+     - 4
+     - Read data valid
+   * - ``m_axi_rready``
+     - output
+     - 4
+     - High outside reset
+   * - ``m_axi_rid``
+     - input
+     - 4 x ``TagW``
+     - Read data ID
+   * - ``m_axi_rdata``
+     - input
+     - 4 x 1024
+     - Read data
+   * - ``m_axi_rresp``
+     - input
+     - 4 x 2
+     - Read response
+   * - ``m_axi_rlast``
+     - input
+     - 4
+     - Last beat of a burst
+   * - ``m_axi_bvalid``
+     - input
+     - 4
+     - Write response valid
+   * - ``m_axi_bready``
+     - output
+     - 4
+     - High outside reset
+   * - ``m_axi_bid``
+     - input
+     - 4 x ``TagW``
+     - Write response ID
+   * - ``m_axi_bresp``
+     - input
+     - 4 x 2
+     - Write response
+
+APB4 slave
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 18 50
+
+   * - Name
+     - Direction
+     - Width
+     - Description
+   * - ``psel``
+     - input
+     - 1
+     - Select
+   * - ``penable``
+     - input
+     - 1
+     - Access phase
+   * - ``pwrite``
+     - input
+     - 1
+     - Write when high
+   * - ``paddr``
+     - input
+     - 16
+     - Byte address
+   * - ``pwdata``
+     - input
+     - 32
+     - Write data
+   * - ``pstrb``
+     - input
+     - 4
+     - Byte enables for RW registers
+   * - ``pprot``
+     - input
+     - 3
+     - Ignored
+   * - ``prdata``
+     - output
+     - 32
+     - Read data
+   * - ``pready``
+     - output
+     - 1
+     - High outside reset (no wait states)
+   * - ``pslverr``
+     - output
+     - 1
+     - High only for a refused COMMIT
+
+Request flits
+=============
+
+A request flit is either a header flit or a data flit. A header flit has four
+256-bit slots, and slot *k* is flit bits ``[256k+255:256k]``. Each slot holds
+one request header or is empty (opcode NOP).
+
+Header slot
+-----------
+
+Bit 0 is the least significant bit of the slot. Reserved bits are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 8 64
+
+   * - Bits
+     - Field
+     - Width
+     - Meaning
+   * - [3:0]
+     - ``opcode``
+     - 4
+     - Request opcode
+   * - [6:4]
+     - ``amo``
+     - 3
+     - Atomic operation for ATOMIC_STORE and ATOMIC_LOAD, ignored for other
+       opcodes
+   * - [7]
+     - ``unordered``
+     - 1
+     - 1 when the response may leave out of request order
+   * - [19:8]
+     - ``rtag``
+     - 12
+     - Requester tag, echoed in the response
+   * - [31:20]
+     - ``source``
+     - 12
+     - Source ID of the requester
+   * - [39:32]
+     - ``partition``
+     - 8
+     - Partition of the requester
+   * - [45:40]
+     - ``stream``
+     - 6
+     - Stream of the source
+   * - [47:46]
+     - ``dcount``
+     - 2
+     - Data flits declared by this header
+   * - [56:48]
+     - ``length``
+     - 9
+     - Length in bytes
+   * - [63:57]
+     - reserved
+     - 7
+     -
+   * - [115:64]
+     - ``addr``
+     - 52
+     - Byte address
+   * - [127:116]
+     - reserved
+     - 12
+     -
+   * - [131:128]
+     - ``cache``
+     - 4
+     - ARCACHE or AWCACHE value
+   * - [135:132]
+     - ``qos``
+     - 4
+     - ARQOS or AWQOS value
+   * - [255:136]
+     - reserved
+     - 120
+     -
+
+Opcodes
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Value
+     - Opcode
+     - Operation
+   * - 0
+     - NOP
+     - Empty slot
+   * - 1
+     - READ
+     - Read of 1 to 256 bytes
+   * - 2
+     - WRITE
+     - Write of 1 to 256 bytes
+   * - 3
+     - ATOMIC_STORE
+     - AXI5 AtomicStore
+   * - 4
+     - ATOMIC_LOAD
+     - AXI5 AtomicLoad
+   * - 5
+     - ATOMIC_SWAP
+     - AXI5 AtomicSwap
+   * - 6
+     - ATOMIC_COMPARE
+     - AXI5 AtomicCompare
+   * - 7 to 15
+     - reserved
+     - Malformed (OPCODE)
+
+The ``amo`` field is the AXI5 atomic operation and becomes the low three bits
+of AWATOP.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Value
+     - ``amo``
+     - Operation
+   * - 0
+     - ADD
+     - Add
+   * - 1
+     - CLR
+     - Bit clear
+   * - 2
+     - EOR
+     - Exclusive OR
+   * - 3
+     - SET
+     - Bit set
+   * - 4
+     - SMAX
+     - Signed maximum
+   * - 5
+     - SMIN
+     - Signed minimum
+   * - 6
+     - UMAX
+     - Unsigned maximum
+   * - 7
+     - UMIN
+     - Unsigned minimum
+
+A NOP slot declares no data and produces no response, and its other fields are
+ignored. A header flit whose four slots are all NOP is legal and has no effect
+beyond its credit.
+
+Data flits
+----------
+
+Data flits are lane-aligned. Data flit *k* of a request carries the 128-byte
+line ``start_line + k``, where ``start_line`` is the line of the first byte of
+the request's window (see `Request geometry`_). Byte *b* of memory travels on
+flit byte lane ``b mod 128``, which is flit bits ``[8*(b mod 128)+7:8*(b mod
+128)]``. Lanes outside the window carry no meaning.
+
+Framing
+-------
+
+The first flit after reset is a header flit. Every slot whose opcode is not
+NOP, reserved opcodes included, declares ``dcount`` data flits. The header
+flit is followed by as many data flits as the ``dcount`` fields of its
+non-NOP slots add up to, first those of slot 0, then slot 1, 2 and 3. The flit
+after them is the next header flit. Framing uses ``dcount`` alone, so a
+malformed or denied header still consumes exactly the data flits it declares,
+and they are dropped.
+
+Request geometry
+================
+
+Addresses are byte addresses. A line is 128 bytes (``line(a) = a >> 7``) and a
+page is 4 KiB (``page(a) = a >> 12``). Every request has a window of bytes,
+and its geometry is taken from the window:
+
+* ``start_line`` and ``start_page`` are the line and page of the window's first
+  byte.
+* Lines touched = ``line(last byte) - line(first byte) + 1``, which is 1 to 3.
+* The request straddles when ``page(first byte) != page(last byte)``. A
+  request touches at most two pages, ``start_page`` and, when it straddles,
+  ``start_page + 1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 18 28
+
+   * - Opcode
+     - Window
+     - Legal ``length``
+     - Alignment of ``addr``
+   * - READ, WRITE
+     - [addr, addr+length)
+     - 1 to 256
+     - any
+   * - ATOMIC_STORE, ATOMIC_LOAD, ATOMIC_SWAP
+     - [addr, addr+length)
+     - 1, 2, 4, 8
+     - multiple of ``length``
+   * - ATOMIC_COMPARE
+     - [addr & ~(length-1), (addr & ~(length-1)) + length)
+     - 2, 4, 8, 16, 32
+     - multiple of ``length``/2
+
+These are the AXI5 atomic sizes. For ATOMIC_COMPARE the length is the
+outbound size (compare and swap values together), and the address may point
+at either half of the aligned window, as AXI5 places the two values. Lines,
+pages and strobes of an AtomicCompare come from the aligned window, so a
+16-byte compare at an address ending in 0xFF8 is legal and touches one line of
+one page. A legal atomic always touches exactly one line.
+
+A READ or WRITE whose bytes run past the top of the 52-bit address space
+(``addr + length > 2**52``) has no specified outcome, and your stimulus must
+not send one.
+
+Malformed headers
+-----------------
+
+A header is malformed when one of the checks below fails. The reason is the
+first failing check in table order. Later checks are not evaluated, so the
+lines touched used by DCOUNT always come from a legal length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Order
+     - Reason
+     - Fails when
+   * - 1
+     - OPCODE
+     - ``opcode`` is 7 to 15
+   * - 2
+     - LENGTH
+     - READ or WRITE with ``length`` 0 or above 256, ATOMIC_STORE, LOAD or
+       SWAP with ``length`` not 1, 2, 4 or 8, ATOMIC_COMPARE with ``length``
+       not 2, 4, 8, 16 or 32
+   * - 3
+     - ALIGN
+     - ATOMIC_STORE, LOAD or SWAP with ``addr`` not a multiple of ``length``,
+       ATOMIC_COMPARE with ``addr`` not a multiple of ``length``/2
+   * - 4
+     - DCOUNT
+     - READ with ``dcount`` not 0, WRITE with ``dcount`` not equal to the
+       lines touched, any atomic with ``dcount`` not 1
+
+A malformed header is answered with FAULT and its reason, is logged as a
+violation, and is matched against no region.
+
+Access decision
+===============
+
+Every well-formed header is checked against the active bank of the region
+table, which holds ``NumRegions`` regions and one identity per port. Both
+lanes of every port in one cycle use the same bank.
+
+Identity check
+--------------
+
+The header passes the identity check of its port when ``source_low <= source
+<= source_high`` of the port's identity and bit ``partition`` of the port's
+256-bit partition mask is set.
+
+Region match
+------------
+
+Region *r* hits the request when all of these hold:
+
+* the region is enabled,
+* at least one page of the request lies in [``base_page``, ``limit_page``]
+  (that is ``base_page <= last page`` and ``limit_page >= start_page``, with
+  ``base_page <= limit_page``),
+* ``source_low <= source <= source_high`` of the region,
+* ``partition`` equals the region's partition.
+
+A region whose ``base_page`` is above its ``limit_page`` holds no page and
+never hits. The winner is the hitting region with the highest
+``priority_level``, and of equal levels the one with the lower index.
+
+The winner covers the request when ``base_page <= start_page`` and ``last
+page <= limit_page``. It grants the request when it has ``perm_read`` for a
+READ, ``perm_write`` for a WRITE, and ``perm_atomic`` for any atomic opcode.
+Only the winner is considered, so a lower-priority region that would cover or
+grant the request never permits it.
+
+Decision and reasons
+--------------------
+
+A well-formed request is permitted when the identity check passes, a winner
+exists, and the winner covers and grants it. Otherwise it is denied with the
+first failing reason in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 46 30
+
+   * - Order
+     - Reason
+     - Fails when
+     - Logged region
+   * - 1
+     - SOURCE
+     - ``source`` outside the port's [``source_low``, ``source_high``]
+     - none
+   * - 2
+     - PARTITION
+     - ``partition`` bit clear in the port's mask
+     - none
+   * - 3
+     - NO_MATCH
+     - no region hits
+     - none
+   * - 4
+     - STRADDLE
+     - the winner does not cover every page of the request
+     - the winner
+   * - 5
+     - PERMISSION
+     - the winner does not grant the operation
+     - the winner
+
+A logged region of "none" is ``region_hit`` = 0 and ``region`` = 0 in the log
+entry, and "the winner" is ``region_hit`` = 1 and ``region`` = its index.
+Malformed headers also log none.
+
+Responses
+=========
+
+Every non-NOP request header gets exactly one response header on its port's
+``tx_flit``. A response flit is a header flit or a data flit, framed the same
+way as requests. A header flit carries 1 to 4 response headers in slots 0 to
+n-1, and its unused slots are all zero (opcode NOP). The data flits of those
+responses follow in slot order before the next header flit. How many responses
+share a header flit is free, and your checker must accept any packing.
+
+Response header slot
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 8 64
+
+   * - Bits
+     - Field
+     - Width
+     - Meaning
+   * - [3:0]
+     - ``opcode``
+     - 4
+     - Request opcode, echoed (reserved values included)
+   * - [5:4]
+     - ``status``
+     - 2
+     - Status code
+   * - [9:6]
+     - ``reason``
+     - 4
+     - Reason code
+   * - [11:10]
+     - ``dcount``
+     - 2
+     - Data flits following for this response
+   * - [23:12]
+     - ``rtag``
+     - 12
+     - Requester tag, echoed
+   * - [35:24]
+     - ``source``
+     - 12
+     - Source ID, echoed (the switch routes the response by it)
+   * - [41:36]
+     - ``stream``
+     - 6
+     - Stream, echoed
+   * - [255:42]
+     - reserved
+     - 214
+     - Zero
+
+Status and reason codes
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Status
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - Permitted and the fabric answered OKAY or EXOKAY
+   * - 1
+     - POISON
+     - Denied READ
+   * - 2
+     - FAULT
+     - Denied WRITE or atomic, or malformed header
+   * - 3
+     - FABRIC_ERROR
+     - Permitted and the fabric answered SLVERR or DECERR
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Reason
+     - Name
+     - Used with
+   * - 0
+     - NONE
+     - OK
+   * - 1
+     - OPCODE
+     - FAULT
+   * - 2
+     - LENGTH
+     - FAULT
+   * - 3
+     - ALIGN
+     - FAULT
+   * - 4
+     - DCOUNT
+     - FAULT
+   * - 5
+     - SOURCE
+     - POISON, FAULT
+   * - 6
+     - PARTITION
+     - POISON, FAULT
+   * - 7
+     - NO_MATCH
+     - POISON, FAULT
+   * - 8
+     - STRADDLE
+     - POISON, FAULT
+   * - 9
+     - PERMISSION
+     - POISON, FAULT
+   * - 10
+     - SLVERR
+     - FABRIC_ERROR
+   * - 11
+     - DECERR
+     - FABRIC_ERROR
+
+Response data
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 12 36
+
+   * - Request and outcome
+     - Status
+     - ``dcount``
+     - Data flits
+   * - Malformed (any opcode)
+     - FAULT
+     - 0
+     -
+   * - READ, denied
+     - POISON
+     - lines touched
+     - all zero
+   * - WRITE or atomic, denied
+     - FAULT
+     - 0
+     -
+   * - READ, permitted
+     - OK
+     - lines touched
+     - flit *k* is the R beat of line ``start_line + k``
+   * - ATOMIC_LOAD, SWAP, COMPARE, permitted
+     - OK
+     - 1
+     - the single R beat
+   * - WRITE, ATOMIC_STORE, permitted
+     - OK
+     - 0
+     -
+   * - Permitted, fabric error
+     - FABRIC_ERROR
+     - as for OK
+     - all zero
+
+Data flits carry the whole 1024-bit R beat as the fabric returned it, lanes
+outside the window included. For a read split at a page boundary the first
+burst's beats come first, then the second's. The fabric status of a permitted
+request is the worst RRESP and BRESP of all its R beats and B responses, in
+the order DECERR, SLVERR, OKAY, with EXOKAY counted as OKAY. Any SLVERR or
+DECERR gives FABRIC_ERROR with reason SLVERR or DECERR.
+
+Ordering
+========
+
+Ordering applies per port. The key of a request is its exact 18-bit
+(``source``, ``stream``) pair. Responses of ordered requests (``unordered`` =
+0) leave in request order per key. Request order is the order of the header
+flits on ``rx_flit`` and, within one flit, slot order. Every ordered request
+takes part, whether permitted, denied or malformed, and for a malformed header
+the key and flag are taken from its fields as received.
+
+The ordering rules are:
+
+* Two ordered requests with the same key are answered in request order. A
+  denied request behind a permitted one on the same key waits for the
+  permitted one's fabric response.
+* Responses of different keys may leave in any order, even when the keys share
+  an order-list set.
+* An unordered request is answered when its own response is complete,
+  regardless of any other request, and ordered responses of its key may pass
+  it.
+* Requests are not ordered at the fabric. Two requests that meet on one
+  address, from one key or from any two keys or ports, may reach memory in
+  either order. A requester that needs a write to be seen by a later access
+  must wait for the write's response.
+* The requester tag is not checked. Two outstanding requests with the same
+  ``rtag`` are answered separately, each by the rules above.
+* A COMMIT does not affect ordering. Requests of one key checked under
+  different tables, including requests on either side of the COMMIT cycle,
+  are answered in request order.
+
+Order-list table
+----------------
+
+Each port tracks its active keys in an order-list table of ``NumOrderSets``
+(256) sets of ``NumOrderWays`` (8) ways. The set of a key is
+
+::
+
+   set = (source[7:0] ^ (source[11:8] << 4) ^ (stream << 2)) mod NumOrderSets
+
+which at 256 sets is ``source[7:0] ^ {source[11:8], 4'b0} ^ {stream, 2'b0}``.
+A way holds one exact key. It is taken when an ordered request of a key with
+no request outstanding is decided, and freed when the last outstanding
+response of that key leaves the port. Unordered requests take no way.
+
+When an ordered request finds no way of its key and no free way in its set,
+the port stops taking decided requests, in order, until a way of that set is
+freed. Later requests of every key on that port wait behind it, and the
+receive buffer then backpressures the link. This needs nine distinct keys with
+ordered requests outstanding in one set. Nothing is lost or reordered by the
+stall.
+
+AXI5 manager
+============
+
+Each port issues the permitted requests of its link on its own AXI5 manager.
+Denied and malformed requests never appear on AXI.
+
+IDs
+---
+
+The AXI ID of a request is its tag, which the port takes at the decision. Every
+outstanding transaction of a port has its own ID across AR and AW, except the
+two bursts of a split request, which share one. A tag is reused only after the
+response of its previous request has left on ``tx_flit``. Reads issue in
+decision order on AR, and writes and atomics in decision order on AW. The
+order between AR and AW is free.
+
+Reads and writes
+----------------
+
+A READ or WRITE that straddles a page is split into two bursts with the same
+ID. The first burst has the header address and the lines up to the end of the
+first page, and the second has the base address of the next page and the
+remaining lines. The first burst is issued before the second.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Signal
+     - Value
+   * - ARADDR, AWADDR
+     - ``addr`` for the first burst, the next page's base for the second
+   * - ARLEN, AWLEN
+     - lines of the burst minus 1
+   * - ARSIZE, AWSIZE
+     - 7 (128 bytes)
+   * - ARBURST, AWBURST
+     - INCR
+   * - ARCACHE, AWCACHE
+     - header ``cache``
+   * - ARQOS, AWQOS
+     - header ``qos``
+   * - ARPROT, AWPROT
+     - 3'b010
+   * - AWATOP
+     - 0
+   * - WDATA
+     - the data flit of that line, as received
+   * - WSTRB
+     - the bytes of [addr, addr+length) within that line
+   * - WLAST
+     - high on the last beat of each burst
+
+A write sends one W beat per line. A read expects its R beats with one RLAST
+per burst, and a write expects one B per burst.
+
+Atomics
+-------
+
+An atomic is one AW transfer and one W beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 16 44
+
+   * - Opcode
+     - AWATOP
+     - AWSIZE
+     - Expected responses
+   * - ATOMIC_STORE
+     - 6'b010ooo
+     - log2 ``length``
+     - one B
+   * - ATOMIC_LOAD
+     - 6'b100ooo
+     - log2 ``length``
+     - one R beat (RLAST) and one B
+   * - ATOMIC_SWAP
+     - 6'b110000
+     - log2 ``length``
+     - one R beat (RLAST) and one B
+   * - ATOMIC_COMPARE
+     - 6'b110001
+     - log2 ``length``
+     - one R beat (RLAST) and one B
+
+Here ``ooo`` is the ``amo`` field. AWADDR is the header ``addr``, AWLEN is 0,
+AWBURST is INCR, and cache, QoS and protection follow the read and write rules.
+WDATA is the data flit, WSTRB covers exactly the window bytes (the full aligned
+window for ATOMIC_COMPARE), and WLAST is 1.
+
+Channel rules
+-------------
+
+* The AW transfer of a write or atomic is not presented until every data flit
+  of that request has been accepted on ``rx_flit``. AWVALID for it is never
+  high before the cycle after the handshake of its last data flit.
+* W beats never wait for AWREADY and AW never waits for WREADY. A W burst may
+  be presented before, with or after its AW.
+* W bursts leave in AW order, and the beats of different writes are never
+  interleaved.
+* RREADY and BREADY are high in every cycle outside reset. R beats of
+  different IDs may interleave and arrive in any order between IDs.
+
+The subordinate must follow AXI5. The block's behaviour is unspecified for a
+response whose ID is not outstanding or whose beat count is wrong.
+
+Link flow control and credits
+=============================
+
+The request link uses both valid/ready and credits. ``rx_ready`` is high
+whenever the port's 64-entry receive buffer has a free entry and the block is
+out of reset, and a flit is accepted in a cycle with ``rx_valid`` and
+``rx_ready`` both high. After reset the link layer holds ``RxDepth`` (64)
+credits and spends one per accepted flit. ``rx_credit_return`` pulses high for
+one cycle for each receive buffer entry freed, at most once per cycle, and
+every accepted flit is returned by exactly one pulse, whether it is a header
+flit, a data flit or dropped data. A link layer that sends only while it holds
+a credit never finds ``rx_ready`` low.
+
+The response link is standard valid/ready. While ``tx_valid`` is high and
+``tx_ready`` low, ``tx_valid`` stays high and ``tx_flit`` stays stable. The
+link layer may hold ``tx_ready`` low for any time, and the port then stops
+taking requests once its resources are full (see `Flow control and freedom
+from deadlock`_).
+
+Table commit and epochs
+=======================
+
+Software writes regions and port identities into the shadow bank, then writes
+COMMIT with bit 0 set. A COMMIT that is accepted copies the whole shadow bank
+(regions and port identities) into the active bank at the end of the APB
+access cycle and advances the 2-bit epoch by one, modulo 4. A request whose
+compare cycle falls in the access cycle or earlier is checked against the old
+table and counted under the old epoch. A request compared in any later cycle
+uses the new table and epoch. Every decision, and both lanes of every port in
+one cycle, use exactly one table. At zero load the compare cycle is the
+handshake cycle of the header flit plus 2 for slots 0 and 1, and plus 3 for
+slots 2 and 3 (see `Latency and throughput`_). Under load a header can wait
+before its compare cycle, so one accepted before the access cycle may see
+either table. Every header accepted on ``rx_flit`` in or after the access
+cycle is checked against the new table. A COMMIT is accepted also while an
+earlier commit is still draining.
+
+Each port counts its outstanding requests per epoch. A header (permitted,
+denied or malformed) is counted in its compare cycle under the epoch it was
+compared with, and uncounted in the cycle its response header leaves on
+``tx_flit``.
+
+A COMMIT whose next epoch (current + 1 modulo 4) still has requests counted on
+any port is refused. The access completes with PSLVERR high, and neither bank,
+the epoch nor COMMIT_DONE changes. This needs a request to outlive three
+commits. A write to COMMIT with bit 0 clear does nothing and completes without
+PSLVERR.
+
+The status seen by software is as follows:
+
+* TABLE_STATUS.EPOCH shows the new epoch from the cycle after an accepted
+  COMMIT.
+* TABLE_STATUS.PENDING is 1 while any port has a request of an epoch other
+  than the current one outstanding.
+* An accepted COMMIT clears IRQ_STATUS.COMMIT_DONE in its access cycle,
+  overriding any setting from an earlier epoch's drain in that cycle.
+  COMMIT_DONE is set once per accepted COMMIT, when every count of every
+  epoch other than the current one is zero on every port. A W1C clear after
+  that leaves it clear until the next COMMIT drains.
+
+PENDING, COMMIT_DONE and the COMMIT refusal follow the counts with a lag of at
+most 8 cycles. Neither PENDING nor COMMIT_DONE shows an epoch as drained before
+the cycle after its last response header leaves, and COMMIT_DONE is set no
+later than 8 cycles after it (8 cycles after the access cycle when nothing of
+an older epoch is outstanding). A COMMIT must be refused while a request of the
+next epoch is outstanding, may be refused within 8 cycles after the last such
+response left, and must be accepted otherwise.
+
+Reset
+=====
+
+``rst_n`` is synchronous and active low and resets the whole block. It must be
+low for at least one rising edge of ``clk``, and it is shared with the link
+layer and the AXI5 subordinates, which reset with the block. Every request,
+response and AXI transaction in flight is discarded without a response, every
+register returns to its reset value, both banks of the region table return to
+the values below, the epoch and all counts become 0, and the
+violation log is emptied.
+
+After reset every region of both banks is disabled and every port identity is
+permissive (``source_low`` 0, ``source_high`` 0xFFF, every partition bit set),
+so every well-formed request is denied with NO_MATCH until software commits a
+table.
+
+While ``rst_n`` is low the outputs are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Output
+     - Value during reset
+   * - ``rx_ready``, ``m_axi_rready``, ``m_axi_bready``, ``pready``
+     - 0
+   * - ``tx_valid``, ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``
+     - 0
+   * - ``rx_credit_return``, ``irq``, ``pslverr``
+     - 0
+   * - ``tx_flit``, every other ``m_axi_*`` output, ``prdata``
+     - any value, not to be sampled
+
+No port accepts a transfer while the block is in reset. In the first cycle
+with ``rst_n`` high, ``rx_ready`` and ``pready`` are high, and a flit or an
+APB access presented in that cycle is accepted.
+
+Register map
+============
+
+The APB4 slave has a 16-bit byte address and 32-bit registers. It has no wait
+states, so PREADY is high outside reset and every access completes in its
+access phase. A write takes effect at the end of its access phase. Reads of
+unmapped addresses and of WO registers return 0, and writes to unmapped
+addresses and to RO registers are ignored. PSTRB applies to RW registers only.
+IRQ_STATUS and the WO registers act on PWDATA regardless of PSTRB. PSLVERR is
+high only for a refused COMMIT. Bits not listed read 0.
+
+The logger registers (0x0200 to 0x0280), the THRESHOLD, TIMER and DROP bits of
+IRQ_STATUS and IRQ_ENABLE, and the statistics registers (0x0300 to 0x0380) are
+specified here but their hardware is not built yet.
+
+Control and status
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 12 54
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x41524E01
+     - [31:0] block identifier
+   * - 0x0004
+     - PARAMS
+     - RO
+     - 0x00040080
+     - [15:0] ``NumRegions``, [19:16] ports (4)
+   * - 0x0010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] THRESHOLD, [1] TIMER, [2] DROP, [3] COMMIT_DONE
+   * - 0x0014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [3:0] enable for the IRQ_STATUS bit of the same position
+   * - 0x0100
+     - COMMIT
+     - WO
+     - 0
+     - [0] write 1 to commit the shadow bank
+   * - 0x0104
+     - TABLE_STATUS
+     - RO
+     - 0
+     - [1:0] EPOCH, [4] PENDING
+
+``irq`` is ``|(IRQ_STATUS & IRQ_ENABLE)`` registered, so it follows a change
+of either register one cycle later. Writing 1 to an IRQ_STATUS bit clears it.
+When the hardware sets a bit in the cycle that software clears it, the bit
+stays set.
+
+Port identities (shadow)
+------------------------
+
+Port *p* (0 to 3) has its identity at 0x0400 + 0x40 * *p*. Offsets 0x04 to
+0x1C are reserved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 8 14 40
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - SOURCE_RANGE
+     - RW
+     - 0x0FFF0000
+     - [11:0] ``source_low``, [27:16] ``source_high``
+   * - +0x20 + 4 *k*
+     - PARTITION_MASK_k
+     - RW
+     - 0xFFFFFFFF
+     - bit *j* enables partition 32 *k* + *j* (*k* = 0 to 7)
+
+Regions (shadow)
+----------------
+
+Region *r* (0 to ``NumRegions`` - 1) is at 0x1000 + 0x20 * *r*. Offsets
++0x18 and +0x1C are reserved, and addresses of regions at or above
+``NumRegions`` are unmapped. Pages are 40-bit page numbers (address bits
+[51:12]), and both ``base_page`` and ``limit_page`` are inclusive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - BASE_LO
+     - RW
+     - 0
+     - [31:0] ``base_page`` bits [31:0]
+   * - +0x04
+     - BASE_HI
+     - RW
+     - 0
+     - [7:0] ``base_page`` bits [39:32]
+   * - +0x08
+     - LIMIT_LO
+     - RW
+     - 0
+     - [31:0] ``limit_page`` bits [31:0]
+   * - +0x0C
+     - LIMIT_HI
+     - RW
+     - 0
+     - [7:0] ``limit_page`` bits [39:32]
+   * - +0x10
+     - SOURCE
+     - RW
+     - 0
+     - [11:0] ``source_low``, [27:16] ``source_high``
+   * - +0x14
+     - ATTR
+     - RW
+     - 0
+     - [0] enable, [1] ``perm_read``, [2] ``perm_write``, [3]
+       ``perm_atomic``, [15:8] ``priority_level``, [23:16] partition
+
+Shadow registers read back the shadow bank. The active bank cannot be read. A
+COMMIT copies every shadow value written by an earlier completed access.
+
+Violation logger
+----------------
+
+Every malformed or denied header is a violation. Each port reports up to two
+per cycle, and all of them enter the log in one order: by the cycle they were
+decided, then by port, then lane 0 before lane 1. Within one port that is
+request order. The log holds 2,048 entries. A violation that finds the log full
+is not written, and it is counted in the drop counter of its reason and sets
+IRQ_STATUS.DROP. Drop counters are exact however many violations arrive in one
+cycle. The first violation after reset or after LOG_CLEAR bit 0 is also
+captured in the FIRST registers, which keep it until the next clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 8 8 50
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0200
+     - LOG_COUNT
+     - RO
+     - 0
+     - [11:0] unread entries, 0 to 2048
+   * - 0x0204
+     - LOG_POP
+     - WO
+     - 0
+     - [0] write 1 to remove the oldest entry (no effect when empty)
+   * - 0x0208
+     - LOG_CLEAR
+     - WO
+     - 0
+     - [0] empty the log and clear the first error, [1] clear the drop
+       counters
+   * - 0x0210 + 4 *k*
+     - LOG_ENTRY0 to 3
+     - RO
+     - 0
+     - bits [32k+31:32k] of the oldest entry, 0 when the log is empty
+   * - 0x0220
+     - FIRST_STATUS
+     - RO
+     - 0
+     - [0] VALID
+   * - 0x0230 + 4 *k*
+     - FIRST_ENTRY0 to 3
+     - RO
+     - 0
+     - bits [32k+31:32k] of the first-error entry
+   * - 0x0240
+     - COAL_THRESHOLD
+     - RW
+     - 0
+     - [11:0] unread entries that set THRESHOLD, 0 disables
+   * - 0x0244
+     - COAL_TIMER
+     - RW
+     - 0
+     - [15:0] cycles from the first unreported entry to TIMER, 0 disables
+   * - 0x0260 + 4 (*n* - 1)
+     - DROP_COUNT_n
+     - RO
+     - 0
+     - [31:0] violations of reason *n* (1 to 9) dropped, saturating
+
+THRESHOLD is set when an entry written leaves LOG_COUNT at COAL_THRESHOLD or
+above. An entry is unreported until THRESHOLD or TIMER is next set. The coalescing timer starts
+when an entry is written while no unreported entry is in the log, and TIMER is
+set COAL_TIMER cycles after that entry was written unless THRESHOLD was set
+first. A full log and the timer expiring in the same cycle set both DROP and
+TIMER.
+
+Statistics
+----------
+
+Counter *c* of port *p* is at 0x0300 + 0x20 * *p* + 4 * *c*. Counters are
+32 bits, RO, reset to 0 and wrap. They lag their events by a few cycles, so
+compare them with your model once the port is idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - *c*
+     - Name
+     - Counts
+   * - 0
+     - ACCEPTED
+     - non-NOP request headers decided
+   * - 1
+     - PERMITTED
+     - permitted requests
+   * - 2
+     - DENIED
+     - requests denied by the access decision (SOURCE to PERMISSION)
+   * - 3
+     - MALFORMED
+     - malformed headers
+   * - 4
+     - FABRIC_ERROR
+     - responses sent with status FABRIC_ERROR
+   * - 5
+     - RESPONSES
+     - response headers sent on ``tx_flit``
+
+A write to STATS_CLEAR (0x0380, WO) with bit 0 set clears every counter of
+every port.
+
+Violation log entry
+===================
+
+A log entry is 128 bits (``log_entry_t``) and is read as four 32-bit words,
+word *k* holding bits [32k+31:32k].
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 8 60
+
+   * - Bits
+     - Field
+     - Width
+     - Meaning
+   * - [11:0]
+     - ``rtag``
+     - 12
+     - Requester tag
+   * - [17:12]
+     - ``stream``
+     - 6
+     - Stream
+   * - [21:18]
+     - ``reason``
+     - 4
+     - Reason code 1 to 9
+   * - [28:22]
+     - ``region``
+     - 7
+     - Logged region index, 0 when ``region_hit`` is 0
+   * - [29]
+     - ``region_hit``
+     - 1
+     - 1 for STRADDLE and PERMISSION
+   * - [38:30]
+     - ``length``
+     - 9
+     - Length
+   * - [90:39]
+     - ``addr``
+     - 52
+     - Byte address
+   * - [94:91]
+     - ``opcode``
+     - 4
+     - Opcode as received
+   * - [102:95]
+     - ``partition``
+     - 8
+     - Partition
+   * - [114:103]
+     - ``source``
+     - 12
+     - Source ID
+   * - [116:115]
+     - ``port``
+     - 2
+     - Port 0 to 3
+   * - [127:117]
+     - reserved
+     - 11
+     - Zero
+
+Latency and throughput
+======================
+
+The block must meet these targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Requirement
+   * - Throughput
+     - Each port sustains at least 97% of offered load over 100,000 cycles,
+       under random mixes of 64-256 byte reads, writes and atomics, 20% of them
+       violating, an AXI model with 400-cycle mean latency and reordering, and
+       a table commit every 5,000 cycles.
+   * - Latency at zero load
+     - No more than 10 cycles from flit in to AR or AW valid for a permitted
+       request. No more than 14 cycles from flit in to response out for a
+       fault with nothing earlier pending on its stream.
+   * - Violation flood
+     - When one port violates on every request, the other three ports keep at
+       least 97% throughput, and no log entry is lost before the log fills.
+   * - Commits
+     - A committed table governs new requests within 8 cycles. Commit-done is
+       raised only after every request checked under the old epoch has
+       retired.
+
+For throughput, request flits are offered and response flits taken at 0.81
+flits per cycle per port (50 GB/s at 480 MHz), with the AXI channels ready at
+random. Latency is counted from the cycle of the header flit's handshake on
+``rx_flit`` (cycle 0) to the first cycle of AWVALID or ARVALID, or of
+``tx_valid`` with the response header flit, with ``tx_ready`` high. It is
+measured on a request alone in its header flit in any slot, and on a permitted
+request in slot 2 or 3 behind denied ones, with the data flits of a write
+following its header flit back to back.
+
+The stage budget below applies to the first pair of slots (0 and 1) of a
+header flit. The second pair (2 and 3) runs one cycle behind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Stage
+   * - 0
+     - Flit handshake, flit registered into the unpacker when the receive
+       buffer is empty
+   * - 1
+     - Unpack two slots, malformed checks, geometry
+   * - 2
+     - Identity check and region compare, hit, cover and grant registered,
+       epoch counted
+   * - 3 to 4
+     - Priority resolution, decision and reason registered at the end of
+       cycle 4
+   * - 5
+     - Tracker intake, tag, lines or fault slot taken, violation record
+       registered at the port boundary
+   * - 6
+     - Context write, order-list append, AR or AW queue write
+   * - 7
+     - AR or AW output register
+
+AR or AW is valid at cycle 8 for slots 0 and 1 and at cycle 9 for slots 2 and
+3. A fault with nothing earlier pending on its key is eligible at cycle 7 and
+its response header flit is valid by cycle 10.
+
+Flow control and freedom from deadlock
+======================================
+
+The block assumes that the link layer drains response flits independently of
+anything in the block (``tx_ready`` is eventually high) and that the AXI5
+subordinates answer every transaction. Under these assumptions every accepted
+request is answered.
+
+A response may leave once it is complete and, for an ordered request, once
+the responses of every earlier request of its key have left. The oldest request
+of each key therefore always completes. A denied or malformed one is complete
+at once, and a permitted one when the fabric answers. The fabric always
+answers, for these reasons:
+
+* R and B are accepted in every cycle.
+* An AW is presented only when all the write's data is inside the block, so a
+  write on AXI never waits for a link that has stalled. One stalled link cannot
+  leave an AW open at a shared subordinate and block the writes of other ports.
+* W never waits for AW. W bursts follow AW order, and every write whose AW has
+  been presented has its data in the block. When the write data buffer is
+  full, the data of older writes drains on W and frees it, and the data of
+  the newest write then enters.
+
+Tags, read lines, fault slots and order-list ways are taken in decision order
+and freed when responses leave. No request holds a resource that an older
+request of its key is waiting for, and a request that waits for a way waits
+only for older keys of its set, which complete by the argument above.
+
+The port stops taking requests, in decision order, when the next decided
+request needs a tag, read lines, a fault slot or an order-list way and none is
+free. The receive buffer then fills and the link is held off through
+``rx_ready`` and the credits. Reaching this takes ``NumTags`` permitted
+requests, ``NumReadLines`` read lines or ``NumFaultSlots`` waiting faults
+outstanding on one port, or nine active keys in one order-list set. Only in
+these cases can a fault wait for a fabric response that its own key does not
+require. Fairness between tenants of one link under such overload is not
+provided.
+
+Protocol model findings
+=======================
+
+This section will hold the results of the protocol models of ordering and
+commit, and the choices their writer had to make.
