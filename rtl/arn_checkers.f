@@ -1,1 +1,8 @@
+rtl/arn_axi_bridge_checker.sv
 rtl/arn_fifo_checker.sv
+rtl/arn_flit_rx_checker.sv
+rtl/arn_hdr_unpack_checker.sv
+rtl/arn_range_matcher_checker.sv
+rtl/arn_region_table_checker.sv
+rtl/arn_req_tracker_checker.sv
+rtl/arn_rsp_merger_checker.sv

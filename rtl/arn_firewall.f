@@ -22,8 +22,20 @@ rtl/arn_src_check.sv
 rtl/arn_range_matcher.sv
 rtl/arn_region_table.sv
 rtl/arn_regs.sv
+rtl/arn_tracker_free_list.sv
+rtl/arn_tracker_out_stage.sv
+rtl/arn_tracker_tag_state.sv
 rtl/arn_req_tracker.sv
+rtl/arn_bridge_queue.sv
+rtl/arn_bridge_wdata.sv
 rtl/arn_axi_bridge.sv
+rtl/arn_merger_event_lane.sv
+rtl/arn_merger_event_queue.sv
+rtl/arn_merger_wide_fifo.sv
+rtl/arn_merger_slot_ram.sv
+rtl/arn_merger_slot_state.sv
+rtl/arn_merger_order_table.sv
+rtl/arn_merger_flit_packer.sv
 rtl/arn_rsp_merger.sv
 rtl/arn_port.sv
 rtl/arn_firewall.sv

@@ -153,7 +153,7 @@ module arn_port
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
-      viol.viol[lane] <= '{
+      viol.record[lane] <= '{
           source: decision.dec[lane].req.source,
           partition: decision.dec[lane].req.partition,
           opcode: decision.dec[lane].req.opcode,

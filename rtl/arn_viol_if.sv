@@ -5,9 +5,9 @@ interface arn_viol_if
 ();
 
   logic [1:0] valid;
-  viol_t [1:0] viol;
+  viol_t [1:0] record;
 
-  modport source(output valid, output viol);
-  modport sink(input valid, input viol);
+  modport source(output valid, output record);
+  modport sink(input valid, input record);
 
 endinterface
