@@ -21,6 +21,7 @@ VERILATOR_SIM := verilator --binary --timing --assert -j $(JOBS) \
 SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 .PHONY: all lint test elab unit top-run model clean
+.PRECIOUS: $(BUILD)/unit-%/sim
 
 all: lint test elab
 

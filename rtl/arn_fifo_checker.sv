@@ -8,7 +8,6 @@ module arn_fifo_checker #(
     input logic clk,
     input logic rst_n,
     input logic push,
-    input logic [Width-1:0] push_data,
     input logic pop,
     input logic [Width-1:0] head,
     input logic empty,
