@@ -1,0 +1,193 @@
+// Order-list table
+
+module arn_merger_order_table
+  import arn_pkg::*;
+#(
+    parameter int unsigned NumOrderSets = NUM_ORDER_SETS,
+    parameter int unsigned NumOrderWays = NUM_ORDER_WAYS,
+    parameter int unsigned SlotW = 11,
+    localparam int unsigned SetW = (NumOrderSets > 1) ? $clog2(NumOrderSets) : 1,
+    localparam int unsigned WayW = (NumOrderWays > 1) ? $clog2(NumOrderWays) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Allocations of this cycle
+    input logic [1:0] alloc_valid,
+    input logic [1:0] alloc_ordered,
+    input logic [1:0][SRC_W-1:0] alloc_source,
+    input logic [1:0][STREAM_W-1:0] alloc_stream,
+    input logic [1:0][SlotW-1:0] alloc_slot,
+    output logic [1:0] alloc_taken,
+    output logic [1:0] alloc_head,
+    output logic [1:0][WayW-1:0] alloc_way,
+    output logic [1:0] link_valid,
+    output logic [1:0][SlotW-1:0] link_slot,
+
+    // Emitted list tails that found no successor
+    input logic [1:0] tail_valid,
+    input logic [1:0][SlotW-1:0] tail_slot,
+    input logic [1:0][SRC_W-1:0] tail_source,
+    input logic [1:0][STREAM_W-1:0] tail_stream,
+    input logic [1:0][WayW-1:0] tail_way
+);
+
+  localparam int unsigned KeyW = SRC_W + STREAM_W;
+  localparam int unsigned FoldW = 8;
+
+  logic [NumOrderSets-1:0][NumOrderWays-1:0] way_valid;
+  logic [KeyW-1:0] way_key[NumOrderSets][NumOrderWays];
+  logic [SlotW-1:0] way_tail[NumOrderSets][NumOrderWays];
+
+  logic [1:0][KeyW-1:0] key;
+  logic [1:0][SetW-1:0] set;
+  logic [1:0][SetW-1:0] tail_set;
+  logic [1:0][NumOrderWays-1:0] match;
+  logic [1:0][NumOrderWays-1:0] vacant;
+  logic [1:0] hit;
+  logic [1:0][WayW-1:0] hit_way;
+  logic [1:0][SlotW-1:0] hit_tail;
+  logic [1:0] tail_leaving;
+  logic [1:0] found;
+  logic opens;
+  logic chain;
+  logic [1:0] keep_list;
+
+  // Tables under 256 sets keep the low bits of the fold
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SetW-1:0] set_of(logic [SRC_W-1:0] source, logic [STREAM_W-1:0] stream);
+    logic [FoldW-1:0] fold;
+    fold = source[FoldW-1:0] ^ {source[SRC_W-1:FoldW], 4'b0} ^ {stream, 2'b0};
+    return fold[SetW-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [WayW-1:0] first_way(logic [NumOrderWays-1:0] ways);
+    logic [WayW-1:0] way;
+    way = '0;
+    for (int index = NumOrderWays - 1; index >= 0; index--) begin
+      if (ways[index]) begin
+        way = WayW'(index);
+      end
+    end
+    return way;
+  endfunction
+
+  // Look up both keys
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      key[lane] = {alloc_source[lane], alloc_stream[lane]};
+      set[lane] = set_of(alloc_source[lane], alloc_stream[lane]);
+      vacant[lane] = ~way_valid[set[lane]];
+      for (int way = 0; way < NumOrderWays; way++) begin
+        match[lane][way] = way_valid[set[lane]][way] && (way_key[set[lane]][way] == key[lane]);
+      end
+      hit[lane] = |match[lane];
+      hit_way[lane] = first_way(match[lane]);
+      hit_tail[lane] = way_tail[set[lane]][hit_way[lane]];
+    end
+  end
+
+  // Forward a tail that is emitted in this cycle
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      tail_leaving[lane] = 1'b0;
+      for (int port = 0; port < 2; port++) begin
+        if (tail_valid[port] && (tail_slot[port] == hit_tail[lane])) begin
+          tail_leaving[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Resolve lane 0
+  assign chain = alloc_valid[0] && alloc_ordered[0] && alloc_ordered[1] && (key[0] == key[1]);
+
+  always_comb begin
+    logic [NumOrderWays-1:0] vacant_second;
+
+    found[0] = hit[0] || (vacant[0] != '0);
+    opens = !hit[0];
+    alloc_way[0] = hit[0] ? hit_way[0] : first_way(vacant[0]);
+    alloc_head[0] = !hit[0] || tail_leaving[0];
+    link_valid[0] = hit[0] && !tail_leaving[0];
+    link_slot[0] = hit_tail[0];
+
+    // Resolve lane 1, chained behind lane 0 on an equal key
+    vacant_second = vacant[1];
+    if (alloc_valid[0] && alloc_ordered[0] && opens && (set[0] == set[1])) begin
+      vacant_second[alloc_way[0]] = 1'b0;
+    end
+    if (chain) begin
+      found[1] = found[0];
+      alloc_way[1] = alloc_way[0];
+      alloc_head[1] = 1'b0;
+      link_valid[1] = 1'b1;
+      link_slot[1] = alloc_slot[0];
+    end else begin
+      found[1] = hit[1] || (vacant_second != '0);
+      alloc_way[1] = hit[1] ? hit_way[1] : first_way(vacant_second);
+      alloc_head[1] = !hit[1] || tail_leaving[1];
+      link_valid[1] = hit[1] && !tail_leaving[1];
+      link_slot[1] = hit_tail[1];
+    end
+
+    // Take allocations in order until one finds no way
+    alloc_taken[0] = alloc_valid[0] && (!alloc_ordered[0] || found[0]);
+    alloc_taken[1] = alloc_valid[1] && (!alloc_valid[0] || alloc_taken[0])
+        && (!alloc_ordered[1] || found[1]);
+    for (int lane = 0; lane < 2; lane++) begin
+      if (!alloc_taken[lane] || !alloc_ordered[lane]) begin
+        alloc_head[lane] = !alloc_ordered[lane];
+        link_valid[lane] = 1'b0;
+      end
+    end
+  end
+
+  // Keep a list whose tail leaves while an append lands on it
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      keep_list[port] = 1'b0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (alloc_taken[lane] && alloc_ordered[lane] && hit[lane] && !(lane == 1 && chain)
+            && (hit_tail[lane] == tail_slot[port])) begin
+          keep_list[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Update ways
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      tail_set[port] = set_of(tail_source[port], tail_stream[port]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      way_valid <= '0;
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        if (tail_valid[port] && !keep_list[port]) begin
+          way_valid[tail_set[port]][tail_way[port]] <= 1'b0;
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (alloc_taken[lane] && alloc_ordered[lane]) begin
+          way_valid[set[lane]][alloc_way[lane]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (alloc_taken[lane] && alloc_ordered[lane]) begin
+        way_key[set[lane]][alloc_way[lane]]  <= key[lane];
+        way_tail[set[lane]][alloc_way[lane]] <= alloc_slot[lane];
+      end
+    end
+  end
+
+endmodule

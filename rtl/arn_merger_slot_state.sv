@@ -1,0 +1,158 @@
+// Slot state and eligibility
+
+module arn_merger_slot_state
+  import arn_pkg::*;
+#(
+    parameter int unsigned NumTags = NUM_TAGS,
+    parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS,
+    localparam int unsigned TagW = $clog2(NumTags),
+    localparam int unsigned NumSlots = NumTags + NumFaultSlots,
+    localparam int unsigned SlotW = $clog2(NumSlots)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Allocations taken this cycle
+    input logic [1:0] alloc_valid,
+    input logic [1:0][SlotW-1:0] alloc_slot,
+    input logic [1:0] alloc_head,
+
+    // Appends behind an existing slot
+    input logic [1:0] link_valid,
+    input logic [1:0][SlotW-1:0] link_slot,
+
+    // Completed tags
+    input logic [1:0] done_valid,
+    input logic [1:0][TagW-1:0] done_tag,
+    input status_e [1:0] done_status,
+    input reason_e [1:0] done_reason,
+
+    // Successors of emitted slots
+    input logic [1:0] handoff_valid,
+    input logic [1:0][SlotW-1:0] handoff_slot,
+
+    // Emission stage
+    input logic [1:0] emit_valid,
+    input logic [1:0][SlotW-1:0] emit_slot,
+    output logic [1:0] emit_linked,
+    output status_e [1:0] emit_status,
+    output reason_e [1:0] emit_reason,
+
+    // Slots that became eligible
+    output logic [1:0] alloc_eligible,
+    output logic [1:0] done_eligible,
+    output logic [1:0][SlotW-1:0] done_eligible_slot,
+    output logic [1:0] handoff_eligible,
+    output logic [1:0][SlotW-1:0] handoff_eligible_slot
+);
+
+  logic [NumTags-1:0] tag_head;
+  logic [NumTags-1:0] tag_done;
+  logic [NumSlots-1:0] linked;
+  status_e tag_status[NumTags];
+  reason_e tag_reason[NumTags];
+
+  function automatic logic is_tag(logic [SlotW-1:0] slot);
+    return slot < SlotW'(NumTags);
+  endfunction
+
+  // Tag done already or completing in this cycle
+  function automatic logic finished(logic [TagW-1:0] tag);
+    logic result;
+    result = tag_done[tag];
+    for (int lane = 0; lane < 2; lane++) begin
+      if (done_valid[lane] && (done_tag[lane] == tag)) begin
+        result = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  // Done tags at the head of their list
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      done_eligible[lane] = done_valid[lane] && tag_head[done_tag[lane]];
+      done_eligible_slot[lane] = SlotW'(done_tag[lane]);
+    end
+  end
+
+  // Faults at the head of their list, and tags whose done came while the allocation was held
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      alloc_eligible[lane] = alloc_valid[lane] && alloc_head[lane] &&
+          (!is_tag(alloc_slot[lane]) || finished(alloc_slot[lane][TagW-1:0]));
+    end
+  end
+
+  // Successors that are already done
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      handoff_eligible[port] = handoff_valid[port] &&
+          (!is_tag(handoff_slot[port]) || finished(handoff_slot[port][TagW-1:0]));
+      handoff_eligible_slot[port] = handoff_slot[port];
+    end
+  end
+
+  // Head and done bits of tags, cleared on emission because a done can overtake a held allocation
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_head <= '0;
+      tag_done <= '0;
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        if (emit_valid[port] && is_tag(emit_slot[port])) begin
+          tag_head[emit_slot[port][TagW-1:0]] <= 1'b0;
+          tag_done[emit_slot[port][TagW-1:0]] <= 1'b0;
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (alloc_valid[lane] && is_tag(alloc_slot[lane])) begin
+          tag_head[alloc_slot[lane][TagW-1:0]] <= alloc_head[lane];
+        end
+        if (done_valid[lane]) begin
+          tag_done[done_tag[lane]] <= 1'b1;
+        end
+        if (handoff_valid[lane] && is_tag(handoff_slot[lane])) begin
+          tag_head[handoff_slot[lane][TagW-1:0]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Successor present, set after the clear of a chained pair
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      linked <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (alloc_valid[lane]) begin
+          linked[alloc_slot[lane]] <= 1'b0;
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (link_valid[lane]) begin
+          linked[link_slot[lane]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Final status of tags
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (done_valid[lane]) begin
+        tag_status[done_tag[lane]] <= done_status[lane];
+        tag_reason[done_tag[lane]] <= done_reason[lane];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      emit_linked[port] = linked[emit_slot[port]];
+      emit_status[port] = tag_status[emit_slot[port][TagW-1:0]];
+      emit_reason[port] = tag_reason[emit_slot[port][TagW-1:0]];
+    end
+  end
+
+endmodule

@@ -1,0 +1,419 @@
+// Response merger
+
+module arn_rsp_merger
+  import arn_pkg::*;
+#(
+    parameter int unsigned NumTags = NUM_TAGS,
+    parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS,
+    parameter int unsigned NumReadLines = NUM_READ_LINES,
+    parameter int unsigned NumOrderSets = NUM_ORDER_SETS,
+    parameter int unsigned NumOrderWays = NUM_ORDER_WAYS,
+    localparam int unsigned TagW = $clog2(NumTags),
+    localparam int unsigned FaultW = $clog2(NumFaultSlots),
+    localparam int unsigned LineIdxW = $clog2(NumReadLines)
+) (
+    input logic clk,
+    input logic rst_n,
+    arn_alloc_if.sink alloc,
+    arn_done_if.sink done,
+    arn_retire_if.source retire,
+    arn_epoch_if.retire epoch_uncount,
+    arn_flit_if.source link_tx
+);
+
+  localparam int unsigned IndexW = (TagW > FaultW) ? TagW : FaultW;
+  localparam int unsigned NumSlots = NumTags + NumFaultSlots;
+  localparam int unsigned SlotW = $clog2(NumSlots);
+  localparam int unsigned WayW = (NumOrderWays > 1) ? $clog2(NumOrderWays) : 1;
+  localparam int unsigned NumQueues = 3;
+  localparam int unsigned ResponseLaneDepth = 4;
+  localparam int unsigned RoomW = $clog2(SLOTS_PER_FLIT * ResponseLaneDepth + 1);
+
+  typedef struct packed {
+    logic fault;
+    logic [IndexW-1:0] index;
+    logic ordered;
+    logic [SRC_W-1:0] source;
+    logic [STREAM_W-1:0] stream;
+    logic [RTAG_W-1:0] rtag;
+    opcode_e opcode;
+    status_e status;
+    reason_e reason;
+    logic [DCOUNT_W-1:0] dcount;
+    logic [EPOCH_W-1:0] epoch;
+    logic [MAX_LINES-1:0][LineIdxW-1:0] line;
+  } request_t;
+
+  typedef struct packed {
+    logic ordered;
+    logic [WayW-1:0] way;
+    logic [SRC_W-1:0] source;
+    logic [STREAM_W-1:0] stream;
+    logic [RTAG_W-1:0] rtag;
+    opcode_e opcode;
+    status_e status;
+    reason_e reason;
+    logic [DCOUNT_W-1:0] dcount;
+    logic [EPOCH_W-1:0] epoch;
+    logic [MAX_LINES-1:0][LineIdxW-1:0] line;
+  } context_t;
+
+  // Allocation intake
+  request_t [1:0] incoming;
+  request_t [1:0] held;
+  request_t [1:0] request;
+  logic [1:0] held_valid;
+  logic [1:0] request_valid;
+  logic [1:0][SlotW-1:0] request_slot;
+  logic [1:0] taken;
+  logic [1:0] list_head;
+  logic [1:0][WayW-1:0] list_way;
+  logic [1:0] link_valid;
+  logic [1:0][SlotW-1:0] link_slot;
+  logic [1:0] remaining;
+
+  // Eligible queues: allocations, done tags, successors
+  logic [NumQueues-1:0][1:0] queue_push;
+  logic [NumQueues-1:0][1:0][SlotW-1:0] queue_push_slot;
+  logic [NumQueues-1:0][1:0] pop_count;
+  logic [NumQueues-1:0][1:0] queue_valid;
+  logic [NumQueues-1:0][1:0][SlotW-1:0] queue_slot;
+  logic [1:0] first_queue;
+
+  // Pick stage
+  logic [1:0] budget;
+  logic [1:0] pick_valid;
+  logic [1:0][SlotW-1:0] pick_slot;
+  logic [1:0] forward_valid;
+  logic [1:0][SlotW-1:0] forward_slot;
+
+  // Emission stage
+  logic [1:0] emit_valid;
+  logic [1:0][SlotW-1:0] emit_slot;
+  logic [1:0] emit_forward_valid;
+  logic [1:0][SlotW-1:0] emit_forward_slot;
+  logic [1:0][$bits(context_t)-1:0] context_read;
+  logic [1:0][SlotW-1:0] next_read;
+  context_t [1:0] emit_context;
+  logic [1:0] emit_linked;
+  status_e [1:0] tag_status;
+  reason_e [1:0] tag_reason;
+  logic [1:0] tail_valid;
+  logic [1:0] handoff_valid;
+  logic [1:0][SlotW-1:0] handoff_slot;
+  rsp_hdr_t [1:0] emit_header;
+  logic [1:0][EPOCH_W-1:0] emit_epoch;
+  logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] emit_line;
+  logic [RoomW-1:0] room;
+
+  // Hold allocations that found no way until one frees
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      incoming[lane] = '{
+          fault: alloc.fault[lane],
+          index: alloc.index[lane],
+          ordered: alloc.ordered[lane],
+          source: alloc.source_id[lane],
+          stream: alloc.stream[lane],
+          rtag: alloc.rtag[lane],
+          opcode: alloc.opcode[lane],
+          status: alloc.status[lane],
+          reason: alloc.reason[lane],
+          dcount: alloc.dcount[lane],
+          epoch: alloc.epoch[lane],
+          line: alloc.line[lane]
+      };
+    end
+  end
+
+  assign request_valid = (held_valid != '0) ? held_valid : alloc.valid;
+  assign request = (held_valid != '0) ? held : incoming;
+  assign alloc.ready = rst_n && (held_valid == '0);
+  assign remaining = request_valid & ~taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= '0;
+    end else if (remaining == 2'b10) begin
+      held_valid <= 2'b01;
+    end else begin
+      held_valid <= remaining;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (remaining == 2'b10) begin
+      held[0] <= request[1];
+    end else begin
+      held <= request;
+    end
+  end
+
+  // Slot of each allocation
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      request_slot[lane] = request[lane].fault ?
+          SlotW'(NumTags) + SlotW'(request[lane].index[FaultW-1:0]) :
+          SlotW'(request[lane].index[TagW-1:0]);
+    end
+  end
+
+  // Append to order lists
+  arn_merger_order_table #(
+      .NumOrderSets(NumOrderSets),
+      .NumOrderWays(NumOrderWays),
+      .SlotW(SlotW)
+  ) order_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(request_valid),
+      .alloc_ordered({request[1].ordered, request[0].ordered}),
+      .alloc_source({request[1].source, request[0].source}),
+      .alloc_stream({request[1].stream, request[0].stream}),
+      .alloc_slot(request_slot),
+      .alloc_taken(taken),
+      .alloc_head(list_head),
+      .alloc_way(list_way),
+      .link_valid(link_valid),
+      .link_slot(link_slot),
+      .tail_valid(tail_valid),
+      .tail_slot(emit_slot),
+      .tail_source({emit_context[1].source, emit_context[0].source}),
+      .tail_stream({emit_context[1].stream, emit_context[0].stream}),
+      .tail_way({emit_context[1].way, emit_context[0].way})
+  );
+
+  // Store context and next pointers
+  context_t [1:0] context_write;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      context_write[lane] = '{
+          ordered: request[lane].ordered,
+          way: list_way[lane],
+          source: request[lane].source,
+          stream: request[lane].stream,
+          rtag: request[lane].rtag,
+          opcode: request[lane].opcode,
+          status: request[lane].status,
+          reason: request[lane].reason,
+          dcount: request[lane].dcount,
+          epoch: request[lane].epoch,
+          line: request[lane].line
+      };
+    end
+  end
+
+  arn_merger_slot_ram #(
+      .Width($bits(context_t)),
+      .Depth(NumSlots)
+  ) context_ram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_enable(taken),
+      .write_addr(request_slot),
+      .write_data(context_write),
+      .read_enable(pick_valid),
+      .read_addr(pick_slot),
+      .read_data(context_read)
+  );
+
+  arn_merger_slot_ram #(
+      .Width(SlotW),
+      .Depth(NumSlots)
+  ) next_ram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_enable(link_valid),
+      .write_addr(link_slot),
+      .write_data(request_slot),
+      .read_enable(pick_valid),
+      .read_addr(pick_slot),
+      .read_data(next_read)
+  );
+
+  // Track head, done and successor bits
+  logic [1:0] alloc_eligible;
+  logic [1:0] done_eligible;
+  logic [1:0][SlotW-1:0] done_eligible_slot;
+  logic [1:0] handoff_eligible;
+  logic [1:0][SlotW-1:0] handoff_eligible_slot;
+
+  arn_merger_slot_state #(
+      .NumTags(NumTags),
+      .NumFaultSlots(NumFaultSlots)
+  ) slot_state (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(taken),
+      .alloc_slot(request_slot),
+      .alloc_head(list_head),
+      .link_valid(link_valid),
+      .link_slot(link_slot),
+      .done_valid(done.valid),
+      .done_tag(done.tag),
+      .done_status(done.status),
+      .done_reason(done.reason),
+      .handoff_valid(handoff_valid),
+      .handoff_slot(handoff_slot),
+      .emit_valid(emit_valid),
+      .emit_slot(emit_slot),
+      .emit_linked(emit_linked),
+      .emit_status(tag_status),
+      .emit_reason(tag_reason),
+      .alloc_eligible(alloc_eligible),
+      .done_eligible(done_eligible),
+      .done_eligible_slot(done_eligible_slot),
+      .handoff_eligible(handoff_eligible),
+      .handoff_eligible_slot(handoff_eligible_slot)
+  );
+
+  // Queue eligible slots
+  always_comb begin
+    queue_push[0] = alloc_eligible;
+    queue_push_slot[0] = request_slot;
+    queue_push[1] = done_eligible;
+    queue_push_slot[1] = done_eligible_slot;
+    queue_push[2] = handoff_eligible;
+    queue_push_slot[2] = handoff_eligible_slot;
+  end
+
+  for (genvar queue = 0; queue < NumQueues; queue++) begin : g_queue
+    localparam int unsigned QueueDepth = (queue == 1) ? NumTags : NumSlots;
+
+    arn_merger_event_queue #(
+        .SlotW(SlotW),
+        .Depth(QueueDepth)
+    ) event_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push(queue_push[queue]),
+        .push_slot(queue_push_slot[queue]),
+        .pop_count(pop_count[queue]),
+        .head_valid(queue_valid[queue]),
+        .head_slot(queue_slot[queue])
+    );
+  end
+
+  // Pick up to two eligible slots, rotating the first queue
+  always_comb begin
+    logic [RoomW:0] free_entries;
+    free_entries = (RoomW + 1)'(room) - (RoomW + 1)'(emit_valid[0]) - (RoomW + 1)'(emit_valid[1]);
+    budget = (free_entries >= (RoomW + 1)'(2)) ? 2'd2 : 2'(free_entries);
+  end
+
+  always_comb begin
+    logic [1:0] picked;
+    pick_valid = '0;
+    pick_slot = '0;
+    pop_count = '0;
+    picked = '0;
+    for (int step = 0; step < NumQueues; step++) begin
+      int queue;
+      queue = int'(first_queue) + step;
+      if (queue >= NumQueues) begin
+        queue = queue - NumQueues;
+      end
+      for (int entry = 0; entry < 2; entry++) begin
+        if (picked < budget && queue_valid[queue][entry] && pop_count[queue] == 2'(entry)) begin
+          pick_valid[picked[0]] = 1'b1;
+          pick_slot[picked[0]] = queue_slot[queue][entry];
+          pop_count[queue] = pop_count[queue] + 1'b1;
+          picked = picked + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_queue <= '0;
+    end else begin
+      first_queue <= (first_queue == 2'(NumQueues - 1)) ? '0 : first_queue + 1'b1;
+    end
+  end
+
+  // Forward a next pointer written in the pick cycle
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      forward_valid[port] = 1'b0;
+      forward_slot[port]  = '0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (link_valid[lane] && (link_slot[lane] == pick_slot[port])) begin
+          forward_valid[port] = 1'b1;
+          forward_slot[port]  = request_slot[lane];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      emit_valid <= '0;
+    end else begin
+      emit_valid <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    emit_slot <= pick_slot;
+    emit_forward_valid <= forward_valid;
+    emit_forward_slot <= forward_slot;
+  end
+
+  // Emit: free the list at its tail, otherwise pass the head on
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      logic ordered;
+      emit_context[port] = context_t'(context_read[port]);
+      ordered = emit_valid[port] && emit_context[port].ordered;
+      tail_valid[port] = ordered && !emit_linked[port];
+      handoff_valid[port] = ordered && emit_linked[port];
+      handoff_slot[port] = emit_forward_valid[port] ? emit_forward_slot[port] : next_read[port];
+    end
+  end
+
+  // Build response headers
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      logic is_tag;
+      is_tag = emit_slot[port] < SlotW'(NumTags);
+      emit_header[port] = '{
+          reserved: '0,
+          stream: emit_context[port].stream,
+          source: emit_context[port].source,
+          rtag: emit_context[port].rtag,
+          dcount: emit_context[port].dcount,
+          reason: is_tag ? tag_reason[port] : emit_context[port].reason,
+          status: is_tag ? tag_status[port] : emit_context[port].status,
+          opcode: emit_context[port].opcode
+      };
+      emit_epoch[port] = emit_context[port].epoch;
+      emit_line[port] = emit_context[port].line;
+    end
+  end
+
+  // Pack flits and retire
+  arn_merger_flit_packer #(
+      .QueueLaneDepth(ResponseLaneDepth),
+      .NumTags(NumTags),
+      .NumFaultSlots(NumFaultSlots),
+      .NumReadLines(NumReadLines)
+  ) flit_packer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(emit_valid),
+      .push_header(emit_header),
+      .push_slot(emit_slot),
+      .push_epoch(emit_epoch),
+      .push_line(emit_line),
+      .room(room),
+      .data_valid(done.data_valid),
+      .data_line(done.data_line),
+      .data(done.data),
+      .link_tx(link_tx),
+      .retire(retire),
+      .epoch_uncount(epoch_uncount)
+  );
+
+endmodule

@@ -1,0 +1,118 @@
+// Response merger checker
+
+module arn_rsp_merger_checker
+  import arn_pkg::*;
+#(
+    parameter int unsigned NumTags = NUM_TAGS,
+    parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS,
+    localparam int unsigned TagW = $clog2(NumTags),
+    parameter int unsigned RoomW = 5,
+    localparam int unsigned SlotW = $clog2(NumTags + NumFaultSlots)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] alloc_valid,
+    input logic alloc_ready,
+    input logic [1:0] done_valid,
+    input logic [1:0][TagW-1:0] done_tag,
+    input logic tx_valid,
+    input logic tx_ready,
+    input logic [FLIT_W-1:0] tx_flit,
+    input logic [1:0] retire_tag_valid,
+    input logic [1:0] retire_fault_valid,
+    input logic retire_line_valid,
+    input logic [1:0] uncount_valid,
+    input logic [1:0] held_valid,
+    input logic [1:0] taken,
+    input logic [1:0][SlotW-1:0] request_slot,
+    input logic [1:0] pick_valid,
+    input logic [1:0] emit_valid,
+    input logic [RoomW-1:0] room
+);
+
+  // Allocation handshake
+  assert property (@(posedge clk) disable iff (!rst_n) (alloc_valid != '0) |-> alloc_ready)
+  else $error("arn_rsp_merger: allocation while not ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[1] |-> alloc_valid[0])
+  else $error("arn_rsp_merger: allocation lane 1 without lane 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (held_valid != '0) |-> !alloc_ready)
+  else $error("arn_rsp_merger: ready while an allocation is held");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (taken == 2'b11) |-> (request_slot[0] != request_slot[1]))
+  else $error("arn_rsp_merger: two allocations of one slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n) taken[1] |-> taken[0])
+  else $error("arn_rsp_merger: allocation taken out of order");
+
+  // Done events
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (done_valid == 2'b11) |-> (done_tag[0] != done_tag[1]))
+  else $error("arn_rsp_merger: one tag done twice in a cycle");
+
+  // Link handshake
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tx_valid && !tx_ready) |=> (tx_valid && $stable(
+      tx_flit
+  )))
+  else $error("arn_rsp_merger: response flit changed while stalled");
+
+  assert property (@(posedge clk) !rst_n |=> !tx_valid)
+  else $error("arn_rsp_merger: response flit valid after reset");
+
+  // Retirement
+  for (genvar lane = 0; lane < 2; lane++) begin : g_retire
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(retire_tag_valid[lane] && retire_fault_valid[lane]))
+    else $error("arn_rsp_merger: tag and fault retired on one lane");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        uncount_valid[lane] == (retire_tag_valid[lane] || retire_fault_valid[lane]))
+    else $error("arn_rsp_merger: epoch uncount without retirement");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) uncount_valid[1] |-> uncount_valid[0])
+  else $error("arn_rsp_merger: retirement lane 1 without lane 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n) retire_line_valid |-> (tx_valid && tx_ready))
+  else $error("arn_rsp_merger: line retired without a flit handshake");
+
+  // Emission never outruns the response queue
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (RoomW + 2)'(pick_valid[0]) + (RoomW + 2)'(pick_valid[1])
+      + (RoomW + 2)'(emit_valid[0]) + (RoomW + 2)'(emit_valid[1])
+      <= (RoomW + 2)'(room))
+  else $error("arn_rsp_merger: emission past the response queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid[1] |-> pick_valid[0])
+  else $error("arn_rsp_merger: pick lane 1 without lane 0");
+
+endmodule
+
+bind arn_rsp_merger arn_rsp_merger_checker #(
+    .NumTags(NumTags),
+    .NumFaultSlots(NumFaultSlots),
+    .RoomW(RoomW)
+) checker_inst (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc_valid(alloc.valid),
+    .alloc_ready(alloc.ready),
+    .done_valid(done.valid),
+    .done_tag(done.tag),
+    .tx_valid(link_tx.valid),
+    .tx_ready(link_tx.ready),
+    .tx_flit(link_tx.flit),
+    .retire_tag_valid(retire.tag_valid),
+    .retire_fault_valid(retire.fault_valid),
+    .retire_line_valid(retire.line_valid),
+    .uncount_valid(epoch_uncount.uncount_valid),
+    .held_valid(held_valid),
+    .taken(taken),
+    .request_slot(request_slot),
+    .pick_valid(pick_valid),
+    .emit_valid(emit_valid),
+    .room(room)
+);
