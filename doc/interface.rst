@@ -1065,8 +1065,9 @@ earlier commit is still draining.
 
 Each port counts its outstanding requests per epoch. A header (permitted,
 denied or malformed) is counted in its compare cycle under the epoch it was
-compared with, and uncounted in the cycle its response header leaves on
-``tx_flit``.
+compared with, and uncounted once its response header has left on
+``tx_flit``. A response flit can carry four headers while a port uncounts two
+per cycle, so the uncount can follow the header by up to 16 cycles.
 
 A COMMIT whose next epoch (current + 1 modulo 4) still has requests counted on
 any port is refused. The access completes with PSLVERR high, and neither bank,
@@ -1086,13 +1087,13 @@ The status seen by software is as follows:
   epoch other than the current one is zero on every port. A W1C clear after
   that leaves it clear until the next COMMIT drains.
 
-PENDING, COMMIT_DONE and the COMMIT refusal follow the counts with a lag of at
-most 8 cycles. Neither PENDING nor COMMIT_DONE shows an epoch as drained before
-the cycle after its last response header leaves, and COMMIT_DONE is set no
-later than 8 cycles after it (8 cycles after the access cycle when nothing of
-an older epoch is outstanding). A COMMIT must be refused while a request of the
-next epoch is outstanding, may be refused within 8 cycles after the last such
-response left, and must be accepted otherwise.
+PENDING, COMMIT_DONE and the COMMIT refusal follow the responses with a lag of
+at most 24 cycles. Neither PENDING nor COMMIT_DONE shows an epoch as drained
+before the cycle after its last response header leaves, and COMMIT_DONE is set
+no later than 24 cycles after it (8 cycles after the access cycle when nothing
+of an older epoch is outstanding). A COMMIT must be refused while a request of
+the next epoch is outstanding, may be refused within 24 cycles after the last
+such response left, and must be accepted otherwise.
 
 Reset
 =====
