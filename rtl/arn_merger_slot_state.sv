@@ -60,8 +60,8 @@ module arn_merger_slot_state
   function automatic logic finished(logic [TagW-1:0] tag);
     logic result;
     result = tag_done[tag];
-    for (int lane = 0; lane < 2; lane++) begin
-      if (done_valid[lane] && (done_tag[lane] == tag)) begin
+    for (int done_lane = 0; done_lane < 2; done_lane++) begin
+      if (done_valid[done_lane] && (done_tag[done_lane] == tag)) begin
         result = 1'b1;
       end
     end
