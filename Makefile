@@ -50,7 +50,8 @@ elab:
 # Unit testbenches
 unit: $(addprefix unit-,$(UNITS))
 
-$(BUILD)/unit-%/sim: $(wildcard rtl/*.sv) dv/unit/%/tb.f $(wildcard dv/unit/%/*.sv dv/unit/%/*.svh)
+.SECONDEXPANSION:
+$(BUILD)/unit-%/sim: $(wildcard rtl/*.sv) dv/unit/%/tb.f $$(wildcard dv/unit/$$*/*.sv dv/unit/$$*/*.svh)
 	@mkdir -p $(BUILD)/unit-$*
 	$(VERILATOR_SIM) -Mdir $(BUILD)/unit-$* -o sim -f dv/unit/$*/tb.f > $(BUILD)/unit-$*/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/unit-$*/build.log; exit 1)
