@@ -113,7 +113,10 @@ module arn_firewall
   assign pready = apb.pready;
   assign pslverr = apb.pslverr;
 
-  arn_regs regs (
+  arn_regs #(
+      .NumRegions(NumRegions),
+      .NumPorts(NumPorts)
+  ) regs (
       .clk(clk),
       .rst_n(rst_n),
       .apb(apb),

@@ -1,0 +1,96 @@
+// Range matcher checker
+
+module arn_range_matcher_checker
+  import arn_pkg::*;
+#(
+    parameter int unsigned NumRegions = NUM_REGIONS
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] req_valid,
+    input req_t [1:0] req,
+    input logic [EPOCH_W-1:0] table_epoch,
+    input logic [1:0] count_valid,
+    input logic [EPOCH_W-1:0] count_epoch,
+    input logic [1:0] dec_valid,
+    input dec_t [1:0] dec
+);
+
+  localparam int unsigned Latency = 3;
+
+  // Lane order
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid[1] |-> req_valid[0])
+  else $error("arn_range_matcher: request on lane 1 without lane 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid[1] |-> dec_valid[0])
+  else $error("arn_range_matcher: decision on lane 1 without lane 0");
+
+  // Epoch counting in the compare cycle
+  assert property (@(posedge clk) disable iff (!rst_n) count_valid == req_valid)
+  else $error("arn_range_matcher: count_valid differs from the compared requests");
+
+  assert property (@(posedge clk) disable iff (!rst_n) |count_valid |-> count_epoch == table_epoch)
+  else $error("arn_range_matcher: counted epoch differs from the table epoch");
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    // Fixed latency and carried fields
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[lane] |-> ##Latency dec_valid[lane])
+    else $error("arn_range_matcher: lane %0d decision missing", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[lane] |-> ##Latency dec[lane].req == $past(
+        req[lane], Latency
+    ))
+    else $error("arn_range_matcher: lane %0d request fields changed", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[lane] |-> ##Latency dec[lane].epoch == $past(
+        table_epoch, Latency
+    ))
+    else $error("arn_range_matcher: lane %0d decision epoch differs from the compare cycle", lane);
+
+    // Reason and region consistency
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_valid[lane] && dec[lane].permit |-> dec[lane].reason == RSN_NONE
+        && dec[lane].region_hit)
+    else $error("arn_range_matcher: lane %0d permit without a region", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_valid[lane] && !dec[lane].permit |-> dec[lane].reason != RSN_NONE)
+    else $error("arn_range_matcher: lane %0d denial without a reason", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_valid[lane] && dec[lane].req.malformed != RSN_NONE |-> !dec[lane].permit
+        && dec[lane].reason == dec[lane].req.malformed && !dec[lane].region_hit)
+    else $error("arn_range_matcher: lane %0d malformed reason lost", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_valid[lane] && dec[lane].reason inside {RSN_STRADDLE, RSN_PERMISSION}
+        |-> dec[lane].region_hit)
+    else $error("arn_range_matcher: lane %0d region denial without a region", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_valid[lane] && !dec[lane].region_hit |-> dec[lane].region == '0)
+    else $error("arn_range_matcher: lane %0d region set without a hit", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_valid[lane] && dec[lane].region_hit |-> int'(dec[lane].region) < NumRegions)
+    else $error("arn_range_matcher: lane %0d region out of range", lane);
+  end
+
+endmodule
+
+bind arn_range_matcher arn_range_matcher_checker #(
+    .NumRegions(NumRegions)
+) checker_inst (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req_valid(req_in.valid),
+    .req(req_in.req),
+    .table_epoch(table_in.epoch),
+    .count_valid(epoch_count.count_valid),
+    .count_epoch(epoch_count.count_epoch),
+    .dec_valid(dec_out.valid),
+    .dec(dec_out.dec)
+);

@@ -1,0 +1,309 @@
+// Shared region table
+
+module arn_region_table
+  import arn_pkg::*;
+#(
+    parameter int unsigned NumRegions = NUM_REGIONS,
+    parameter int unsigned NumPorts   = NUM_PORTS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    arn_cfg_if.completer cfg,
+    arn_table_if.table_side table_out,
+
+    input logic [NumPorts-1:0][NUM_EPOCHS-1:0] epoch_busy,
+    output logic commit_accepted,
+    output logic commit_drained
+);
+
+  localparam int unsigned RegionSelW = (NumRegions > 1) ? $clog2(NumRegions) : 1;
+  localparam int unsigned PortSelW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+
+  // Register map
+  localparam logic [APB_ADDR_W-1:0] CommitAddr = 16'h0100;
+  localparam logic [APB_ADDR_W-1:0] TableStatusAddr = 16'h0104;
+  localparam logic [APB_ADDR_W-1:0] IdentBase = 16'h0400;
+  localparam int unsigned IdentStrideW = 6;
+  localparam logic [APB_ADDR_W-1:0] RegionBase = 16'h1000;
+  localparam int unsigned RegionStrideW = 5;
+  localparam int unsigned WordOffsetW = 2;
+  localparam int unsigned RegionWordW = RegionStrideW - WordOffsetW;
+  localparam int unsigned IdentWordW = IdentStrideW - WordOffsetW;
+  localparam int unsigned MaskWords = NUM_PARTITIONS / APB_DATA_W;
+  localparam int unsigned MaskSelW = $clog2(MaskWords);
+  localparam int unsigned BusySettleCycles = 2;
+  localparam int unsigned SettleW = $clog2(BusySettleCycles + 1);
+
+  // Words of one region
+  typedef enum logic [RegionWordW-1:0] {
+    REGION_BASE_LO  = 3'd0,
+    REGION_BASE_HI  = 3'd1,
+    REGION_LIMIT_LO = 3'd2,
+    REGION_LIMIT_HI = 3'd3,
+    REGION_SOURCE   = 3'd4,
+    REGION_ATTR     = 3'd5
+  } region_word_e;
+
+  // Words of one port identity, the partition mask words in the upper half
+  localparam logic [IdentWordW-1:0] IdentSourceWord = 4'd0;
+  localparam logic [IdentWordW-1:0] IdentMaskWord = 4'(MaskWords);
+
+  // Fields inside the register words
+  localparam int unsigned SourceLowLsb = 0;
+  localparam int unsigned SourceHighLsb = 16;
+  localparam int unsigned EnableBit = 0;
+  localparam int unsigned ReadBit = 1;
+  localparam int unsigned WriteBit = 2;
+  localparam int unsigned AtomicBit = 3;
+  localparam int unsigned PriorityLsb = 8;
+  localparam int unsigned PartitionLsb = 16;
+  localparam int unsigned PageHighW = PAGE_W - APB_DATA_W;
+
+  typedef struct packed {
+    logic [26:0] reserved_high;
+    logic pending;
+    logic [1:0] reserved_low;
+    logic [EPOCH_W-1:0] epoch;
+  } status_word_t;
+
+  localparam ident_t IdentReset = '{source_low: '0, source_high: '1, partition_mask: '1};
+
+  region_t [NumRegions-1:0] shadow_region;
+  region_t [NumRegions-1:0] active_region;
+  ident_t [NumPorts-1:0] shadow_ident;
+  ident_t [NumPorts-1:0] active_ident;
+  logic [EPOCH_W-1:0] epoch;
+  logic [EPOCH_W-1:0] next_epoch;
+  logic pending;
+  logic [SettleW-1:0] settle;
+
+  logic [APB_ADDR_W-1:0] word_addr;
+  logic region_window;
+  logic [RegionSelW-1:0] region_sel;
+  logic [RegionWordW-1:0] region_word_sel;
+  logic ident_window;
+  logic [PortSelW-1:0] port_sel;
+  logic [IdentWordW-1:0] ident_word_sel;
+  logic commit_request;
+  logic next_busy;
+  logic older_idle;
+  logic [APB_DATA_W-1:0] read_value;
+  logic [APB_DATA_W-1:0] write_word;
+  logic region_write;
+
+  function automatic logic [APB_DATA_W-1:0] apply_strobe(
+      logic [APB_DATA_W-1:0] current, logic [APB_DATA_W-1:0] data, logic [APB_STRB_W-1:0] strobe);
+    logic [APB_DATA_W-1:0] merged;
+    for (int b = 0; b < APB_STRB_W; b++) begin
+      merged[8*b+:8] = strobe[b] ? data[8*b+:8] : current[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] source_word(logic [SRC_W-1:0] low,
+                                                        logic [SRC_W-1:0] high);
+    logic [APB_DATA_W-1:0] word;
+    word = '0;
+    word[SourceLowLsb+:SRC_W] = low;
+    word[SourceHighLsb+:SRC_W] = high;
+    return word;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] region_word(region_t region,
+                                                        logic [RegionWordW-1:0] word);
+    logic [APB_DATA_W-1:0] value;
+    value = '0;
+    case (word)
+      REGION_BASE_LO: value = region.base_page[APB_DATA_W-1:0];
+      REGION_BASE_HI: value[PageHighW-1:0] = region.base_page[PAGE_W-1:APB_DATA_W];
+      REGION_LIMIT_LO: value = region.limit_page[APB_DATA_W-1:0];
+      REGION_LIMIT_HI: value[PageHighW-1:0] = region.limit_page[PAGE_W-1:APB_DATA_W];
+      REGION_SOURCE: value = source_word(region.source_low, region.source_high);
+      REGION_ATTR: begin
+        value[EnableBit] = region.enable;
+        value[ReadBit] = region.perm_read;
+        value[WriteBit] = region.perm_write;
+        value[AtomicBit] = region.perm_atomic;
+        value[PriorityLsb+:PRIORITY_W] = region.priority_level;
+        value[PartitionLsb+:PART_W] = region.partition;
+      end
+      default: ;
+    endcase
+    return value;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] ident_word(ident_t ident, logic [IdentWordW-1:0] word);
+    if (word == IdentSourceWord) begin
+      return source_word(ident.source_low, ident.source_high);
+    end else if (word >= IdentMaskWord) begin
+      return ident.partition_mask[APB_DATA_W*word[MaskSelW-1:0]+:APB_DATA_W];
+    end
+    return '0;
+  endfunction
+
+  function automatic ident_t ident_update(ident_t ident, logic [IdentWordW-1:0] word,
+                                          logic [APB_DATA_W-1:0] value);
+    ident_t updated;
+    updated = ident;
+    if (word == IdentSourceWord) begin
+      updated.source_low  = value[SourceLowLsb+:SRC_W];
+      updated.source_high = value[SourceHighLsb+:SRC_W];
+    end else if (word >= IdentMaskWord) begin
+      updated.partition_mask[APB_DATA_W*word[MaskSelW-1:0]+:APB_DATA_W] = value;
+    end
+    return updated;
+  endfunction
+
+  // Decode the address windows
+  always_comb begin
+    word_addr = {cfg.addr[APB_ADDR_W-1:WordOffsetW], WordOffsetW'(0)};
+    region_window = (cfg.addr >= RegionBase)
+        && (cfg.addr < RegionBase + APB_ADDR_W'(NumRegions << RegionStrideW));
+    region_sel = RegionSelW'((cfg.addr - RegionBase) >> RegionStrideW);
+    region_word_sel = cfg.addr[WordOffsetW+:RegionWordW];
+    ident_window = (cfg.addr >= IdentBase)
+        && (cfg.addr < IdentBase + APB_ADDR_W'(NumPorts << IdentStrideW));
+    port_sel = PortSelW'((cfg.addr - IdentBase) >> IdentStrideW);
+    ident_word_sel = cfg.addr[WordOffsetW+:IdentWordW];
+  end
+
+  // Merge the written bytes into the addressed word
+  assign write_word   = apply_strobe(read_value, cfg.wdata, cfg.wstrb);
+  assign region_write = cfg.write && region_window;
+
+  // Write the shadow bank
+  for (genvar r = 0; r < NumRegions; r++) begin : g_shadow_region
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        shadow_region[r] <= '0;
+      end else if (region_write && region_sel == RegionSelW'(r)) begin
+        case (region_word_sel)
+          REGION_BASE_LO: shadow_region[r].base_page[APB_DATA_W-1:0] <= write_word;
+          REGION_BASE_HI:
+          shadow_region[r].base_page[PAGE_W-1:APB_DATA_W] <= write_word[PageHighW-1:0];
+          REGION_LIMIT_LO: shadow_region[r].limit_page[APB_DATA_W-1:0] <= write_word;
+          REGION_LIMIT_HI:
+          shadow_region[r].limit_page[PAGE_W-1:APB_DATA_W] <= write_word[PageHighW-1:0];
+          REGION_SOURCE: begin
+            shadow_region[r].source_low  <= write_word[SourceLowLsb+:SRC_W];
+            shadow_region[r].source_high <= write_word[SourceHighLsb+:SRC_W];
+          end
+          REGION_ATTR: begin
+            shadow_region[r].enable <= write_word[EnableBit];
+            shadow_region[r].perm_read <= write_word[ReadBit];
+            shadow_region[r].perm_write <= write_word[WriteBit];
+            shadow_region[r].perm_atomic <= write_word[AtomicBit];
+            shadow_region[r].priority_level <= write_word[PriorityLsb+:PRIORITY_W];
+            shadow_region[r].partition <= write_word[PartitionLsb+:PART_W];
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_shadow_ident
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        shadow_ident[p] <= IdentReset;
+      end else if (cfg.write && ident_window && port_sel == PortSelW'(p)) begin
+        shadow_ident[p] <= ident_update(shadow_ident[p], ident_word_sel, write_word);
+      end
+    end
+  end
+
+  // Accept or refuse a commit
+  always_comb begin
+    next_epoch = epoch + 1'b1;
+    next_busy  = 1'b0;
+    older_idle = 1'b1;
+    for (int p = 0; p < NumPorts; p++) begin
+      next_busy |= epoch_busy[p][next_epoch];
+      for (int e = 0; e < NUM_EPOCHS; e++) begin
+        if (EPOCH_W'(e) != epoch && epoch_busy[p][e]) begin
+          older_idle = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign commit_request = cfg.write && word_addr == CommitAddr && cfg.wdata[0];
+  assign commit_accepted = commit_request && !next_busy;
+  assign cfg.error = commit_request && next_busy;
+
+  // Load the active bank
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NumRegions; r++) begin
+        active_region[r] <= '0;
+      end
+      active_ident <= {NumPorts{IdentReset}};
+      epoch <= '0;
+    end else if (commit_accepted) begin
+      active_region <= shadow_region;
+      active_ident <= shadow_ident;
+      epoch <= next_epoch;
+    end
+  end
+
+  // Track the drain of older epochs
+
+  // The drain check waits two cycles after a commit, because a header compared in the
+  // commit cycle reaches the busy flags through the tracker's counter and busy registers.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+      settle  <= '0;
+    end else if (commit_accepted) begin
+      pending <= 1'b1;
+      settle  <= SettleW'(BusySettleCycles);
+    end else if (commit_drained) begin
+      pending <= 1'b0;
+    end else if (settle != '0) begin
+      settle <= settle - 1'b1;
+    end
+  end
+
+  assign commit_drained = pending && settle == '0 && older_idle;
+
+  // Delay the priorities for the resolve stages
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_out.priority_stage1 <= '0;
+      table_out.priority_stage2 <= '0;
+    end else begin
+      for (int r = 0; r < NumRegions; r++) begin
+        table_out.priority_stage1[r] <= active_region[r].priority_level;
+      end
+      table_out.priority_stage2 <= table_out.priority_stage1;
+    end
+  end
+
+  assign table_out.region = active_region;
+  assign table_out.ident  = active_ident;
+  assign table_out.epoch  = epoch;
+
+  // Read the shadow bank
+  always_comb begin
+    status_word_t status_word;
+    status_word = '0;
+    status_word.epoch = epoch;
+    status_word.pending = pending;
+    read_value = '0;
+    if (region_window) begin
+      read_value = region_word(shadow_region[region_sel], region_word_sel);
+    end else if (ident_window) begin
+      read_value = ident_word(shadow_ident[port_sel], ident_word_sel);
+    end else if (word_addr == TableStatusAddr) begin
+      read_value = status_word;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cfg.read) begin
+      cfg.rdata <= read_value;
+    end
+  end
+
+endmodule

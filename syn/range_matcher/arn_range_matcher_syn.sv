@@ -1,0 +1,67 @@
+// Range matcher synthesis wrapper
+
+module arn_range_matcher_syn
+  import arn_pkg::*;
+#(
+    parameter int unsigned PortIndex  = 0,
+    parameter int unsigned NumRegions = NUM_REGIONS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [1:0] req_valid,
+    input req_t [1:0] req,
+
+    input region_t [NumRegions-1:0] region,
+    input ident_t ident,
+    input logic [EPOCH_W-1:0] table_epoch,
+    input logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage1,
+    input logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage2,
+
+    output logic [1:0] count_valid,
+    output logic [EPOCH_W-1:0] count_epoch,
+
+    output logic [1:0] dec_valid,
+    output dec_t [1:0] dec
+);
+
+  arn_req_if request ();
+  arn_table_if #(.NumRegions(NumRegions)) table_bus ();
+  arn_epoch_if epoch ();
+  arn_dec_if decision ();
+
+  // Drive the table from the ports, with the one identity this port reads
+  assign request.valid = req_valid;
+  assign request.req = req;
+  assign table_bus.region = region;
+  assign table_bus.epoch = table_epoch;
+  assign table_bus.priority_stage1 = priority_stage1;
+  assign table_bus.priority_stage2 = priority_stage2;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ident
+    assign table_bus.ident[p] = (p == PortIndex) ? ident : '0;
+  end
+
+  arn_range_matcher #(
+      .PortIndex (PortIndex),
+      .NumRegions(NumRegions)
+  ) range_matcher (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_in(request),
+      .table_in(table_bus),
+      .epoch_count(epoch),
+      .dec_out(decision)
+  );
+
+  assign count_valid = epoch.count_valid;
+  assign count_epoch = epoch.count_epoch;
+  assign dec_valid = decision.valid;
+  assign dec = decision.dec;
+
+  assign epoch.uncount_valid = '0;
+  assign epoch.uncount_epoch = '0;
+  assign epoch.busy = '0;
+  assign decision.release_count = '0;
+
+endmodule
