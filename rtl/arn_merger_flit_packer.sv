@@ -250,7 +250,8 @@ module arn_merger_flit_packer
   );
 
   // Drive the link
-  assign link_tx.valid = out_valid;
+  // Gate with reset so no flit is offered in the first cycle of a reset
+  assign link_tx.valid = out_valid && rst_n;
 
   always_comb begin
     link_tx.flit = '0;
@@ -275,12 +276,12 @@ module arn_merger_flit_packer
   end
 
   // Free a line as its data flit leaves, also when a fabric error zeroed it
-  assign retire.line_valid = out_valid && link_tx.ready && (out_kind != OUT_HEADER)
+  assign retire.line_valid = link_tx.valid && link_tx.ready && (out_kind != OUT_HEADER)
       && out_owns_line;
   assign retire.line = out_line;
 
   // Retire slots of a leaving header flit, two per cycle, oldest queued first
-  assign header_leaving = out_valid && link_tx.ready && (out_kind == OUT_HEADER);
+  assign header_leaving = link_tx.valid && link_tx.ready && (out_kind == OUT_HEADER);
   assign retire_new = header_leaving ? flit_count : '0;
   assign retire_from_queue = (retire_head_count > MoveW'(2)) ? MoveW'(2) : retire_head_count;
 
