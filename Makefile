@@ -20,7 +20,7 @@ VERILATOR_SIM := verilator --binary --timing --assert -j $(JOBS) \
 	--x-assign unique --x-initial unique
 SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab unit top-run model clean
+.PHONY: all lint test elab unit top-run mutants model clean
 .PRECIOUS: $(BUILD)/unit-%/sim
 
 all: lint test elab
@@ -74,6 +74,10 @@ top-run: $(BUILD)/top/sim
 # Every unit and top-level test, known failures excepted
 test:
 	BUILD=$(BUILD) JOBS=$(JOBS) bash dv/run_tests.sh
+
+# One-line RTL faults against their tests
+mutants:
+	BUILD=$(BUILD) bash dv/mutants/run.sh
 
 # Protocol models, outside CI
 model:
