@@ -21,7 +21,7 @@ run_one() {
       failures+=("$name (unexpected pass)")
       failed=$((failed + 1))
     else
-      tail -n 1 "$log" | sed 's/^/   /'
+      grep -E "^[0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1 | sed "s/^/   /"
       passed=$((passed + 1))
     fi
   else

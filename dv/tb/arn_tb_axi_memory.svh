@@ -1,0 +1,280 @@
+// AXI5 subordinate memory model
+
+class arn_tb_axi_txn;
+  axi_addr_t addr;
+  w_beat_t beats[$];
+  int unsigned beat_index;
+  longint unsigned due;
+  bit [1:0] resp;
+  int unsigned error_beat;
+  bit is_atomic;
+  bit executed;
+  line_t atomic_old;
+endclass
+
+class arn_tb_axi_memory;
+  int unsigned port;
+  virtual arn_tb_axi_if vif;
+  arn_tb_scoreboard sb;
+
+  // Behaviour
+  int unsigned latency_min = 2;
+  int unsigned latency_mean = 20;
+  int unsigned ar_ready_percent = 100;
+  int unsigned aw_ready_percent = 100;
+  int unsigned w_ready_percent = 100;
+  int unsigned r_valid_percent = 100;
+  int unsigned b_valid_percent = 100;
+  int unsigned error_percent = 0;
+  bit hold_aw;
+  int unsigned extra_latency[longint unsigned];
+
+  line_t lines[longint unsigned];
+
+  // Transactions
+  arn_tb_axi_txn reads[$];
+  arn_tb_axi_txn writes_waiting[$];
+  arn_tb_axi_txn writes_done[$];
+  w_beat_t w_beats[$];
+  arn_tb_axi_txn r_current;
+  line_t last_rdata;
+  bit last_rlast;
+  arn_tb_axi_txn b_current;
+  bit arready_driven;
+  bit awready_driven;
+  bit wready_driven;
+  bit ar_was_valid;
+  bit aw_was_valid;
+  longint unsigned ar_valid_since;
+  longint unsigned aw_valid_since;
+
+  int unsigned ar_count;
+  int unsigned aw_count;
+  int unsigned w_count;
+
+  function new(int unsigned port, virtual arn_tb_axi_if vif, arn_tb_scoreboard sb);
+    this.port = port;
+    this.vif = vif;
+    this.sb = sb;
+  endfunction
+
+  function void clear();
+    reads.delete();
+    writes_waiting.delete();
+    writes_done.delete();
+    w_beats.delete();
+    lines.delete();
+    extra_latency.delete();
+    r_current = null;
+    b_current = null;
+    ar_was_valid = 1'b0;
+    aw_was_valid = 1'b0;
+    hold_aw = 1'b0;
+  endfunction
+
+  function bit idle();
+    return reads.size() == 0 && writes_waiting.size() == 0 && writes_done.size() == 0 &&
+        w_beats.size() == 0 && r_current == null && b_current == null;
+  endfunction
+
+  function line_t read_line(longint unsigned line_index);
+    if (lines.exists(line_index)) return lines[line_index];
+    return initial_line(port, line_index);
+  endfunction
+
+  function longint unsigned latency(longint unsigned addr);
+    longint unsigned value = latency_min + $urandom % (2 * latency_mean + 1);
+    if (extra_latency.exists(addr)) value += extra_latency[addr];
+    return value;
+  endfunction
+
+  function void choose_error(arn_tb_axi_txn txn, int unsigned beats);
+    txn.resp = AXI_OKAY;
+    if (error_percent != 0 && chance(error_percent)) txn.resp = chance(50) ? AXI_SLVERR : AXI_DECERR;
+    txn.error_beat = $urandom % beats;
+  endfunction
+
+  function opcode_e atomic_opcode(bit [5:0] atop);
+    case (atop[5:4])
+      2'b01: return OP_ATOMIC_STORE;
+      2'b10: return OP_ATOMIC_LOAD;
+      default: return atop[0] ? OP_ATOMIC_COMPARE : OP_ATOMIC_SWAP;
+    endcase
+  endfunction
+
+  // Atomics change memory once, when their first response is sent
+  function void execute_atomic(arn_tb_axi_txn txn);
+    longint unsigned line_index = txn.addr.addr / LINE_BYTES;
+    if (txn.executed) return;
+    txn.executed = 1'b1;
+    txn.atomic_old = read_line(line_index);
+    if (txn.resp != AXI_OKAY) return;
+    lines[line_index] = atomic_result(txn.atomic_old, txn.beats[0].data,
+                                      txn.addr.addr % LINE_BYTES, 1 << txn.addr.size,
+                                      atomic_opcode(txn.addr.atop), amo_e'(txn.addr.atop[2:0]));
+  endfunction
+
+  // Oldest transaction of each ID that is due, picked at random
+  function arn_tb_axi_txn pick(ref arn_tb_axi_txn transactions[$], longint unsigned now);
+    arn_tb_axi_txn eligible[$];
+    bit seen[bit [15:0]];
+    foreach (transactions[i]) begin
+      if (seen.exists(transactions[i].addr.id)) continue;
+      seen[transactions[i].addr.id] = 1'b1;
+      if (transactions[i].due <= now) eligible.push_back(transactions[i]);
+    end
+    if (eligible.size() == 0) return null;
+    return eligible[$urandom%eligible.size()];
+  endfunction
+
+  function void pair_write_data(longint unsigned now);
+    arn_tb_axi_txn txn;
+    w_beat_t beat;
+    while (writes_waiting.size() != 0 && w_beats.size() != 0) begin
+      txn = writes_waiting[0];
+      beat = w_beats.pop_front();
+      txn.beats.push_back(beat);
+      if (txn.beats.size() == txn.addr.len + 1) begin
+        void'(writes_waiting.pop_front());
+        sb.on_w_burst(port, txn.addr, txn.beats);
+        txn.due = now + latency(txn.addr.addr);
+        choose_error(txn, 1);
+        writes_done.push_back(txn);
+
+        // Data-returning atomics also owe one R beat
+        if (txn.is_atomic && atomic_opcode(txn.addr.atop) != OP_ATOMIC_STORE) reads.push_back(txn);
+      end
+    end
+  endfunction
+
+  task run();
+    longint unsigned now;
+    arn_tb_axi_txn txn;
+    axi_addr_t addr;
+    w_beat_t beat;
+    bit [1:0] resp;
+    longint unsigned line_index;
+    forever begin
+      @(vif.cb);
+      now = vif.cb.cycle;
+
+      if (vif.cb.rst_n) begin
+        // Address and data handshakes of the cycle that just ended
+        if (vif.cb.arvalid && !ar_was_valid) ar_valid_since = now;
+        ar_was_valid = vif.cb.arvalid;
+        if (vif.cb.arvalid && arready_driven) begin
+          addr = '{id: vif.cb.arid, addr: vif.cb.araddr, len: vif.cb.arlen, size: vif.cb.arsize,
+                   burst: vif.cb.arburst, cache: vif.cb.arcache, prot: vif.cb.arprot,
+                   qos: vif.cb.arqos, atop: 0, valid_cycle: ar_valid_since};
+          ar_was_valid = 1'b0;
+          ar_count++;
+          sb.on_ar(port, addr);
+          txn = new();
+          txn.addr = addr;
+          txn.due = now + latency(addr.addr);
+          choose_error(txn, addr.len + 1);
+          reads.push_back(txn);
+        end
+
+        if (vif.cb.awvalid && !aw_was_valid) aw_valid_since = now;
+        aw_was_valid = vif.cb.awvalid;
+        if (vif.cb.awvalid && awready_driven) begin
+          addr = '{id: vif.cb.awid, addr: vif.cb.awaddr, len: vif.cb.awlen, size: vif.cb.awsize,
+                   burst: vif.cb.awburst, cache: vif.cb.awcache, prot: vif.cb.awprot,
+                   qos: vif.cb.awqos, atop: vif.cb.awatop, valid_cycle: aw_valid_since};
+          aw_was_valid = 1'b0;
+          aw_count++;
+          sb.on_aw(port, addr);
+          txn = new();
+          txn.addr = addr;
+          txn.is_atomic = addr.atop != 0;
+          writes_waiting.push_back(txn);
+        end
+
+        if (vif.cb.wvalid && wready_driven) begin
+          beat = '{data: vif.cb.wdata, strobe: vif.cb.wstrb, last: vif.cb.wlast};
+          w_beats.push_back(beat);
+          w_count++;
+        end
+        pair_write_data(now);
+
+        // Responses taken, RREADY and BREADY being checked in the top
+        if (r_current != null && vif.cb.rready) begin
+          txn = r_current;
+          r_current = null;
+          resp = (txn.beat_index == txn.error_beat || txn.is_atomic) ? txn.resp : AXI_OKAY;
+          sb.on_r(port, txn.addr.id, last_rdata, resp, last_rlast);
+          txn.beat_index++;
+          if (txn.is_atomic || txn.beat_index == txn.addr.len + 1)
+            reads = reads.find(t) with (t != txn);
+        end
+        if (b_current != null && vif.cb.bready) begin
+          txn = b_current;
+          b_current = null;
+          if (txn.is_atomic) begin
+            execute_atomic(txn);
+          end else if (txn.resp == AXI_OKAY) begin
+            foreach (txn.beats[i]) begin
+              line_index = txn.addr.addr / LINE_BYTES + i;
+              lines[line_index] = merge_line(read_line(line_index), txn.beats[i].data,
+                                             txn.beats[i].strobe);
+            end
+          end
+          sb.on_b(port, txn.addr.id, txn.resp);
+          writes_done = writes_done.find(t) with (t != txn);
+        end
+      end
+
+      if (!vif.cb.rst_req) begin
+        clear();
+        vif.cb.rvalid <= 1'b0;
+        vif.cb.bvalid <= 1'b0;
+        vif.cb.arready <= 1'b0;
+        vif.cb.awready <= 1'b0;
+        vif.cb.wready <= 1'b0;
+        arready_driven = 1'b0;
+        awready_driven = 1'b0;
+        wready_driven = 1'b0;
+        continue;
+      end
+
+      // Next R beat, any due ID, so bursts interleave
+      if (r_current == null && chance(r_valid_percent)) begin
+        r_current = pick(reads, now);
+        if (r_current != null) begin
+          txn = r_current;
+          if (txn.is_atomic) begin
+            execute_atomic(txn);
+            last_rdata = txn.atomic_old;
+          end else begin
+            last_rdata = read_line(txn.addr.addr / LINE_BYTES + txn.beat_index);
+          end
+          last_rlast = txn.is_atomic || txn.beat_index == txn.addr.len;
+          resp = (txn.beat_index == txn.error_beat || txn.is_atomic) ? txn.resp : AXI_OKAY;
+          if (resp != AXI_OKAY) last_rdata = random_line();
+          vif.cb.rid <= txn.addr.id;
+          vif.cb.rdata <= last_rdata;
+          vif.cb.rresp <= resp;
+          vif.cb.rlast <= last_rlast;
+        end
+      end
+      vif.cb.rvalid <= (r_current != null);
+
+      if (b_current == null && chance(b_valid_percent)) begin
+        b_current = pick(writes_done, now);
+        if (b_current != null) begin
+          vif.cb.bid <= b_current.addr.id;
+          vif.cb.bresp <= b_current.resp;
+        end
+      end
+      vif.cb.bvalid <= (b_current != null);
+
+      arready_driven = chance(ar_ready_percent);
+      awready_driven = !hold_aw && chance(aw_ready_percent);
+      wready_driven = chance(w_ready_percent);
+      vif.cb.arready <= arready_driven;
+      vif.cb.awready <= awready_driven;
+      vif.cb.wready <= wready_driven;
+    end
+  endtask
+endclass

@@ -1,0 +1,431 @@
+// Link flit source
+
+class arn_tb_flit_group;
+  arn_tb_request slots[SLOTS_PER_FLIT];
+  int unsigned gap_before;
+  int unsigned data_delay;
+endclass
+
+typedef struct {
+  line_t flit;
+  arn_tb_request req;
+  bit is_header;
+  int unsigned delay;
+} flit_entry_t;
+
+class arn_tb_flit_source;
+  int unsigned port;
+  virtual arn_tb_link_if vif;
+  arn_tb_scoreboard sb;
+
+  // Traffic mix in percent of requests
+  int unsigned read_weight = 35;
+  int unsigned write_weight = 30;
+  int unsigned atomic_weight = 20;
+  int unsigned malformed_weight = 5;
+  int unsigned unordered_percent = 10;
+  int unsigned gap_percent = 20;
+  int unsigned nop_percent = 15;
+  int unsigned max_slots = 4;
+  int unsigned max_outstanding = 900;
+  int unsigned long_percent = 60;
+  longint unsigned page_low = 64'h100;
+  longint unsigned page_high = 64'h13F;
+  bit [SRC_W-1:0] sources[$] = '{12'h010};
+  bit [PART_W-1:0] partitions[$] = '{8'h00};
+  int unsigned num_streams = 4;
+
+  // Link state
+  arn_tb_flit_group queue[$];
+  flit_entry_t pending[$];
+  int credits;
+  bit driving;
+  int unsigned flits_sent;
+  int unsigned idle_percent;
+  arn_tb_flit_group current_group;
+  int unsigned requests_sent;
+  bit [RTAG_W-1:0] next_rtag;
+  int unsigned in_flight;
+  bit stop_traffic;
+
+  // Lines touched by requests in flight, to keep reads and writes of one line apart
+  int unsigned busy_write[longint unsigned];
+  int unsigned busy_read[longint unsigned];
+
+  function new(int unsigned port, virtual arn_tb_link_if vif, arn_tb_scoreboard sb);
+    this.port = port;
+    this.vif = vif;
+    this.sb = sb;
+    credits = RX_DEPTH;
+  endfunction
+
+  function void clear();
+    queue.delete();
+    pending.delete();
+    busy_write.delete();
+    busy_read.delete();
+    in_flight = 0;
+    driving = 1'b0;
+  endfunction
+
+  function bit idle();
+    return queue.size() == 0 && pending.size() == 0;
+  endfunction
+
+  // Build a well-formed request with lane-aligned data
+  function arn_tb_request build(opcode_e opcode, longint unsigned addr, int unsigned length,
+                                bit [SRC_W-1:0] source = sources[0],
+                                bit [STREAM_W-1:0] stream = 0, bit unordered = 1'b0,
+                                bit [PART_W-1:0] partition = partitions[0], amo_e amo = AMO_ADD);
+    arn_tb_request req = new();
+    req_hdr_t hdr;
+    longint unsigned first_byte;
+    int unsigned lines;
+    for (int w = 0; w < SLOT_W / 32; w++) hdr[w*32+:32] = $urandom;
+    hdr.opcode = opcode;
+    hdr.amo = amo;
+    hdr.unordered = unordered;
+    hdr.rtag = next_rtag++;
+    hdr.source = source;
+    hdr.partition = partition;
+    hdr.stream = stream;
+    hdr.length = length;
+    hdr.addr = addr;
+    first_byte = (opcode == OP_ATOMIC_COMPARE) ? (addr & ~longint'(length - 1)) : addr;
+    lines = (first_byte + length - 1) / LINE_BYTES - first_byte / LINE_BYTES + 1;
+    case (opcode)
+      OP_READ: hdr.dcount = 0;
+      OP_WRITE: hdr.dcount = lines;
+      default: hdr.dcount = 1;
+    endcase
+    req.hdr = hdr;
+    req.port = port;
+    for (int k = 0; k < hdr.dcount; k++) req.data.push_back(random_line());
+    return req;
+  endfunction
+
+  // Set the declared data count and make the data flits agree with it
+  function void set_dcount(arn_tb_request req, int unsigned dcount);
+    req.hdr.dcount = dcount;
+    req.data.delete();
+    for (int k = 0; k < dcount; k++) req.data.push_back(random_line());
+  endfunction
+
+  function void window_lines(arn_tb_request req, ref longint unsigned lines[$]);
+    longint unsigned first_byte;
+    first_byte = (req.hdr.opcode == OP_ATOMIC_COMPARE) ?
+        (req.hdr.addr & ~longint'(req.hdr.length - 1)) : req.hdr.addr;
+    lines.delete();
+    for (longint unsigned l = first_byte / LINE_BYTES;
+         l <= (first_byte + req.hdr.length - 1) / LINE_BYTES; l++)
+      lines.push_back(l);
+  endfunction
+
+  function bit lines_free(arn_tb_request req);
+    longint unsigned lines[$];
+    window_lines(req, lines);
+    foreach (lines[i]) begin
+      if (busy_write.exists(lines[i])) return 1'b0;
+      if (req.hdr.opcode != OP_READ && busy_read.exists(lines[i])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function void mark_lines(arn_tb_request req, bit busy);
+    longint unsigned lines[$];
+    window_lines(req, lines);
+    foreach (lines[i]) begin
+      if (req.hdr.opcode == OP_READ) begin
+        if (busy) busy_read[lines[i]]++;
+        else if (--busy_read[lines[i]] == 0) busy_read.delete(lines[i]);
+      end else begin
+        if (busy) busy_write[lines[i]]++;
+        else if (--busy_write[lines[i]] == 0) busy_write.delete(lines[i]);
+      end
+    end
+  endfunction
+
+  // Requests go to memory only when well formed, so only those hold lines
+  function void track(arn_tb_request req);
+    in_flight++;
+    if (req.hdr.opcode inside {[OP_READ : OP_ATOMIC_COMPARE]} && req.hdr.length != 0 &&
+        req.hdr.length <= MAX_LEN)
+      mark_lines(req, 1'b1);
+  endfunction
+
+  function void release_completed();
+    arn_tb_request req;
+    while (sb.completed[port].size() != 0) begin
+      req = sb.completed[port].pop_front();
+      if (in_flight != 0) in_flight--;
+      if (req.hdr.opcode inside {[OP_READ : OP_ATOMIC_COMPARE]} && req.hdr.length != 0 &&
+          req.hdr.length <= MAX_LEN)
+        mark_lines(req, 1'b0);
+    end
+  endfunction
+
+  function longint unsigned random_address(int unsigned alignment);
+    longint unsigned page = page_low + ($urandom % (page_high - page_low + 1));
+    longint unsigned offset = $urandom % PAGE_BYTES;
+    return page * PAGE_BYTES + offset - (offset % alignment);
+  endfunction
+
+  function int unsigned random_length();
+    if (chance(long_percent)) return random_range(64, 256);
+    return random_range(1, 256);
+  endfunction
+
+  // One random request, or null when no free address was found
+  function arn_tb_request random_request();
+    arn_tb_request req;
+    int unsigned pick = $urandom % (read_weight + write_weight + atomic_weight + malformed_weight);
+    bit [SRC_W-1:0] source = sources[$urandom%sources.size()];
+    bit [PART_W-1:0] partition = partitions[$urandom%partitions.size()];
+    bit [STREAM_W-1:0] stream = $urandom % num_streams;
+    bit unordered = chance(unordered_percent);
+    int unsigned size;
+    opcode_e opcode;
+
+    for (int attempt = 0; attempt < 16; attempt++) begin
+      if (pick < read_weight) begin
+        req = build(OP_READ, random_address(1), random_length(), source, stream, unordered,
+                    partition);
+      end else if (pick < read_weight + write_weight) begin
+        req = build(OP_WRITE, random_address(1), random_length(), source, stream, unordered,
+                    partition);
+      end else if (pick < read_weight + write_weight + atomic_weight) begin
+        opcode = opcode_e'(random_range(OP_ATOMIC_STORE, OP_ATOMIC_COMPARE));
+        if (opcode == OP_ATOMIC_COMPARE) begin
+          size = 2 << ($urandom % 5);
+          req = build(opcode, random_address(size / 2), size, source, stream, unordered,
+                      partition, amo_e'($urandom % 8));
+        end else begin
+          size = 1 << ($urandom % 4);
+          req = build(opcode, random_address(size), size, source, stream, unordered, partition,
+                      amo_e'($urandom % 8));
+        end
+      end else begin
+        req = malformed_request(source, stream, unordered, partition);
+      end
+      if (lines_free(req)) return req;
+      next_rtag--;
+    end
+    return null;
+  endfunction
+
+  // Malformed header of a random kind
+  function arn_tb_request malformed_request(bit [SRC_W-1:0] source, bit [STREAM_W-1:0] stream,
+                                           bit unordered, bit [PART_W-1:0] partition);
+    arn_tb_request req;
+    int unsigned kind = $urandom % 4;
+    int unsigned size;
+    case (kind)
+      0: begin
+        req = build(OP_READ, random_address(1), random_length(), source, stream, unordered,
+                    partition);
+        req.hdr.opcode = opcode_e'(random_range(7, 15));
+        set_dcount(req, $urandom % 4);
+      end
+      1: begin
+        case ($urandom % 4)
+          0: begin
+            req = build(OP_READ, random_address(1), 8, source, stream, unordered, partition);
+            req.hdr.length = chance(50) ? 0 : random_range(257, 511);
+          end
+          1: begin
+            req = build(OP_WRITE, random_address(1), 8, source, stream, unordered, partition);
+            req.hdr.length = chance(50) ? 0 : random_range(257, 511);
+            set_dcount(req, $urandom % 4);
+          end
+          2: begin
+            req = build(OP_ATOMIC_LOAD, random_address(8), 8, source, stream, unordered,
+                        partition);
+            req.hdr.opcode = opcode_e'(random_range(OP_ATOMIC_STORE, OP_ATOMIC_SWAP));
+            req.hdr.length = 9'(3 + 2 * ($urandom % 3));
+          end
+          default: begin
+            req = build(OP_ATOMIC_COMPARE, random_address(32), 8, source, stream, unordered,
+                        partition);
+            req.hdr.length = chance(50) ? 1 : 64;
+          end
+        endcase
+      end
+      2: begin
+        if (chance(50)) begin
+          size = 2 << ($urandom % 3);
+          req = build(opcode_e'(random_range(OP_ATOMIC_STORE, OP_ATOMIC_SWAP)),
+                      random_address(size) + 1, size, source, stream, unordered, partition);
+        end else begin
+          size = 4 << ($urandom % 4);
+          req = build(OP_ATOMIC_COMPARE, random_address(size) + 1, size, source, stream,
+                      unordered, partition);
+        end
+        set_dcount(req, 1);
+      end
+      default: begin
+        case ($urandom % 3)
+          0: begin
+            req = build(OP_READ, random_address(1), random_length(), source, stream, unordered,
+                        partition);
+            set_dcount(req, random_range(1, 3));
+          end
+          1: begin
+            req = build(OP_WRITE, random_address(1), random_length(), source, stream, unordered,
+                        partition);
+            set_dcount(req, (req.hdr.dcount + random_range(1, 3)) % 4);
+          end
+          default: begin
+            req = build(OP_ATOMIC_SWAP, random_address(8), 8, source, stream, unordered,
+                        partition);
+            set_dcount(req, chance(50) ? 0 : random_range(2, 3));
+          end
+        endcase
+      end
+    endcase
+    return req;
+  endfunction
+
+  // Pack requests into header flits, NOP slots included
+  function void send(arn_tb_request requests[$], int unsigned gap_before = 0,
+                     int unsigned data_delay = 0, int first_slot = -1);
+    arn_tb_flit_group group = new();
+    int unsigned slot = (first_slot >= 0) ? first_slot : 0;
+    group.gap_before = gap_before;
+    group.data_delay = data_delay;
+    foreach (requests[i]) begin
+      group.slots[slot] = requests[i];
+      track(requests[i]);
+      slot++;
+    end
+    queue.push_back(group);
+  endfunction
+
+  // Random traffic until count requests were queued
+  task generate_traffic(int unsigned count);
+    arn_tb_request requests[$];
+    arn_tb_request req;
+    arn_tb_flit_group group;
+    int unsigned slots;
+    int unsigned made = 0;
+    while (made < count && !stop_traffic) begin
+      release_completed();
+      if (in_flight >= max_outstanding || queue.size() > 4) begin
+        @(vif.cb);
+        continue;
+      end
+      group = new();
+      slots = random_range(1, max_slots);
+      for (int s = 0; s < SLOTS_PER_FLIT && slots > 0 && made < count; s++) begin
+        if (chance(nop_percent)) continue;
+        req = random_request();
+        if (req == null) break;
+        group.slots[s] = req;
+        track(req);
+        made++;
+        slots--;
+      end
+      group.gap_before = chance(gap_percent) ? random_range(1, 6) : 0;
+      queue.push_back(group);
+      if (group.slots[0] == null && group.slots[1] == null && group.slots[2] == null &&
+          group.slots[3] == null)
+        @(vif.cb);
+    end
+  endtask
+
+  function line_t header_flit(arn_tb_flit_group group);
+    line_t flit;
+    req_hdr_t hdr;
+    for (int s = 0; s < SLOTS_PER_FLIT; s++) begin
+      if (group.slots[s] != null) begin
+        hdr = group.slots[s].hdr;
+      end else begin
+        for (int w = 0; w < SLOT_W / 32; w++) hdr[w*32+:32] = $urandom;
+        hdr.opcode = OP_NOP;
+      end
+      flit[s*SLOT_W+:SLOT_W] = hdr;
+    end
+    return flit;
+  endfunction
+
+  function void expand(arn_tb_flit_group group);
+    flit_entry_t entry;
+    bit first_data = 1'b1;
+    entry.flit = header_flit(group);
+    entry.req = null;
+    entry.is_header = 1'b1;
+    entry.delay = group.gap_before;
+    pending.push_back(entry);
+    for (int s = 0; s < SLOTS_PER_FLIT; s++) begin
+      if (group.slots[s] == null) continue;
+      foreach (group.slots[s].data[k]) begin
+        entry.flit = group.slots[s].data[k];
+        entry.req = group.slots[s];
+        entry.is_header = 1'b0;
+        entry.delay = first_data ? group.data_delay : 0;
+        first_data = 1'b0;
+        pending.push_back(entry);
+      end
+    end
+  endfunction
+
+
+  task run();
+    flit_entry_t entry;
+    longint unsigned cycle;
+    forever begin
+      @(vif.cb);
+      cycle = vif.cb.cycle;
+
+      // Account for the cycle that just ended
+      if (vif.cb.rst_n) begin
+        if (driving) begin
+          if (!vif.cb.rx_ready)
+            report_error($sformatf("port %0d: rx_ready low while the link held %0d credits",
+                                   port, credits));
+          else begin
+            entry = pending.pop_front();
+            credits--;
+            flits_sent++;
+            if (entry.is_header) begin
+              int unsigned ordinal = 0;
+              for (int s = 0; s < SLOTS_PER_FLIT; s++) begin
+                if (current_group.slots[s] == null) continue;
+                current_group.slots[s].header_cycle = cycle;
+                current_group.slots[s].slot = s;
+                current_group.slots[s].ordinal = ordinal++;
+                sb.on_request(current_group.slots[s]);
+                requests_sent++;
+              end
+            end else begin
+              sb.on_data_flit(entry.req, cycle);
+            end
+          end
+        end
+        if (vif.cb.rx_credit_return) credits++;
+        if (credits > RX_DEPTH) begin
+          report_error($sformatf("port %0d: more credits returned than flits sent", port));
+          credits = RX_DEPTH;
+        end
+      end
+      driving = 1'b0;
+
+      // Reset drops the flit group in progress
+      if (!vif.cb.rst_req) begin
+        pending.delete();
+        credits = RX_DEPTH;
+        vif.cb.rx_valid <= 1'b0;
+        continue;
+      end
+
+      if (pending.size() == 0 && queue.size() != 0) begin
+        current_group = queue.pop_front();
+        expand(current_group);
+      end
+      if (pending.size() != 0 && pending[0].delay != 0) pending[0].delay--;
+      else if (idle_percent != 0 && chance(idle_percent)) driving = 1'b0;
+      else if (pending.size() != 0 && credits > 0) driving = 1'b1;
+      vif.cb.rx_valid <= driving;
+      if (driving) vif.cb.rx_flit <= pending[0].flit;
+    end
+  endtask
+endclass

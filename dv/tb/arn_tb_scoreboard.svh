@@ -1,0 +1,517 @@
+// Scoreboard against the reference model
+
+typedef struct {
+  bit [15:0] id;
+  longint unsigned addr;
+  int unsigned len;
+  int unsigned size;
+  int unsigned burst;
+  int unsigned cache;
+  int unsigned prot;
+  int unsigned qos;
+  int unsigned atop;
+  longint unsigned valid_cycle;
+} axi_addr_t;
+
+typedef struct {
+  line_t data;
+  strobe_t strobe;
+  bit last;
+} w_beat_t;
+
+typedef struct {
+  longint unsigned cycle;
+  int unsigned version;
+} done_seen_t;
+
+class arn_tb_scoreboard;
+  arn_tb_model model;
+  int unsigned num_tags;
+
+  // Outstanding requests of each port
+  arn_tb_request by_tag[NUM_PORTS][bit [23:0]];
+  arn_tb_request order_queue[NUM_PORTS][bit [17:0]][$];
+  arn_tb_request ar_wait[NUM_PORTS][$];
+  arn_tb_request aw_wait[NUM_PORTS][$];
+  arn_tb_request tag_map[NUM_PORTS][int unsigned];
+  arn_tb_request completed[NUM_PORTS][$];
+  int unsigned next_seq[NUM_PORTS];
+  int unsigned outstanding[NUM_PORTS];
+
+  // Every request handled since reset, for directed checks
+  arn_tb_request history[$];
+
+  done_seen_t done_seen[$];
+
+  int unsigned responses_checked;
+  int unsigned status_count[4];
+  int unsigned axi_checked;
+
+  function new(arn_tb_model model, int unsigned num_tags);
+    this.model = model;
+    this.num_tags = num_tags;
+  endfunction
+
+  function void reset();
+    foreach (by_tag[p]) begin
+      by_tag[p].delete();
+      order_queue[p].delete();
+      ar_wait[p].delete();
+      aw_wait[p].delete();
+      tag_map[p].delete();
+      completed[p].delete();
+      outstanding[p] = 0;
+    end
+    history.delete();
+    done_seen.delete();
+  endfunction
+
+  function int unsigned total_outstanding();
+    int unsigned total = 0;
+    foreach (outstanding[p]) total += outstanding[p];
+    return total;
+  endfunction
+
+  // Candidate table versions
+  function void candidate_versions(arn_tb_request req, ref int unsigned versions[$]);
+    int unsigned high = model.latest_version();
+    int unsigned observed;
+    req.version_low = model.version_at(req.compare_cycle);
+    if (!req.version_open) begin
+      req.version_high = model.version_at(req.compare_cycle + req.timing_slack);
+      if (req.version_high < high) high = req.version_high;
+    end
+    if (req.responded) begin
+      observed = model.version_at(req.response_cycle);
+      if (observed < high) high = observed;
+    end
+    versions.delete();
+    for (int unsigned v = req.version_low; v <= high; v++) versions.push_back(v);
+  endfunction
+
+  function decision_t decision(arn_tb_request req, int unsigned version);
+    if (!req.decisions.exists(version)) req.decisions[version] = model.decide(req, version);
+    return req.decisions[version];
+  endfunction
+
+  function bit may_permit(arn_tb_request req);
+    int unsigned versions[$];
+    if (req.issue_ruled_out) return 1'b0;
+    candidate_versions(req, versions);
+    foreach (versions[i]) if (decision(req, versions[i]).permit) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit must_permit(arn_tb_request req);
+    int unsigned versions[$];
+    candidate_versions(req, versions);
+    foreach (versions[i]) if (!decision(req, versions[i]).permit) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Header flit accepted
+  function void on_request(arn_tb_request req);
+    bit [23:0] tag_key = {req.hdr.source, req.hdr.rtag};
+    longint unsigned compare_cycle = req.header_cycle + (req.ordinal < 2 ? 2 : 3);
+
+    req.seq = next_seq[req.port]++;
+    model.decode(req);
+    req.compare_cycle = compare_cycle;
+    req.version_open = req.timing_slack < 0;
+    history.push_back(req);
+
+    if (by_tag[req.port].exists(tag_key))
+      report_error($sformatf("testbench sent two outstanding requests with one tag: %s",
+                             req.describe()));
+    by_tag[req.port][tag_key] = req;
+    outstanding[req.port]++;
+    if (!req.hdr.unordered) order_queue[req.port][req.key()].push_back(req);
+    add_waiting(req);
+  endfunction
+
+  function void add_waiting(arn_tb_request req);
+    int position;
+    if (req.malformed != RSN_NONE || !may_permit(req)) return;
+    if (req.is_read()) begin
+      foreach (ar_wait[req.port][i]) if (ar_wait[req.port][i] == req) return;
+      position = ar_wait[req.port].size();
+      while (position > 0 && ar_wait[req.port][position-1].seq > req.seq) position--;
+      ar_wait[req.port].insert(position, req);
+    end else begin
+      foreach (aw_wait[req.port][i]) if (aw_wait[req.port][i] == req) return;
+      position = aw_wait[req.port].size();
+      while (position > 0 && aw_wait[req.port][position-1].seq > req.seq) position--;
+      aw_wait[req.port].insert(position, req);
+    end
+  endfunction
+
+  function void remove_waiting(int unsigned port, arn_tb_request req);
+    for (int i = ar_wait[port].size() - 1; i >= 0; i--) if (ar_wait[port][i] == req) ar_wait[port].delete(i);
+    for (int i = aw_wait[port].size() - 1; i >= 0; i--) if (aw_wait[port][i] == req) aw_wait[port].delete(i);
+  endfunction
+
+  // A new table can permit requests that were denied by every earlier candidate
+  function void on_commit();
+    foreach (by_tag[p]) foreach (by_tag[p][k]) if (by_tag[p][k].bursts_issued == 0) add_waiting(by_tag[p][k]);
+  endfunction
+
+  function void on_data_flit(arn_tb_request req, longint unsigned cycle);
+    req.data_flits_sent++;
+    req.data_done_cycle = cycle;
+  endfunction
+
+  // Match an AR or AW to the oldest waiting request whose next burst it carries
+  function arn_tb_request match_address(int unsigned port, bit is_write, axi_addr_t addr);
+    arn_tb_request waiting[$];
+    arn_tb_request found;
+    arn_tb_request req;
+    burst_t burst;
+    waiting = is_write ? aw_wait[port] : ar_wait[port];
+    found = null;
+    foreach (waiting[i]) begin
+      req = waiting[i];
+      burst = req.bursts[req.bursts_issued];
+      if (burst.addr == addr.addr && burst.beats == addr.len + 1) begin
+        found = req;
+        break;
+      end
+      if (req.bursts_issued == 0) begin
+        if (must_permit(req))
+          report_error($sformatf("port %0d: %s at 0x%0h overtook permitted %s", port,
+                                 is_write ? "AW" : "AR", addr.addr, req.describe()));
+        else req.issue_ruled_out = 1'b1;
+      end
+    end
+    waiting = waiting.find(r) with (!r.issue_ruled_out && r.bursts_issued < r.bursts.size() &&
+                                r != found);
+    if (found != null && found.bursts_issued + 1 < found.bursts.size()) begin
+      waiting.push_back(found);
+      waiting.sort(r) with (r.seq);
+    end
+    if (is_write) aw_wait[port] = waiting;
+    else ar_wait[port] = waiting;
+    return found;
+  endfunction
+
+  function void claim_id(int unsigned port, arn_tb_request req, axi_addr_t addr, string channel);
+    if (addr.id >= num_tags)
+      report_error($sformatf("port %0d: %s ID %0d outside the tag range", port, channel, addr.id));
+    if (req.bursts_issued == 0) begin
+      if (tag_map[port].exists(addr.id))
+        report_error($sformatf("port %0d: %s ID %0d reused while %s is outstanding", port,
+                               channel, addr.id, tag_map[port][addr.id].describe()));
+      tag_map[port][addr.id] = req;
+      req.axi_id = addr.id;
+      req.axi_valid_cycle = addr.valid_cycle;
+    end else begin
+      check(addr.id == req.axi_id, $sformatf(
+            "port %0d: second burst ID %0d differs from the first (%0d) for %s", port, addr.id,
+            req.axi_id, req.describe()));
+    end
+    req.bursts_issued++;
+  endfunction
+
+  function void on_ar(int unsigned port, axi_addr_t addr);
+    arn_tb_request req = match_address(port, 1'b0, addr);
+    if (req == null) begin
+      report_error($sformatf(
+                   "port %0d: AR addr 0x%0h len %0d id %0d matches no permitted read (cycle %0d)",
+                   port, addr.addr, addr.len, addr.id, addr.valid_cycle));
+      return;
+    end
+    axi_checked++;
+    check(addr.size == AXI_SIZE_LINE && addr.burst == AXI_BURST_INCR &&
+          addr.prot == AXI_PROT_DEFAULT && addr.cache == req.hdr.cache && addr.qos == req.hdr.qos,
+          $sformatf("port %0d: AR attributes size %0d burst %0d prot %0d cache %0d qos %0d for %s",
+                    port, addr.size, addr.burst, addr.prot, addr.cache, addr.qos, req.describe()));
+    claim_id(port, req, addr, "AR");
+  endfunction
+
+  function bit [5:0] expected_atop(arn_tb_request req);
+    case (req.hdr.opcode)
+      OP_ATOMIC_STORE: return ATOP_STORE | 6'(req.hdr.amo);
+      OP_ATOMIC_LOAD: return ATOP_LOAD | 6'(req.hdr.amo);
+      OP_ATOMIC_SWAP: return ATOP_SWAP;
+      OP_ATOMIC_COMPARE: return ATOP_COMPARE;
+      default: return ATOP_NONE;
+    endcase
+  endfunction
+
+  function void on_aw(int unsigned port, axi_addr_t addr);
+    arn_tb_request req = match_address(port, 1'b1, addr);
+    int unsigned size;
+    if (req == null) begin
+      report_error($sformatf(
+                   "port %0d: AW addr 0x%0h len %0d id %0d matches no permitted write (cycle %0d)",
+                   port, addr.addr, addr.len, addr.id, addr.valid_cycle));
+      return;
+    end
+    axi_checked++;
+    size = is_atomic(req.hdr.opcode) ? log2_size(req.hdr.length) : AXI_SIZE_LINE;
+    check(addr.size == size && addr.burst == AXI_BURST_INCR && addr.prot == AXI_PROT_DEFAULT &&
+          addr.cache == req.hdr.cache && addr.qos == req.hdr.qos && addr.atop == expected_atop(req),
+          $sformatf(
+          "port %0d: AW attributes size %0d burst %0d prot %0d cache %0d qos %0d atop 0x%0h for %s",
+          port, addr.size, addr.burst, addr.prot, addr.cache, addr.qos, addr.atop, req.describe()));
+    check(req.data_flits_sent == req.hdr.dcount && addr.valid_cycle > req.data_done_cycle,
+          $sformatf("port %0d: AWVALID at cycle %0d before the last data flit (%0d of %0d, cycle %0d) of %s",
+                    port, addr.valid_cycle, req.data_flits_sent, req.hdr.dcount,
+                    req.data_done_cycle, req.describe()));
+    claim_id(port, req, addr, "AW");
+  endfunction
+
+  // One W burst, paired with its AW by the memory model
+  function void on_w_burst(int unsigned port, axi_addr_t addr, w_beat_t beats[$]);
+    arn_tb_request req;
+    burst_t burst;
+    int unsigned flit;
+    longint unsigned line_index;
+    strobe_t strobe;
+    line_t mask;
+    if (!tag_map[port].exists(addr.id)) return;
+    req = tag_map[port][addr.id];
+    if (req.bursts_written >= req.bursts.size()) begin
+      report_error($sformatf("port %0d: extra W burst for %s", port, req.describe()));
+      return;
+    end
+    burst = req.bursts[req.bursts_written];
+    check(beats.size() == burst.beats, $sformatf("port %0d: %0d W beats, expected %0d, for %s",
+                                                 port, beats.size(), burst.beats, req.describe()));
+    foreach (beats[i]) begin
+      if (i >= burst.beats) break;
+      flit = burst.first_flit + i;
+      line_index = req.first_byte / LINE_BYTES + flit;
+      strobe = line_strobe(line_index, req.first_byte, req.last_byte);
+      mask = strobe_mask(strobe);
+      check(beats[i].strobe == strobe, $sformatf(
+            "port %0d: WSTRB of beat %0d is 0x%0h, expected 0x%0h, for %s", port, i,
+            beats[i].strobe, strobe, req.describe()));
+      check((beats[i].data & mask) == (req.data[flit] & mask), $sformatf(
+            "port %0d: WDATA of beat %0d differs from data flit %0d for %s", port, i, flit,
+            req.describe()));
+      check(beats[i].last == (i == burst.beats - 1), $sformatf(
+            "port %0d: WLAST %0d on beat %0d of %0d for %s", port, beats[i].last, i, burst.beats,
+            req.describe()));
+    end
+    req.bursts_written++;
+  endfunction
+
+  function void note_resp(arn_tb_request req, bit [1:0] resp);
+    if (resp == AXI_DECERR) req.worst_resp = AXI_DECERR;
+    else if (resp == AXI_SLVERR && req.worst_resp != AXI_DECERR) req.worst_resp = AXI_SLVERR;
+  endfunction
+
+  function void apply_atomic(arn_tb_request req);
+    longint unsigned line_index = req.first_byte / LINE_BYTES;
+    line_t old_line = model.read_line(req.port, line_index);
+    model.memory[req.port][line_index] = atomic_result(
+        old_line, req.data[0], req.hdr.addr % LINE_BYTES, req.hdr.length, req.hdr.opcode,
+        req.hdr.amo);
+  endfunction
+
+  function void on_r(int unsigned port, bit [15:0] id, line_t data, bit [1:0] resp, bit last);
+    arn_tb_request req;
+    longint unsigned line_index;
+    line_t expected;
+    bit expected_last;
+    if (!tag_map[port].exists(id)) begin
+      report_error($sformatf("port %0d: R beat for ID %0d with nothing outstanding", port, id));
+      return;
+    end
+    req = tag_map[port][id];
+    if (req.r_seen >= req.r_expected) begin
+      report_error($sformatf("port %0d: extra R beat for %s", port, req.describe()));
+      return;
+    end
+    line_index = req.first_byte / LINE_BYTES + req.r_seen;
+    expected = model.read_line(port, line_index);
+    if (resp inside {AXI_OKAY, AXI_EXOKAY})
+      check(data == expected, $sformatf(
+            "port %0d: memory line 0x%0h differs from the model shadow when read for %s", port,
+            line_index, req.describe()));
+    req.read_lines.push_back(expected);
+    note_resp(req, resp);
+    expected_last = (req.r_seen == req.bursts[0].beats - 1) || (req.r_seen == req.r_expected - 1);
+    check(last == expected_last, $sformatf("port %0d: RLAST %0d on beat %0d of %s", port, last,
+                                           req.r_seen, req.describe()));
+    req.r_seen++;
+    if (is_atomic(req.hdr.opcode) && resp inside {AXI_OKAY, AXI_EXOKAY}) apply_atomic(req);
+  endfunction
+
+  function void on_b(int unsigned port, bit [15:0] id, bit [1:0] resp);
+    arn_tb_request req;
+    burst_t burst;
+    longint unsigned line_index;
+    if (!tag_map[port].exists(id)) begin
+      report_error($sformatf("port %0d: B for ID %0d with nothing outstanding", port, id));
+      return;
+    end
+    req = tag_map[port][id];
+    if (req.b_seen >= req.b_expected) begin
+      report_error($sformatf("port %0d: extra B for %s", port, req.describe()));
+      return;
+    end
+    note_resp(req, resp);
+    if (resp inside {AXI_OKAY, AXI_EXOKAY}) begin
+      if (req.hdr.opcode == OP_WRITE) begin
+        burst = req.bursts[req.b_seen];
+        for (int i = 0; i < burst.beats; i++) begin
+          line_index = req.first_byte / LINE_BYTES + burst.first_flit + i;
+          model.write_line(port, line_index, req.data[burst.first_flit+i], line_strobe(
+                           line_index, req.first_byte, req.last_byte));
+        end
+      end else if (req.hdr.opcode == OP_ATOMIC_STORE) begin
+        apply_atomic(req);
+      end
+    end
+    req.b_seen++;
+  endfunction
+
+  // The tag is free once the header flit has left, before its data flits follow
+  function void on_response_header(int unsigned port, rsp_hdr_t rsp);
+    bit [23:0] tag_key = {rsp.source, rsp.rtag};
+    arn_tb_request req;
+    if (!by_tag[port].exists(tag_key)) return;
+    req = by_tag[port][tag_key];
+    if (req.bursts_issued != 0 && tag_map[port].exists(req.axi_id) && tag_map[port][req.axi_id] == req)
+      tag_map[port].delete(req.axi_id);
+  endfunction
+
+  // One response header and its data flits as they left the port
+  function void on_response(int unsigned port, rsp_hdr_t rsp, line_t data[$],
+                            longint unsigned cycle, longint unsigned valid_cycle);
+    bit [23:0] tag_key = {rsp.source, rsp.rtag};
+    arn_tb_request req;
+    arn_tb_request head;
+    arn_tb_request stream_queue[$];
+    bit [17:0] stream_key;
+    int unsigned versions[$];
+    decision_t candidate;
+    rsp_hdr_t expected;
+    rsp_hdr_t first_expected;
+    bit matched;
+    bit have_first;
+    line_t expected_data;
+
+    if (!by_tag[port].exists(tag_key)) begin
+      report_error($sformatf(
+                   "port %0d: response (op %0d status %0d reason %0d src 0x%0h rtag 0x%0h) for no outstanding request",
+                   port, rsp.opcode, rsp.status, rsp.reason, rsp.source, rsp.rtag));
+      return;
+    end
+    req = by_tag[port][tag_key];
+    by_tag[port].delete(tag_key);
+    outstanding[port]--;
+    req.responded = 1'b1;
+    req.response = rsp;
+    req.response_cycle = cycle;
+    req.response_valid_cycle = valid_cycle;
+    responses_checked++;
+    status_count[rsp.status]++;
+
+    // Stream order
+    if (!req.hdr.unordered) begin
+      stream_key = req.key();
+      stream_queue = order_queue[port][stream_key];
+      head = stream_queue[0];
+      check(head == req, $sformatf("port %0d: %s answered before older %s of its stream", port,
+                                   req.describe(), head.describe()));
+      stream_queue = stream_queue.find(r) with (r != req);
+      if (stream_queue.size() == 0) order_queue[port].delete(stream_key);
+      else order_queue[port][stream_key] = stream_queue;
+    end
+    remove_waiting(port, req);
+
+    // Header against every candidate table
+    candidate_versions(req, versions);
+    matched = 1'b0;
+    have_first = 1'b0;
+    // Newest first, so commit-done checks never blame an ambiguous request on an old table
+    versions.reverse();
+    foreach (versions[i]) begin
+      candidate = decision(req, versions[i]);
+      if (candidate.permit && req.bursts_issued == 0) continue;
+      if (!candidate.permit && req.bursts_issued != 0) continue;
+      expected = model.expected_header(req, candidate);
+      if (!have_first) begin
+        first_expected = expected;
+        have_first = 1'b1;
+      end
+      if (rsp == expected) begin
+        matched = 1'b1;
+        req.chosen_version = versions[i];
+        break;
+      end
+    end
+    if (!have_first) begin
+      if (req.bursts_issued != 0)
+        report_error($sformatf("port %0d: %s reached AXI but every candidate table denies it",
+                               port, req.describe()));
+      else
+        report_error($sformatf("port %0d: %s answered with status %0d but never reached AXI",
+                               port, req.describe(), rsp.status));
+    end else begin
+      check(matched, $sformatf(
+            "port %0d: %s answered op %0d status %0d reason %0d dcount %0d stream %0d, expected status %0d reason %0d dcount %0d%s",
+            port, req.describe(), rsp.opcode, rsp.status, rsp.reason, rsp.dcount, rsp.stream,
+            first_expected.status, first_expected.reason, first_expected.dcount,
+            versions.size() > 1 ? " (one of several tables)" : ""));
+    end
+    if (req.bursts_issued != 0)
+      check(req.fabric_done() && req.bursts_written == req.b_expected, $sformatf(
+            "port %0d: %s answered before its fabric responses (R %0d of %0d, B %0d of %0d)", port,
+            req.describe(), req.r_seen, req.r_expected, req.b_seen, req.b_expected));
+
+    if (req.expected_reason >= 0)
+      check(rsp.reason == req.expected_reason, $sformatf(
+            "port %0d: %s has reason %0d, the test expects %0d", port, req.describe(), rsp.reason,
+            req.expected_reason));
+
+    // Data flits
+    if (matched) begin
+      foreach (data[k]) begin
+        expected_data = '0;
+        if (rsp.status == ST_OK && k < req.read_lines.size()) expected_data = req.read_lines[k];
+        check(data[k] == expected_data, $sformatf(
+              "port %0d: response data flit %0d differs from the model for %s", port, k,
+              req.describe()));
+      end
+    end
+
+    // Commit-done seen while this old-table request was still outstanding
+    if (matched) foreach (done_seen[i])
+      if (req.chosen_version < done_seen[i].version && cycle >= done_seen[i].cycle)
+        report_error($sformatf(
+                     "COMMIT_DONE read as set at cycle %0d while %s of table %0d was outstanding",
+                     done_seen[i].cycle, req.describe(), req.chosen_version));
+
+    if (req.bursts_issued != 0 && tag_map[port].exists(req.axi_id) && tag_map[port][req.axi_id] == req)
+      tag_map[port].delete(req.axi_id);
+    completed[port].push_back(req);
+  endfunction
+
+  // COMMIT_DONE read as set in this access cycle
+  function void on_commit_done_seen(longint unsigned cycle);
+    int unsigned versions[$];
+    done_seen.push_back('{cycle: cycle, version: model.latest_version()});
+    foreach (by_tag[p])
+      foreach (by_tag[p][k]) begin
+        candidate_versions(by_tag[p][k], versions);
+        if (!by_tag[p][k].version_open && versions[$] < model.latest_version())
+          report_error($sformatf("COMMIT_DONE set at cycle %0d while %s of an older table is outstanding",
+                                 cycle, by_tag[p][k].describe()));
+      end
+  endfunction
+
+  // Report anything left at the end of the test
+  function void final_check();
+    foreach (by_tag[p]) begin
+      foreach (by_tag[p][k])
+        report_error($sformatf("no response for %s", by_tag[p][k].describe()));
+      foreach (tag_map[p][id])
+        if (!tag_map[p][id].responded)
+          report_error($sformatf("port %0d: ID %0d still outstanding at the end", p, id));
+    end
+    check(total_outstanding() == 0, "requests outstanding at the end of the test");
+  endfunction
+endclass

@@ -1,0 +1,918 @@
+// Top-level tests
+
+class arn_tb_test;
+  arn_tb_env env;
+  string name;
+  int unsigned seed;
+  longint unsigned max_cycles;
+  bit all_ports[NUM_PORTS] = '{1, 1, 1, 1};
+  bit port_zero[NUM_PORTS] = '{1, 0, 0, 0};
+
+  function new(int unsigned num_regions, int unsigned num_tags);
+    env = new(num_regions, num_tags);
+  endfunction
+
+  task run();
+    if (!$value$plusargs("test=%s", name)) name = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    void'($urandom(seed));
+    $display("test %s, seed %0d, %0d regions, %0d tags", name, seed, env.num_regions,
+             env.num_tags);
+
+    // Watchdog
+    fork
+      begin
+        env.wait_cycles(max_cycles);
+        report_error($sformatf("watchdog: test %s still running after %0d cycles", name,
+                               max_cycles));
+        finish();
+      end
+    join_none
+
+    env.start();
+    env.reset_dut(4);
+    env.wait_cycles(2);
+
+    case (name)
+      "smoke": smoke();
+      "all_ports": all_ports_test();
+      "random": random_test();
+      "stress": stress();
+      "overlap_equal_priority": overlap_equal_priority();
+      "straddle_write": straddle_write();
+      "denied_between": denied_between();
+      "commit_inflight": commit_inflight();
+      "two_commits": two_commits();
+      "commit_sweep": commit_sweep();
+      "aw_backpressure": aw_backpressure();
+      "fault_bypass": fault_bypass(1'b0);
+      "fault_bypass_same_set": fault_bypass(1'b1);
+      "equal_tags": equal_tags();
+      "compare_sizes": compare_sizes();
+      "commit_done_overlap": commit_done_overlap();
+      "aw_waits_data": aw_waits_data();
+      "reset_mid": reset_mid();
+      "latency": latency();
+      "registers": registers();
+      default: report_error($sformatf("unknown test %s", name));
+    endcase
+
+    env.drain();
+
+    // Every accepted flit returns its credit, and nothing arrives after the last response
+    env.wait_cycles(20);
+    foreach (env.sources[p])
+      check(env.sources[p].credits == RX_DEPTH, $sformatf(
+            "port %0d: link holds %0d of %0d credits at the end", p, env.sources[p].credits,
+            RX_DEPTH));
+    env.sb.final_check();
+    env.report_progress("done");
+    finish();
+  endtask
+
+  function void finish();
+    check(env.sb.responses_checked != 0 || name == "registers", "test checked no response");
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    if (checks_failed != 0) $fatal(1, "test %s failed", name);
+    $finish;
+  endfunction
+
+  // A permissive table over the default traffic pages
+  task open_table();
+    region_t regions[$];
+    regions.push_back(env.make_region(64'h100, 64'h13F, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+  endtask
+
+  task wait_traffic(bit ports[NUM_PORTS], int unsigned limit = 300000);
+    bit busy = 1'b1;
+    int unsigned waited = 0;
+    while (busy && waited < limit) begin
+      env.wait_cycles(1000);
+      waited += 1000;
+      env.report_progress(name);
+      busy = 1'b0;
+      foreach (ports[p]) if (ports[p] && env.sources[p].requests_sent < target[p]) busy = 1'b1;
+    end
+  endtask
+
+  int unsigned target[NUM_PORTS];
+
+  task run_traffic(int unsigned count, bit ports[NUM_PORTS]);
+    foreach (target[p]) target[p] = env.sources[p].requests_sent + (ports[p] ? count : 0);
+    env.traffic(count, ports);
+    wait_traffic(ports);
+  endtask
+
+  // One port end to end
+  task smoke();
+    open_table();
+    env.sources[0].malformed_weight = 5;
+    run_traffic(300, port_zero);
+  endtask
+
+  task all_ports_test();
+    open_table();
+    run_traffic(400, all_ports);
+  endtask
+
+  // Random table over pages 0x100 to 0x13F with overlaps, gaps and restricted identities
+  task random_table(output region_t regions[$]);
+    longint unsigned base;
+    regions.delete();
+    regions.push_back(env.make_region(64'h100, 64'h13F, 1, 1, 1, 1, 0));
+    for (int r = 1; r < 14; r++) begin
+      base = 64'h100 + $urandom % 64;
+      regions.push_back(env.make_region(
+                        base, base + $urandom % 6, chance(70), chance(60), chance(60),
+                        $urandom % 4, $urandom % 3, chance(70) ? 12'h000 : 12'h010,
+                        chance(70) ? 12'hFFF : 12'h011));
+    end
+    regions.push_back(env.make_region(64'h100, 64'h13F, 1, 0, 1, 1, 1));
+  endtask
+
+  task random_test();
+    region_t regions[$];
+    ident_t ident;
+    random_table(regions);
+    env.program_regions(regions);
+    ident.source_low = 12'h000;
+    ident.source_high = 12'h7FF;
+    ident.partition_mask = '1;
+    ident.partition_mask[2] = 1'b0;
+    env.apb.write_ident(3, ident);
+    env.commit();
+
+    env.set_backpressure(70);
+    foreach (env.sources[p]) begin
+      env.sources[p].sources = '{12'h010, 12'h011, 12'h123, 12'h800};
+      env.sources[p].partitions = '{8'd0, 8'd1, 8'd2};
+      env.sources[p].num_streams = 8;
+      env.sources[p].unordered_percent = 15;
+      env.sources[p].malformed_weight = 8;
+      env.sources[p].idle_percent = 10;
+      env.memories[p].error_percent = 4;
+      env.memories[p].latency_mean = 60;
+    end
+
+    // Churn the table while traffic runs
+    fork
+      begin
+        repeat (3) begin
+          env.wait_cycles(4000);
+          regions[1 + $urandom % 13].perm_write ^= 1'b1;
+          regions[1 + $urandom % 13].priority_level = $urandom % 4;
+          env.program_regions(regions);
+          env.commit();
+          $display("[%0d] committed a changed table", env.now());
+        end
+      end
+    join_none
+    run_traffic(1500, all_ports);
+  endtask
+
+  // Many keys, long fabric latency and slow response links, so tags, lines, fault slots and
+  // order-list ways run out at small sizes
+  task stress();
+    region_t regions[$];
+    regions.push_back(env.make_region(64'h100, 64'h13F, 1, 1, 1, 1, 0));
+    regions.push_back(env.make_region(64'h120, 64'h12F, 1, 0, 0, 2, 0));
+    env.program_regions(regions);
+    env.commit();
+    env.set_backpressure(60);
+    foreach (env.sources[p]) begin
+      env.sources[p].sources = '{12'h010, 12'h011, 12'h012, 12'h013, 12'h110, 12'h210, 12'h310,
+                                 12'h410};
+      env.sources[p].partitions = '{8'd0, 8'd0, 8'd0, 8'd1};
+      env.sources[p].num_streams = 64;
+      env.sources[p].unordered_percent = 10;
+      env.sources[p].malformed_weight = 10;
+      env.sources[p].max_outstanding = 3000;
+      env.memories[p].latency_mean = 300;
+      env.memories[p].error_percent = 2;
+      env.sinks[p].ready_percent = 40;
+    end
+    run_traffic(2500, all_ports);
+  endtask
+
+  // Equal priorities, the lower index wins
+  task overlap_equal_priority();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request req;
+    regions.push_back(env.make_region(64'h200, 64'h20F, 1, 1, 1, 0));
+    regions.push_back(env.make_region(64'h204, 64'h20B, 1, 0, 0, 4));
+    regions.push_back(env.make_region(64'h208, 64'h20F, 1, 1, 1, 4));
+    regions.push_back(env.make_region(64'h206, 64'h209, 0, 1, 1, 4));
+    env.program_regions(regions);
+    env.commit();
+
+    // Region 1 wins the overlap with region 2 (pages 0x208-0x20B) and refuses writes
+    for (int i = 0; i < 40; i++) begin
+      req = source.build(OP_WRITE, 64'h208000 + i * 64'h100 + ($urandom % 64), 64);
+      req.expected_reason = RSN_PERMISSION;
+      source.send('{req});
+      req = source.build(OP_READ, 64'h208000 + i * 64'h100 + 64'h80 + ($urandom % 64), 64);
+      req.expected_reason = RSN_NONE;
+      source.send('{req});
+    end
+
+    // Region 1 still wins where regions 1, 2 and 3 hit (pages 0x208-0x209)
+    for (int i = 0; i < 20; i++) begin
+      req = source.build(OP_READ, 64'h208000 + i * 64'h100, 32);
+      req.expected_reason = RSN_NONE;
+      source.send('{req});
+      req = source.build(OP_ATOMIC_SWAP, 64'h209000 + i * 64'h80, 8);
+      req.expected_reason = RSN_PERMISSION;
+      source.send('{req});
+    end
+
+    // Region 1 wins by index over region 3 on pages 0x206-0x207
+    for (int i = 0; i < 20; i++) begin
+      req = source.build(OP_READ, 64'h206000 + i * 64'h80, 16);
+      req.expected_reason = RSN_NONE;
+      source.send('{req});
+    end
+    env.drain();
+  endtask
+
+  // Writes across a page boundary
+  task straddle_write();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request req;
+    regions.push_back(env.make_region(64'h300, 64'h301, 1, 1, 1));
+    regions.push_back(env.make_region(64'h310, 64'h310, 1, 1, 1, 2));
+    regions.push_back(env.make_region(64'h311, 64'h311, 1, 1, 1, 2));
+    regions.push_back(env.make_region(64'h320, 64'h320, 1, 1, 1, 2));
+    env.program_regions(regions);
+    env.commit();
+
+    // Send writes that one region covers on both pages
+    for (int i = 0; i < 16; i++) begin
+      req = source.build(OP_WRITE, 64'h301000 - 1 - i * 16, 32 + i * 14);
+      req.expected_reason = RSN_NONE;
+      source.send('{req});
+    end
+    req = source.build(OP_WRITE, 64'h301000 - 129, 256);
+    req.expected_reason = RSN_NONE;
+    source.send('{req});
+    req = source.build(OP_WRITE, 64'h301000 - 1, 256);
+    req.expected_reason = RSN_NONE;
+    source.send('{req});
+
+    // The winner covers only the first page
+    for (int i = 0; i < 8; i++) begin
+      req = source.build(OP_WRITE, 64'h311000 - 64 + i, 128);
+      req.expected_reason = RSN_STRADDLE;
+      source.send('{req});
+    end
+
+    // Nothing covers the second page
+    req = source.build(OP_WRITE, 64'h321000 - 100, 200);
+    req.expected_reason = RSN_STRADDLE;
+    source.send('{req});
+
+    // Read everything back through the straddles
+    env.drain();
+    for (int i = 0; i < 8; i++) begin
+      req = source.build(OP_READ, 64'h301000 - 200 + i * 8, 256);
+      req.expected_reason = RSN_NONE;
+      source.send('{req});
+    end
+    req = source.build(OP_READ, 64'h311000 - 64, 128);
+    req.expected_reason = RSN_STRADDLE;
+    source.send('{req});
+    env.drain();
+  endtask
+
+  // A denied header between two permitted ones of one ordered stream
+  task denied_between();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request first;
+    arn_tb_request denied;
+    arn_tb_request last;
+    regions.push_back(env.make_region(64'h100, 64'h10F, 1, 0, 0));
+    regions.push_back(env.make_region(64'h110, 64'h11F, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+
+    for (int i = 0; i < 20; i++) begin
+      first = source.build(OP_READ, 64'h100000 + i * 64'h400, 200, 12'h010, 3);
+      env.memories[0].extra_latency[first.hdr.addr] = 200;
+      first.expected_reason = RSN_NONE;
+      if (i % 2 == 0) denied = source.build(OP_WRITE, 64'h101000 + i * 64'h200, 130, 12'h010, 3);
+      else denied = source.build(OP_READ, 64'h200000 + i * 64'h200, 130, 12'h010, 3);
+      denied.expected_reason = (i % 2 == 0) ? RSN_PERMISSION : RSN_NO_MATCH;
+      last = source.build(OP_WRITE, 64'h110000 + i * 64'h200, 64, 12'h010, 3);
+      last.expected_reason = RSN_NONE;
+      source.send('{first, denied, last}, 0, 0, i % 2);
+      env.drain();
+      check(first.response_cycle <= denied.response_cycle &&
+            denied.response_cycle <= last.response_cycle,
+            $sformatf("round %0d: responses left out of order", i));
+    end
+  endtask
+
+  // Many requests in flight across a commit
+  task commit_inflight();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request requests[$];
+    arn_tb_request probe;
+    arn_tb_request old_reads[$];
+    bit done;
+    int unsigned in_flight = (env.num_tags > 24) ? env.num_tags - 24 : env.num_tags / 2;
+    regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+    env.apb.write(REG_IRQ_ENABLE, 32'h8);
+    env.model.irq_enable = 4'h8;
+
+    env.memories[0].latency_min = 3000;
+    env.memories[0].latency_mean = 200;
+    for (int i = 0; i < in_flight; i++) begin
+      requests.push_back(source.build(OP_READ, 64'h100000 + i * 64'h80, 64));
+      old_reads.push_back(requests[$]);
+      if (requests.size() == 4) begin
+        source.send(requests);
+        requests.delete();
+      end
+    end
+    if (requests.size() != 0) source.send(requests);
+    while (env.memories[0].ar_count < in_flight) env.wait_cycles(10);
+    $display("[%0d] %0d reads in flight", env.now(), env.sb.outstanding[0]);
+
+    // New table refuses reads
+    regions[0] = env.make_region(64'h100, 64'h1FF, 0, 1, 1);
+    env.program_regions(regions);
+    env.commit();
+    env.memories[0].latency_min = 2;
+    env.memories[0].latency_mean = 5;
+    for (int i = 0; i < 16; i++) begin
+      probe = source.build(OP_READ, 64'h180000 + i * 64'h80, 64);
+      probe.timing_slack = 0;
+      probe.expected_reason = RSN_PERMISSION;
+      source.send('{probe}, 4);
+    end
+
+    // Commit-done stays clear while the old reads are out
+    read_and_expect_clear("old reads in flight");
+    poll_commit_done(old_reads);
+    env.drain();
+    env.wait_commit_done("commit_inflight");
+    env.wait_cycles(2);
+    check(env.cfg.cb.irq, "irq low with COMMIT_DONE set and enabled");
+  endtask
+
+  function bit any_pending(arn_tb_request requests[$]);
+    foreach (requests[i]) if (!requests[i].responded) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task read_and_expect_clear(string label);
+    bit done;
+    env.read_commit_done(done);
+    check(!done, $sformatf("%s: COMMIT_DONE set at cycle %0d", label, env.apb.last_access_cycle));
+  endtask
+
+  // The scoreboard checks every set COMMIT_DONE against the requests of older tables
+  task poll_commit_done(arn_tb_request requests[$]);
+    bit done;
+    int unsigned polls = 0;
+    int unsigned seen_set = 0;
+    while (any_pending(requests)) begin
+      env.read_commit_done(done);
+      polls++;
+      if (done) seen_set++;
+      env.wait_cycles(20);
+    end
+    $display("[%0d] COMMIT_DONE polled %0d times, set in %0d", env.now(), polls, seen_set);
+  endtask
+
+  // Two commits 60 cycles apart, each with requests in flight
+  task two_commits();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request requests[$];
+    arn_tb_request probe;
+    longint unsigned first_commit;
+    arn_tb_request old_reads[$];
+    arn_tb_request middle_reads[$];
+    int unsigned batch = (env.num_tags > 64) ? env.num_tags / 2 - 16 : env.num_tags / 4;
+    regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+
+    env.memories[0].latency_min = 2500;
+    env.memories[0].latency_mean = 100;
+    for (int i = 0; i < batch; i++) begin
+      requests.push_back(source.build(OP_READ, 64'h100000 + i * 64'h80, 64));
+      old_reads.push_back(requests[$]);
+      if (requests.size() == 4) begin
+        source.send(requests);
+        requests.delete();
+      end
+    end
+    while (env.memories[0].ar_count < batch) env.wait_cycles(5);
+
+    // Table A denies writes, table B denies reads
+    regions[0] = env.make_region(64'h100, 64'h1FF, 1, 0, 1);
+    env.program_regions(regions);
+    env.commit();
+    first_commit = env.apb.last_access_cycle;
+
+    // The middle epoch is small enough to be decided before the second commit
+    env.memories[0].latency_min = 4500;
+    for (int i = 0; i < 80; i++) begin
+      requests.push_back(source.build(OP_READ, 64'h140000 + i * 64'h80, 64));
+      middle_reads.push_back(requests[$]);
+      old_reads.push_back(requests[$]);
+      if (requests.size() == 4) begin
+        source.send(requests);
+        requests.delete();
+      end
+    end
+    regions[0] = env.make_region(64'h100, 64'h1FF, 0, 1, 1);
+    env.apb.write_region(0, regions[0]);
+    while (env.now() < first_commit + 57) env.wait_cycles(1);
+    env.commit();
+    $display("[%0d] commits at cycles %0d and %0d", env.now(), first_commit,
+             env.apb.last_access_cycle);
+    foreach (middle_reads[i])
+      check(middle_reads[i].compare_cycle != 0 &&
+                middle_reads[i].compare_cycle <= env.apb.last_access_cycle,
+            "a read of the middle epoch was not decided before the second commit");
+
+    // Probes from the access cycle on must see table B
+    env.memories[0].latency_min = 2;
+    env.memories[0].latency_mean = 5;
+    for (int i = 0; i < 8; i++) begin
+      probe = source.build(OP_READ, 64'h1C0000 + i * 64'h80, 64);
+      probe.timing_slack = 0;
+      probe.expected_reason = RSN_PERMISSION;
+      source.send('{probe});
+      probe = source.build(OP_WRITE, 64'h1C8000 + i * 64'h80, 64);
+      probe.timing_slack = 0;
+      probe.expected_reason = RSN_NONE;
+      source.send('{probe});
+    end
+    while (any_pending(old_reads)) begin
+      read_and_expect_clear("older epochs in flight");
+      env.wait_cycles(40);
+    end
+    $display("[%0d] both older epochs drained", env.now());
+    env.drain();
+    env.wait_commit_done("two_commits");
+  endtask
+
+  // COMMIT in each cycle around a lone request's compare stage
+  task commit_sweep();
+    region_t table_read[$];
+    region_t table_write[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request req;
+    int offset;
+    bit covered[int];
+    bit read_table_active;
+    int unsigned slot;
+    table_read.push_back(env.make_region(64'h100, 64'h1FF, 1, 0, 0, 3));
+    table_read.push_back(env.make_region(64'h100, 64'h1FF, 0, 1, 1, 2));
+    table_write.push_back(env.make_region(64'h100, 64'h1FF, 0, 1, 1, 3));
+    table_write.push_back(env.make_region(64'h100, 64'h1FF, 1, 0, 0, 2));
+    env.program_regions(table_read);
+    env.commit();
+    read_table_active = 1'b1;
+
+    for (int round = 0; round < 48; round++) begin
+      // Shadow gets the other table, the commit lands at a chosen distance from the request
+      if (read_table_active) env.program_regions(table_write);
+      else env.program_regions(table_read);
+      slot = (round % 3 == 2) ? 3 : 0;
+      req = source.build(OP_WRITE, 64'h100000 + round * 64'h1000, 64);
+      req.timing_slack = 0;
+      env.memories[0].extra_latency[req.hdr.addr] = 120;
+      fork
+        begin
+          env.wait_cycles(round % 8);
+          source.send('{req}, 0, 0, slot);
+        end
+        begin
+          env.wait_cycles(4);
+          env.commit();
+        end
+      join
+      read_table_active = !read_table_active;
+      while (req.compare_cycle == 0) env.wait_cycles(1);
+      offset = int'(env.apb.last_access_cycle) - int'(req.compare_cycle);
+      covered[offset] = 1'b1;
+
+      // Commit-done must wait for the lone request when it used the old table
+      repeat (6) begin
+        if (req.responded) break;
+        read_and_record_done();
+      end
+      env.drain();
+      env.wait_commit_done($sformatf("commit_sweep round %0d", round));
+      $display("[%0d] round %0d: slot %0d, commit access %0d cycles after the compare cycle, status %0d reason %0d",
+               env.now(), round, slot, offset, req.response.status, req.response.reason);
+    end
+    for (int d = -3; d <= 3; d++)
+      check(covered.exists(d), $sformatf("commit_sweep did not cover offset %0d", d));
+  endtask
+
+  // The scoreboard checks each set COMMIT_DONE against the requests then outstanding
+  task read_and_record_done();
+    bit done;
+    env.read_commit_done(done);
+  endtask
+
+  // AW held off with an atomic heading a stream and two-line reads behind it
+  task aw_backpressure();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request requests[$];
+    arn_tb_request atomic_load;
+    regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+
+    env.memories[0].hold_aw = 1'b1;
+    atomic_load = source.build(OP_ATOMIC_LOAD, 64'h1F0008, 8, 12'h010, 5, 1'b0, 0, AMO_UMAX);
+    source.send('{atomic_load});
+    for (int i = 0; i < 600; i++) begin
+      requests.push_back(source.build(OP_READ, 64'h100040 + i * 64'h100, 128, 12'h010, 5));
+      if (requests.size() == 4) begin
+        source.send(requests);
+        requests.delete();
+      end
+    end
+    env.wait_cycles(1000);
+    check(env.memories[0].aw_count == 0, "AW handshake while AWREADY was held low");
+    $display("[%0d] releasing AW, %0d reads issued, %0d outstanding", env.now(),
+             env.memories[0].ar_count, env.sb.outstanding[0]);
+    env.memories[0].hold_aw = 1'b0;
+    env.drain();
+  endtask
+
+  // Denied requests behind a slow read, then one on an idle stream
+  task fault_bypass(bit same_set);
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request requests[$];
+    arn_tb_request slow;
+    arn_tb_request lone;
+    bit [SRC_W-1:0] lone_source = same_set ? 12'h014 : 12'h020;
+    bit [STREAM_W-1:0] lone_stream = same_set ? 0 : 7;
+    int unsigned latency;
+    regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+    if (same_set)
+      check(order_set(12'h010, 1, NUM_ORDER_SETS) == order_set(lone_source, lone_stream,
+                                                               NUM_ORDER_SETS),
+            "fault_bypass_same_set keys fold to different sets");
+
+    slow = source.build(OP_READ, 64'h100000, 64, 12'h010, 1);
+    env.memories[0].extra_latency[slow.hdr.addr] = 4000;
+    source.send('{slow});
+    for (int i = 0; i < 600; i++) begin
+      requests.push_back(source.build(OP_WRITE, 64'h300000 + i * 64'h80, 64, 12'h010, 1));
+      requests[$].expected_reason = RSN_NO_MATCH;
+      if (requests.size() == 4) begin
+        source.send(requests);
+        requests.delete();
+      end
+    end
+    // Every flit must have left the receive buffer, so all 600 are decided
+    while (!source.idle() || source.credits != RX_DEPTH) env.wait_cycles(1);
+    env.wait_cycles(30);
+    check(env.sb.outstanding[0] == 601, $sformatf("%0d requests outstanding behind the slow read",
+                                                  env.sb.outstanding[0]));
+
+    lone = source.build(OP_WRITE, 64'h380000, 64, lone_source, lone_stream);
+    lone.expected_reason = RSN_NO_MATCH;
+    source.send('{lone});
+    while (lone.compare_cycle == 0) env.wait_cycles(1);
+    while (!lone.responded && env.now() < lone.header_cycle + 200) env.wait_cycles(1);
+    latency = lone.response_valid_cycle - lone.header_cycle;
+    $display("fault on an idle stream (source 0x%0h stream %0d) answered %0d cycles after its flit",
+             lone_source, lone_stream, latency);
+    check(lone.responded && latency <= 14, $sformatf(
+          "fault on an idle stream took %0d cycles (target 14)", latency));
+    check(!slow.responded, "slow read answered before its fabric response");
+    env.drain();
+  endtask
+
+  // Two sources with the same requester tag and stream
+  task equal_tags();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[1];
+    arn_tb_request a;
+    arn_tb_request b;
+    regions.push_back(env.make_region(64'h400, 64'h40F, 1, 1, 1, 1, 0, 12'h020, 12'h020));
+    regions.push_back(env.make_region(64'h410, 64'h41F, 1, 1, 1, 1, 0, 12'h021, 12'h021));
+    env.program_regions(regions);
+    env.commit();
+    for (int i = 0; i < 64; i++) begin
+      a = source.build(OP_READ, 64'h400000 + i * 64'h100, 128, 12'h020, 9);
+      b = source.build(OP_READ, 64'h410000 + i * 64'h100, 128, 12'h021, 9);
+      b.hdr.rtag = a.hdr.rtag;
+      a.expected_reason = RSN_NONE;
+      b.expected_reason = RSN_NONE;
+      source.send('{a, b});
+      if (i % 8 == 0) begin
+        a = source.build(OP_READ, 64'h410000 + i * 64'h100, 64, 12'h020, 9);
+        b = source.build(OP_READ, 64'h400000 + i * 64'h100, 64, 12'h021, 9);
+        b.hdr.rtag = a.hdr.rtag;
+        a.expected_reason = RSN_NO_MATCH;
+        b.expected_reason = RSN_NO_MATCH;
+        source.send('{b, a});
+      end
+    end
+    env.drain();
+  endtask
+
+  // AtomicCompare of every size at both halves of its window, then every store and load op
+  task compare_sizes();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[2];
+    arn_tb_request req;
+    longint unsigned addr;
+    longint unsigned line_index;
+    line_t current;
+    int unsigned size;
+    int unsigned half;
+    int unsigned offset;
+    regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+
+    for (int s = 0; s < 5; s++) begin
+      size = 2 << s;
+      half = size / 2;
+      for (int upper = 0; upper < 2; upper++) begin
+        for (int match = 0; match < 2; match++) begin
+          // Line ends and page ends included
+          for (int place = 0; place < 3; place++) begin
+            case (place)
+              0: offset = 0;
+              1: offset = LINE_BYTES - size;
+              default: offset = ($urandom % (LINE_BYTES / size)) * size;
+            endcase
+            addr = 64'h100000 + (s * 12 + upper * 6 + match * 3 + place) * PAGE_BYTES;
+            if (place == 1) addr += PAGE_BYTES - LINE_BYTES;
+            addr += offset + upper * half;
+            req = source.build(OP_ATOMIC_COMPARE, addr, size);
+            line_index = (addr & ~longint'(size - 1)) / LINE_BYTES;
+            current = env.model.read_line(2, line_index);
+            if (match) for (int b = 0; b < half; b++)
+              req.data[0][((addr%LINE_BYTES)+b)*8+:8] = current[((addr%LINE_BYTES)+b)*8+:8];
+            req.expected_reason = RSN_NONE;
+            source.send('{req});
+            env.drain();
+            req = source.build(OP_READ, line_index * LINE_BYTES, 128);
+            source.send('{req});
+            env.drain();
+          end
+        end
+      end
+    end
+
+    // Every store and load operation at every size
+    for (int op = 0; op < 8; op++) begin
+      for (int s = 0; s < 4; s++) begin
+        size = 1 << s;
+        addr = 64'h180000 + (op * 4 + s) * LINE_BYTES + ($urandom % (LINE_BYTES / size)) * size;
+        req = source.build(chance(50) ? OP_ATOMIC_LOAD : OP_ATOMIC_STORE, addr, size, 12'h010, 0,
+                           1'b0, 0, amo_e'(op));
+        source.send('{req});
+        env.drain();
+        req = source.build(OP_READ, addr & ~longint'(LINE_BYTES - 1), 128);
+        source.send('{req});
+        env.drain();
+      end
+    end
+  endtask
+
+  // Commit-done across overlapping commits
+  task commit_done_overlap();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request requests[$];
+    regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+    env.wait_commit_done("first commit with nothing in flight");
+
+    // Commit with old reads in flight, which clears the bit set earlier
+    env.memories[0].latency_min = 1500;
+    env.memories[0].latency_mean = 50;
+    for (int i = 0; i < 64; i++) requests.push_back(source.build(OP_READ, 64'h100000 + i * 64'h80, 64));
+    foreach (requests[i]) source.send('{requests[i]});
+    while (env.memories[0].ar_count < 64) env.wait_cycles(5);
+    env.commit();
+    read_and_expect_clear("accepted COMMIT with old reads in flight");
+
+    // A second commit while the first drains, with reads of the middle epoch in flight
+    requests.delete();
+    for (int i = 0; i < 64; i++) requests.push_back(source.build(OP_READ, 64'h140000 + i * 64'h80, 64));
+    env.memories[0].latency_min = 3000;
+    foreach (requests[i]) source.send('{requests[i]});
+    while (env.memories[0].ar_count < 128) env.wait_cycles(5);
+    env.commit();
+    env.memories[0].latency_min = 2;
+    read_and_expect_clear("middle epoch still in flight");
+    poll_commit_done(requests);
+    env.drain();
+    env.wait_commit_done("commit_done_overlap");
+
+    // Software clears the bit, a commit with nothing in flight sets it again
+    env.apb.write(REG_IRQ_STATUS, 32'h8);
+    read_and_expect_clear("after W1C");
+    env.commit();
+    env.wait_commit_done("commit with nothing in flight");
+  endtask
+
+  // AW of a write waits for its data flits
+  task aw_waits_data();
+    region_t regions[$];
+    arn_tb_request held;
+    int unsigned others_before;
+    regions.push_back(env.make_region(64'h100, 64'h13F, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+
+    held = env.sources[0].build(OP_WRITE, 64'h100040, 256);
+    env.sources[0].send('{held}, 0, 500);
+    foreach (target[p]) target[p] = env.sources[p].requests_sent + (p != 0 ? 200 : 0);
+    env.traffic(200, '{0, 1, 1, 1});
+    env.wait_cycles(30);
+    others_before = env.memories[1].aw_count + env.memories[2].aw_count + env.memories[3].aw_count;
+    env.wait_cycles(400);
+    check(env.memories[0].aw_count == 0, "port 0 presented AW before its data flits");
+    check(env.memories[1].aw_count + env.memories[2].aw_count + env.memories[3].aw_count >
+              others_before, "other ports stopped writing while port 0 waited for data");
+    wait_traffic('{0, 1, 1, 1});
+    env.drain();
+    check(held.axi_valid_cycle > held.data_done_cycle, $sformatf(
+          "AWVALID at %0d, last data flit at %0d", held.axi_valid_cycle, held.data_done_cycle));
+  endtask
+
+  // Reset in mid-traffic, then a flit and an APB read in the first cycle after it
+  task reset_mid();
+    arn_tb_request first;
+    bit [31:0] value;
+    longint unsigned out_of_reset;
+    open_table();
+    env.set_backpressure(80);
+    foreach (target[p]) target[p] = env.sources[p].requests_sent + 100000;
+    env.traffic(100000, all_ports);
+    env.wait_cycles(2000);
+    env.report_progress("before reset");
+
+    // Stop the generators, then drop everything in flight
+    foreach (env.sources[p]) env.sources[p].stop_traffic = 1'b1;
+    env.reset_dut(6);
+    foreach (env.sources[p]) env.sources[p].stop_traffic = 1'b0;
+    first = env.sources[0].build(OP_READ, 64'h100000, 64);
+    first.expected_reason = RSN_NO_MATCH;
+    env.sources[0].send('{first});
+    fork
+      env.apb.read(REG_ID, value);
+    join_none
+    while (!env.cfg.cb.rst_n) env.wait_cycles(1);
+    out_of_reset = env.now();
+    env.wait_cycles(3);
+    check(env.apb.last_access_cycle == out_of_reset + 1 && value == ID_VALUE, $sformatf(
+          "APB read set up in the first cycle after reset (%0d) completed at %0d with 0x%08h",
+          out_of_reset, env.apb.last_access_cycle, value));
+    env.wait_cycles(30);
+    check(first.responded, "flit sent in the first cycle after reset was not answered");
+    check(first.header_cycle == out_of_reset, $sformatf(
+          "first flit after reset accepted at cycle %0d, reset ended at %0d", first.header_cycle,
+          out_of_reset));
+    env.drain();
+
+    env.set_backpressure(80);
+    open_table();
+    run_traffic(300, all_ports);
+  endtask
+
+  // Register map, strobes and read-back
+  task registers();
+    bit [31:0] value;
+    region_t region;
+    ident_t ident;
+    env.apb.read(REG_ID, value);
+    env.apb.read(REG_PARAMS, value);
+    env.apb.read(REG_COMMIT, value);
+    env.apb.read(REG_TABLE_STATUS, value);
+    env.apb.read(REG_IRQ_ENABLE, value);
+
+    // Writes to RO registers are ignored
+    env.apb.write(REG_ID, 32'h1234_5678);
+    env.apb.write(REG_PARAMS, 32'h1234_5678);
+    env.apb.read(REG_ID, value);
+    env.apb.read(REG_PARAMS, value);
+
+    // Identity reset values, then random values with random strobes
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      env.apb.read(REG_IDENT_BASE + 16'(p * 64), value);
+      for (int k = 0; k < 8; k++) env.apb.read(REG_IDENT_BASE + 16'(p * 64 + 32 + 4 * k), value);
+    end
+    for (int i = 0; i < 200; i++) begin
+      bit [15:0] addr;
+      case ($urandom % 3)
+        0: addr = REG_IDENT_BASE + 16'(($urandom % NUM_PORTS) * 64);
+        1: addr = REG_IDENT_BASE + 16'(($urandom % NUM_PORTS) * 64 + 32 + 4 * ($urandom % 8));
+        default: addr = REG_REGION_BASE + 16'(($urandom % env.num_regions) * 32 + 4 * ($urandom % 6));
+      endcase
+      env.apb.write(addr, $urandom, 4'($urandom));
+      env.apb.read(addr, value);
+    end
+
+    // Unmapped and reserved addresses read 0
+    env.apb.read(16'h0008, value);
+    env.apb.read(REG_IDENT_BASE + 16'h0004, value);
+    env.apb.read(REG_REGION_BASE + 16'h0018, value);
+    env.apb.read(REG_REGION_BASE + 16'h001C, value);
+    if (env.num_regions * 32 < 16'hF000)
+      env.apb.read(REG_REGION_BASE + 16'(env.num_regions * 32), value);
+    env.apb.read(16'hFFFC, value);
+
+    // Epoch after commits, and a COMMIT write without bit 0
+    for (int i = 0; i < 5; i++) begin
+      env.commit();
+      env.apb.read(REG_TABLE_STATUS, value);
+    end
+    env.apb.write(REG_COMMIT, 32'h0);
+    check(!env.apb.last_slverr, "COMMIT write without bit 0 raised PSLVERR");
+    env.apb.read(REG_TABLE_STATUS, value);
+  endtask
+
+  // Zero-load latency per slot
+  task latency();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request req;
+    arn_tb_request denied;
+    arn_tb_request requests[$];
+    int unsigned figure;
+    regions.push_back(env.make_region(64'h100, 64'h13F, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+    env.memories[0].latency_min = 4;
+    env.memories[0].latency_mean = 0;
+    env.wait_cycles(20);
+
+    for (int slot = 0; slot < 4; slot++) begin
+      req = source.build(OP_READ, 64'h100000 + slot * 64'h1000, 64);
+      source.send('{req}, 0, 0, slot);
+      env.drain();
+      figure = req.axi_valid_cycle - req.header_cycle;
+      $display("latency: READ in slot %0d, flit to ARVALID %0d cycles", slot, figure);
+      check(figure <= 10, $sformatf("READ in slot %0d: %0d cycles to ARVALID (target 10)", slot,
+                                    figure));
+      req = source.build(OP_WRITE, 64'h100400 + slot * 64'h1000, 64);
+      source.send('{req}, 0, 0, slot);
+      env.drain();
+      figure = req.axi_valid_cycle - req.header_cycle;
+      $display("latency: WRITE in slot %0d, flit to AWVALID %0d cycles", slot, figure);
+      check(figure <= 10, $sformatf("WRITE in slot %0d: %0d cycles to AWVALID (target 10)", slot,
+                                    figure));
+    end
+
+    // Permitted request in slot 2 or 3 behind denied headers
+    for (int slot = 2; slot < 4; slot++) begin
+      requests.delete();
+      for (int s = 0; s < slot; s++) begin
+        denied = source.build(OP_WRITE, 64'h200000 + s * 64'h100, 64);
+        requests.push_back(denied);
+      end
+      req = source.build(OP_READ, 64'h100800 + slot * 64'h1000, 64);
+      requests.push_back(req);
+      source.send(requests);
+      env.drain();
+      figure = req.axi_valid_cycle - req.header_cycle;
+      $display("latency: READ in slot %0d behind denied headers, flit to ARVALID %0d cycles", slot,
+               figure);
+      check(figure <= 10, $sformatf("READ in slot %0d behind denied: %0d cycles (target 10)",
+                                    slot, figure));
+    end
+
+    // Fault with nothing pending
+    for (int slot = 0; slot < 4; slot++) begin
+      req = source.build(OP_WRITE, 64'h200000 + slot * 64'h100, 64, 12'h010, slot);
+      source.send('{req}, 0, 0, slot);
+      env.drain();
+      figure = req.response_valid_cycle - req.header_cycle;
+      $display("latency: fault in slot %0d, flit to response valid %0d cycles", slot, figure);
+      check(figure <= 14, $sformatf("fault in slot %0d: %0d cycles to response (target 14)", slot,
+                                    figure));
+    end
+  endtask
+endclass
