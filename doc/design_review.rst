@@ -6,8 +6,8 @@ The architecture plan was read against concrete cases, worked step by step:
 operations that meet on the same state, full queues, and errors and commits in
 mid-operation. The table records each fault that such a case showed, its
 severity, and the fix it got, which the interface specification now carries.
-The last column names the test that must pass to show that the fix holds.
-These tests are planned and have not been written yet.
+The last column names the test that shows the fix holds. Top-level tests are
+listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +26,7 @@ These tests are planned and have not been written yet.
      - High (deadlock)
      - Read lines are reserved together with the tag at the decision, in
        decision order.
-     - ``tb: atomic_head_under_aw_backpressure`` (not yet written)
+     - Top-level test ``aw_backpressure``
    * - 2
      - A request compared under the old table in the COMMIT cycle was counted
        three stages later. Commit-done rose while that request was still on
@@ -34,7 +34,7 @@ These tests are planned and have not been written yet.
      - High (isolation)
      - A header is counted in its compare cycle, under the epoch it was
        compared with.
-     - ``tb: commit_around_compare_count`` (not yet written)
+     - Top-level test ``commit_sweep``
    * - 3
      - RLAST for one tag, B for another and two allocations arrive in one
        cycle, and a split write's two B responses arrive back to back. A
@@ -44,8 +44,9 @@ These tests are planned and have not been written yet.
      - Changing per-tag state is kept in flops with separate allocation, R and
        B update ports and same-tag forwarding. Fixed context is banked or
        duplicated for two writes and two reads per cycle.
-     - ``tb: tag_state_update_collisions`` (not yet written), with load
-       measured by ``tb: throughput_random_mix`` (not yet written)
+     - The same-cycle directed test of the ``req_tracker`` unit testbench.
+       The top-level directed case and the throughput measurement are not
+       written yet.
    * - 4
      - 256 denied requests queued behind a read with a 1,500-cycle latency
        used every fault slot. A denied request on an idle stream then waited
@@ -53,7 +54,7 @@ These tests are planned and have not been written yet.
      - Medium (fault waits on fabric)
      - 1,024 fault slots per port. The stall that remains once that many
        faults are waiting is specified as port flow control.
-     - ``tb: fault_slots_behind_slow_read`` (not yet written)
+     - Top-level test ``fault_bypass``
    * - 5
      - A COMMIT written while an earlier commit was still draining was
        ignored, so a revoked region went on granting access.
@@ -62,7 +63,7 @@ These tests are planned and have not been written yet.
        four counts per port, commit-done means that every older epoch has
        drained, and PSLVERR is returned only when the next epoch is still
        busy.
-     - ``tb: back_to_back_commits_under_load`` (not yet written)
+     - Top-level tests ``two_commits`` and ``commit_inflight``
    * - 6
      - Two sources on one port used the same requester tag and stream, and
        their responses were identical. The switch could not route them apart,
@@ -70,7 +71,7 @@ These tests are planned and have not been written yet.
      - High (isolation)
      - The response header carries the source ID, and ordering is kept per
        source and stream.
-     - ``tb: equal_tags_two_sources`` (not yet written)
+     - Top-level test ``equal_tags``
    * - 7
      - Hit bits were registered under the old table, COMMIT landed, and the
        resolve stages read the new priorities and permissions. The result
@@ -78,7 +79,7 @@ These tests are planned and have not been written yet.
      - High (isolation)
      - The compare stage registers hit, cover and grant bits per region, and
        the resolve stages read priority copies delayed to match.
-     - ``tb: commit_between_compare_and_resolve`` (not yet written)
+     - Top-level test ``commit_sweep`` and the commit race of the ``range_matcher`` unit testbench
    * - 8
      - A 16-byte AtomicCompare at an address ending in 0xFF8 is legal in
        AXI5. Lines taken from the address give two lines and a page straddle,
@@ -86,22 +87,22 @@ These tests are planned and have not been written yet.
      - Medium (legal request refused)
      - Lines, pages and strobes of an AtomicCompare come from its aligned
        window, and ALIGN checks half the length.
-     - ``tb: atomic_compare_window_sizes`` (not yet written)
+     - Top-level test ``compare_sizes`` and the ``hdr_unpack`` unit testbench
    * - 9
      - A header flit with two denied headers and a permitted write in slot 2
        brought AW valid at cycle 11, over the 10-cycle target.
      - Medium (latency target)
      - A tighter stage budget, with AR or AW valid at cycle 8 for slots 0 and
        1 and at cycle 9 for slots 2 and 3.
-     - ``tb: zero_load_latency_per_slot`` (not yet written)
+     - Top-level test ``latency``
    * - 10
      - Unrelated streams shared one folded order list. A fault on an idle
        stream waited up to a fabric round trip behind another tenant's read.
      - High (fault waits on fabric)
      - Order lists are keyed by the exact source and stream in a
        set-associative table, and intake stalls when a set is full.
-     - ``tb: fault_on_idle_key_same_set`` and ``tb: order_set_full_stall``
-       (not yet written)
+     - Top-level test ``fault_bypass_same_set`` and the set-full stall of the
+       ``rsp_merger`` unit testbench
    * - 11
      - Commit-done set by the drain of an earlier commit could be read as
        the newest commit's, while requests checked under the table it
@@ -109,11 +110,11 @@ These tests are planned and have not been written yet.
      - High (isolation)
      - An accepted COMMIT clears COMMIT_DONE in the same cycle, and it is set
        only when every older epoch has drained.
-     - ``tb: commit_done_cleared_by_new_commit`` (not yet written)
+     - Top-level test ``commit_done_overlap`` and the ``region_table`` unit testbench
    * - 12
      - AW was issued before its write data had arrived. One stalled link then
        held an open write at a shared subordinate and blocked the writes of
        other ports.
      - High (deadlock across ports)
      - AW is held until every data flit of the write is inside the block.
-     - ``tb: aw_held_until_write_data`` (not yet written)
+     - Top-level test ``aw_waits_data`` and the ``axi_bridge`` unit testbench

@@ -1056,8 +1056,9 @@ compare cycle falls in the access cycle or earlier is checked against the old
 table and counted under the old epoch. A request compared in any later cycle
 uses the new table and epoch. Every decision, and both lanes of every port in
 one cycle, use exactly one table. At zero load the compare cycle is the
-handshake cycle of the header flit plus 2 for slots 0 and 1, and plus 3 for
-slots 2 and 3 (see `Latency and throughput`_). Under load a header can wait
+handshake cycle of the header flit plus 2 for the first two headers of the
+flit and plus 3 for the third and fourth, counting only slots that are not
+NOP (see `Latency and throughput`_). Under load a header can wait
 before its compare cycle, so one accepted before the access cycle may see
 either table. Every header accepted on ``rx_flit`` in or after the access
 cycle is checked against the new table. A COMMIT is accepted also while an
@@ -1512,8 +1513,11 @@ header flit. The second pair (2 and 3) runs one cycle behind.
    * - 7
      - AR or AW output register
 
-AR or AW is valid at cycle 8 for slots 0 and 1 and at cycle 9 for slots 2 and
-3. A fault with nothing earlier pending on its key is eligible at cycle 7 and
+Empty slots are skipped, so the cycles above apply to the first pair of
+headers of a flit, counting only slots that are not NOP. The second pair
+follows one cycle behind. AR or AW is valid at cycle 8 for the first two
+headers and at cycle 9 for the third and fourth, so a lone request is at
+cycle 8 in any slot. A fault with nothing earlier pending on its key is eligible at cycle 7 and
 its response header flit is valid by cycle 10.
 
 Flow control and freedom from deadlock

@@ -63,6 +63,7 @@ module arn_regs
   logic [NumIrq-1:0] irq_enable;
   logic [NumIrq-1:0] irq_enable_next;
   logic [NumIrq-1:0] irq_event;
+  logic irq_level;
 
   // Decode the transfer
 
@@ -135,12 +136,15 @@ module arn_regs
     if (!rst_n) begin
       irq_status <= '0;
       irq_enable <= '0;
-      irq <= 1'b0;
+      irq_level  <= 1'b0;
     end else begin
       irq_status <= irq_status_next;
       irq_enable <= irq_enable_next;
-      irq <= |(irq_status & irq_enable);
+      irq_level  <= |(irq_status & irq_enable);
     end
   end
+
+  // Hold the interrupt low from the first cycle of a reset
+  assign irq = irq_level && rst_n;
 
 endmodule
