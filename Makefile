@@ -20,7 +20,7 @@ VERILATOR_SIM := verilator --binary --timing --assert -j $(JOBS) \
 	--x-assign unique --x-initial unique
 SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab unit top-run mutants model clean
+.PHONY: all lint test elab unit top-run mutants synth-matcher model clean
 .PRECIOUS: $(BUILD)/unit-%/sim
 
 all: lint test elab
@@ -78,6 +78,16 @@ test:
 # One-line RTL faults against their tests
 mutants:
 	BUILD=$(BUILD) bash dv/mutants/run.sh
+
+# Range matcher alone at full size, synthesis and slow-corner timing, outside CI
+MATCHER_WORK = $(abspath $(BUILD))/syn/range_matcher
+MATCHER_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/*RVT_SS*.lib*)
+
+synth-matcher:
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/range_matcher/config.mk) \
+		WORK_HOME=$(MATCHER_WORK) synth
+	NETLIST=$(MATCHER_WORK)/results/asap7/range_matcher/base/1_2_yosys.v \
+		LIB_FILES="$(MATCHER_LIBS)" sta -exit syn/range_matcher/sta.tcl
 
 # Protocol models, outside CI
 model:

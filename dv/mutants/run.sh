@@ -5,17 +5,15 @@ set -u
 build=$(realpath -m "${BUILD:-build}")/mutants
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
-killed=0
-survived=0
-broken=0
-waived=0
+parallel=${MUTANT_JOBS:-4}
 
 [ -f "$table" ] || { echo "no mutant table"; exit 1; }
 mkdir -p "$build"
 
-while IFS=$'\t' read -r id file line kind old new test; do
-  [ "$id" = id ] && continue
-  work="$build/$id"
+# Run one mutant and leave its verdict in a file
+run_mutant() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local work="$build/$id"
   rm -rf "$work"
   mkdir -p "$work"
   cp -r rtl dv Makefile "$work/"
@@ -31,42 +29,52 @@ indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstr
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
-    echo "$id: line changed, row is stale"
-    broken=$((broken + 1))
-    continue
+    echo "stale" > "$work/verdict"
+    return
   fi
 
   # Build the test's simulator, then run it
-  case "$test" in
-    unit-*) target="build/${test}/sim" ;;
-    *) target="build/top/sim" ;;
-  esac
-  if ! make -C "$work" -s "$target" BUILD=build > "$work/build.txt" 2>&1; then
-    echo "$id: does not build"
-    broken=$((broken + 1))
-    continue
+  if ! make -C "$work" -s "build/${test}/sim" BUILD=build JOBS=2 > "$work/build.txt" 2>&1; then
+    echo "no-build" > "$work/verdict"
+    return
   fi
-  case "$test" in
-    unit-*) command=(make -C "$work" -s "$test" BUILD=build) ;;
-    *) command=("$work/build/top/sim" +test="${test%:*}" +seed="${test#*:}") ;;
+  timeout 900 make -C "$work" -s "$test" BUILD=build JOBS=2 > "$work/run.txt" 2>&1
+  case $? in
+    0) echo "survived" > "$work/verdict" ;;
+    124) echo "timeout" > "$work/verdict" ;;
+    *) echo "killed" > "$work/verdict" ;;
   esac
-  if timeout 600 "${command[@]}" > "$work/run.txt" 2>&1; then
-    if grep -q "^$id	" "$waivers" 2>/dev/null; then
-      echo "$id: survived, waived"
-      waived=$((waived + 1))
-    else
-      echo "$id: SURVIVED ($file:$line, $test)"
-      survived=$((survived + 1))
-    fi
-  elif [ $? -eq 124 ]; then
-    echo "$id: wall-clock time-out, not a kill"
-    survived=$((survived + 1))
-  else
-    echo "$id: killed by $test"
+}
+
+# Run the table, a few mutants at a time
+while IFS=$'\t' read -r id file line kind old new test; do
+  [ "$id" = id ] && continue
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+    wait -n
+  done
+  echo "-- $id $file:$line ($kind) against $test"
+  run_mutant "$id" "$file" "$line" "$old" "$new" "$test" &
+done < "$table"
+wait
+
+# Report every verdict
+killed=0
+failed=0
+waived=0
+while IFS=$'\t' read -r id file line kind old new test; do
+  [ "$id" = id ] && continue
+  verdict=$(cat "$build/$id/verdict" 2>/dev/null || echo missing)
+  if [ "$verdict" = survived ] && grep -q "^$id	" "$waivers" 2>/dev/null; then
+    verdict="survived, waived"
+    waived=$((waived + 1))
+  elif [ "$verdict" = killed ]; then
     killed=$((killed + 1))
+  else
+    failed=$((failed + 1))
   fi
+  echo "$id $verdict ($file:$line, $test)"
 done < "$table"
 
-echo "waived: $waived, stale or not building: $broken"
-echo "$killed passed, $((survived + broken)) failed"
-[ $((survived + broken)) -eq 0 ]
+echo "waived: $waived"
+echo "$killed passed, $failed failed"
+[ "$failed" -eq 0 ]
