@@ -90,8 +90,16 @@ synth-matcher:
 		LIB_FILES="$(MATCHER_LIBS)" sta -exit syn/range_matcher/sta.tcl
 
 # Protocol models, outside CI
-model:
-	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model
+MODELS := arn_order arn_pipeline
+
+model: $(addprefix model-,$(MODELS))
+
+model-%:
+	@mkdir -p $(BUILD)/model
+	@echo "== model $*"
+	rumur dv/model/$*.m -o $(BUILD)/model/$*.c
+	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	$(BUILD)/model/$*
 
 clean:
 	rm -rf $(BUILD)

@@ -1561,5 +1561,37 @@ provided.
 Protocol model findings
 =======================
 
-This section will hold the results of the protocol models of ordering and
-commit, and the choices their writer had to make.
+The ordering and commit protocol of one port is model-checked by two Murphi
+models (``make model``, described in ``dv/model/README.rst``). The message
+model covers decisions, fabric responses in any order, local faults, order
+lists, commits and commit-done. The pipeline model follows the tracker and
+merger cycle by cycle with their tables and the stated bypasses. Both pass at
+their sizes (two sources on one stream folded onto one set with one way, two
+tags, one fault slot, two lines, four epochs).
+
+The models found two faults in the plan as first written:
+
+* A fault on an idle key waited behind unrelated fabric responses when every
+  way of its set held another key with a slow request. The fix is that a
+  fault whose key has no list in a full set is answered without a list, and
+  later requests of that set that find no way of their own key wait for that
+  fault's response, not for the fabric. A permitted request that finds its set
+  full still stops intake, as the order-list table section describes.
+* When a list's last slot is emitted in the cycle after a later request of the
+  same key has looked up its way, and before that request appends, the list
+  was freed under the request, which then never became head. The merger avoids
+  this because the way lookup and the append happen in the same cycle, and an
+  append in the cycle its list's tail is emitted is forwarded.
+
+The models also fixed these rules, which the tests rely on:
+
+* A successor becomes head at the end of the cycle its predecessor is
+  emitted, so one list emits at most one slot per cycle.
+* When both lanes of one cycle carry the same new key, lane 1 joins the list
+  that lane 0 creates.
+* A tag is freed when its response header leaves, and each read line when its
+  data flit leaves. The AXI ID can be reused then, because every response of
+  the tag has arrived.
+* An accepted COMMIT clears COMMIT_DONE, and a refused COMMIT changes nothing,
+  including COMMIT_DONE.
+* Unordered faults take a fault slot like ordered ones.
