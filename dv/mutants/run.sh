@@ -5,6 +5,7 @@ set -u
 build=$(realpath -m "${BUILD:-build}")/mutants
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
+equivalent=dv/mutants/equivalent.tsv
 parallel=${MUTANT_JOBS:-4}
 
 [ -f "$table" ] || { echo "no mutant table"; exit 1; }
@@ -64,7 +65,16 @@ waived=0
 while IFS=$'\t' read -r id file line kind old new test; do
   [ "$id" = id ] && continue
   verdict=$(cat "$build/$id/verdict" 2>/dev/null || echo missing)
-  if [ "$verdict" = survived ] && grep -q "^$id	" "$waivers" 2>/dev/null; then
+  module=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$equivalent" 2>/dev/null)
+  if [ "$verdict" = survived ] && [ -n "$module" ]; then
+    if bash dv/mutants/equiv.sh "$id" "$module" > /dev/null; then
+      verdict="survived, proved equivalent by eqy"
+      killed=$((killed + 1))
+    else
+      verdict="survived, eqy found no proof"
+      failed=$((failed + 1))
+    fi
+  elif [ "$verdict" = survived ] && grep -q "^$id	" "$waivers" 2>/dev/null; then
     verdict="survived, waived"
     waived=$((waived + 1))
   elif [ "$verdict" = killed ]; then
@@ -75,6 +85,7 @@ while IFS=$'\t' read -r id file line kind old new test; do
   echo "$id $verdict ($file:$line, $test)"
 done < "$table"
 
-echo "waived: $waived"
+echo "waived: $waived (at most 2 allowed)"
+[ "$waived" -le 2 ] || failed=$((failed + 1))
 echo "$killed passed, $failed failed"
 [ "$failed" -eq 0 ]
