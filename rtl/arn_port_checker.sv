@@ -5,7 +5,10 @@ module arn_port_checker
 #(
     parameter int unsigned NumTags = NUM_TAGS,
     parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS,
+    parameter int unsigned NumReadLines = NUM_READ_LINES,
     localparam int unsigned TagW = $clog2(NumTags),
+    localparam int unsigned LineIdxW = $clog2(NumReadLines),
+    localparam int unsigned SlotW = $clog2(NumTags + NumFaultSlots),
     localparam int unsigned FaultW = $clog2(NumFaultSlots),
     localparam int unsigned IndexW = (TagW > FaultW) ? TagW : FaultW,
     localparam int unsigned OutstandingW = $clog2(NumTags + NumFaultSlots + 64) + 1
@@ -16,6 +19,14 @@ module arn_port_checker
     input logic [1:0] alloc_valid,
     input logic [1:0] alloc_fault,
     input logic [1:0][IndexW-1:0] alloc_index,
+    input logic [1:0] alloc_ordered,
+    input logic [1:0][SRC_W-1:0] alloc_source,
+    input logic [1:0][STREAM_W-1:0] alloc_stream,
+    input opcode_e [1:0] alloc_opcode,
+    input logic [1:0][DCOUNT_W-1:0] alloc_dcount,
+    input logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] alloc_line,
+    input logic retire_line_valid,
+    input logic [LineIdxW-1:0] retire_line,
     input logic [1:0] retire_tag_valid,
     input logic [1:0][TagW-1:0] retire_tag,
     input logic [1:0] retire_fault_valid,
@@ -96,11 +107,138 @@ module arn_port_checker
       OutstandingW'(retired) <= outstanding + OutstandingW'(decided))
   else $error("arn_port: more responses than accepted requests");
 
+  // Read lines reserved by permitted requests that return data
+  logic [NumReadLines-1:0] line_owned;
+  logic [1:0][MAX_LINES-1:0] line_taken;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int line = 0; line < MAX_LINES; line++) begin
+        line_taken[lane][line] = alloc_valid[lane] && !alloc_fault[lane] &&
+            returns_data(alloc_opcode[lane]) && (DCOUNT_W'(line) < alloc_dcount[lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_owned <= '0;
+    end else begin
+      if (retire_line_valid) begin
+        line_owned[retire_line] <= 1'b0;
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        for (int line = 0; line < MAX_LINES; line++) begin
+          if (line_taken[lane][line]) begin
+            line_owned[alloc_line[lane][line]] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_line_lane
+    for (genvar line = 0; line < MAX_LINES; line++) begin : g_line
+      assert property (@(posedge clk) disable iff (!rst_n)
+          line_taken[lane][line] |-> !line_owned[alloc_line[lane][line]])
+      else $error("arn_port: read line reserved while still owned");
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) retire_line_valid |-> line_owned[retire_line])
+  else $error("arn_port: read line freed that no request owns");
+
+  // Order within each source and stream, kept as the latest slot of each key
+  logic [1:0][SlotW-1:0] alloc_slot;
+  logic [1:0][SlotW-1:0] retire_slot;
+  logic [1:0] retire_valid;
+  logic [1:0] predecessor_live;
+  longint unsigned serial;
+  longint unsigned slot_serial[NumTags+NumFaultSlots];
+  logic slot_live[NumTags+NumFaultSlots];
+  logic slot_has_predecessor[NumTags+NumFaultSlots];
+  logic [SlotW-1:0] predecessor_slot[NumTags+NumFaultSlots];
+  longint unsigned predecessor_serial[NumTags+NumFaultSlots];
+  logic [SlotW-1:0] key_slot[logic [SRC_W+STREAM_W-1:0]];
+  longint unsigned key_serial[logic [SRC_W+STREAM_W-1:0]];
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      alloc_slot[lane] = alloc_fault[lane] ? SlotW'(NumTags) + SlotW'(alloc_index[lane])
+          : SlotW'(alloc_index[lane]);
+      retire_valid[lane] = retire_tag_valid[lane] || retire_fault_valid[lane];
+      retire_slot[lane] = retire_fault_valid[lane] ? SlotW'(NumTags) + SlotW'(retire_fault[lane])
+          : SlotW'(retire_tag[lane]);
+    end
+  end
+
+  // Find an older slot of the same key still waiting
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      logic [SlotW-1:0] slot;
+      logic [SlotW-1:0] older;
+      slot = retire_slot[lane];
+      older = predecessor_slot[slot];
+      predecessor_live[lane] = retire_valid[lane] && slot_has_predecessor[slot]
+          && slot_live[older] && (slot_serial[older] == predecessor_serial[slot])
+          && !(lane == 1 && retire_valid[0] && retire_slot[0] == older);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      serial <= 0;
+      for (int slot = 0; slot < NumTags + NumFaultSlots; slot++) begin
+        slot_live[slot] <= 1'b0;
+      end
+      key_slot.delete();
+      key_serial.delete();
+    end else begin
+      longint unsigned next_serial;
+      next_serial = serial;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (retire_valid[lane]) begin
+          slot_live[retire_slot[lane]] <= 1'b0;
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (alloc_valid[lane]) begin
+          logic [SRC_W+STREAM_W-1:0] key;
+          logic [SlotW-1:0] slot;
+          key  = {alloc_source[lane], alloc_stream[lane]};
+          slot = alloc_slot[lane];
+          slot_live[slot] <= 1'b1;
+          slot_serial[slot] <= next_serial;
+          slot_has_predecessor[slot] <= alloc_ordered[lane] && key_slot.exists(key);
+          if (alloc_ordered[lane] && key_slot.exists(key)) begin
+            predecessor_slot[slot]   <= key_slot[key];
+            predecessor_serial[slot] <= key_serial[key];
+          end
+          // Update the key map at once so that lane 1 follows lane 0
+          /* verilator lint_off BLKSEQ */
+          if (alloc_ordered[lane]) begin
+            key_slot[key]   = slot;
+            key_serial[key] = next_serial;
+          end
+          /* verilator lint_on BLKSEQ */
+          next_serial++;
+        end
+      end
+      serial <= next_serial;
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_order
+    assert property (@(posedge clk) disable iff (!rst_n) !predecessor_live[lane])
+    else $error("arn_port: response left before an older one of its source and stream");
+  end
+
 endmodule
 
 bind arn_port arn_port_checker #(
     .NumTags(NumTags),
-    .NumFaultSlots(NumFaultSlots)
+    .NumFaultSlots(NumFaultSlots),
+    .NumReadLines(NumReadLines)
 ) port_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -108,6 +246,14 @@ bind arn_port arn_port_checker #(
     .alloc_valid(alloc.valid),
     .alloc_fault(alloc.fault),
     .alloc_index(alloc.index),
+    .alloc_ordered(alloc.ordered),
+    .alloc_source(alloc.source_id),
+    .alloc_stream(alloc.stream),
+    .alloc_opcode(alloc.opcode),
+    .alloc_dcount(alloc.dcount),
+    .alloc_line(alloc.line),
+    .retire_line_valid(retire.line_valid),
+    .retire_line(retire.line),
     .retire_tag_valid(retire.tag_valid),
     .retire_tag(retire.tag),
     .retire_fault_valid(retire.fault_valid),
