@@ -912,12 +912,19 @@ A way holds one exact key. It is taken when an ordered request of a key with
 no request outstanding is decided, and freed when the last outstanding
 response of that key leaves the port. Unordered requests take no way.
 
-When an ordered request finds no way of its key and no free way in its set,
-the port stops taking decided requests, in order, until a way of that set is
-freed. Later requests of every key on that port wait behind it, and the
-receive buffer then backpressures the link. This needs nine distinct keys with
-ordered requests outstanding in one set. Nothing is lost or reordered by the
-stall.
+A set is full when all of its ways hold keys other than the request's own.
+A denied or malformed ordered request that finds its set full is answered
+without a list, at once, and the set is marked until that response leaves.
+While the mark is set, every later request of that set that finds no way of
+its own key waits, so a later request of the same key can never pass the
+fault. It waits for the fault's response, never for the fabric. Faults that
+queue this way in one set leave about three cycles apart.
+
+A permitted ordered request that finds its set full stops the port from
+taking decided requests, in order, until a way of that set is freed. Later
+requests of every key on that port wait behind it, and the receive buffer then
+backpressures the link. This needs nine distinct keys with ordered requests
+outstanding in one set. Nothing is lost or reordered by the stall.
 
 AXI5 manager
 ============
@@ -1575,8 +1582,8 @@ The models found two faults in the plan as first written:
   way of its set held another key with a slow request. The fix is that a
   fault whose key has no list in a full set is answered without a list, and
   later requests of that set that find no way of their own key wait for that
-  fault's response, not for the fabric. A permitted request that finds its set
-  full still stops intake, as the order-list table section describes.
+  fault's response, not for the fabric (see `Order-list table`_). A permitted
+  request that finds its set full still stops intake.
 * When a list's last slot is emitted in the cycle after a later request of the
   same key has looked up its way, and before that request appends, the list
   was freed under the request, which then never became head. The merger avoids

@@ -15,11 +15,13 @@ module arn_merger_order_table
     // Allocations of this cycle
     input logic [1:0] alloc_valid,
     input logic [1:0] alloc_ordered,
+    input logic [1:0] alloc_fault,
     input logic [1:0][SRC_W-1:0] alloc_source,
     input logic [1:0][STREAM_W-1:0] alloc_stream,
     input logic [1:0][SlotW-1:0] alloc_slot,
     output logic [1:0] alloc_taken,
     output logic [1:0] alloc_head,
+    output logic [1:0] alloc_bypass,
     output logic [1:0][WayW-1:0] alloc_way,
     output logic [1:0] link_valid,
     output logic [1:0][SlotW-1:0] link_slot,
@@ -29,22 +31,31 @@ module arn_merger_order_table
     input logic [1:0][SlotW-1:0] tail_slot,
     input logic [1:0][SRC_W-1:0] tail_source,
     input logic [1:0][STREAM_W-1:0] tail_stream,
-    input logic [1:0][WayW-1:0] tail_way
+    input logic [1:0][WayW-1:0] tail_way,
+
+    // Emitted faults that were taken without a list
+    input logic [1:0] release_valid,
+    input logic [1:0][SRC_W-1:0] release_source,
+    input logic [1:0][STREAM_W-1:0] release_stream
 );
 
   localparam int unsigned KeyW = SRC_W + STREAM_W;
   localparam int unsigned FoldW = 8;
 
   logic [NumOrderSets-1:0][NumOrderWays-1:0] way_valid;
+  logic [NumOrderSets-1:0] bypass_pending;
   logic [KeyW-1:0] way_key[NumOrderSets][NumOrderWays];
   logic [SlotW-1:0] way_tail[NumOrderSets][NumOrderWays];
 
   logic [1:0][KeyW-1:0] key;
   logic [1:0][SetW-1:0] set;
   logic [1:0][SetW-1:0] tail_set;
+  logic [1:0][SetW-1:0] release_set;
   logic [1:0][NumOrderWays-1:0] match;
   logic [1:0][NumOrderWays-1:0] vacant;
   logic [1:0] hit;
+  logic [1:0] blocked;
+  logic [1:0] listed;
   logic [1:0][WayW-1:0] hit_way;
   logic [1:0][SlotW-1:0] hit_tail;
   logic [1:0] tail_leaving;
@@ -83,6 +94,7 @@ module arn_merger_order_table
         match[lane][way] = way_valid[set[lane]][way] && (way_key[set[lane]][way] == key[lane]);
       end
       hit[lane] = |match[lane];
+      blocked[lane] = bypass_pending[set[lane]];
       hit_way[lane] = first_way(match[lane]);
       hit_tail[lane] = way_tail[set[lane]][hit_way[lane]];
     end
@@ -105,19 +117,29 @@ module arn_merger_order_table
 
   always_comb begin
     logic [NumOrderWays-1:0] vacant_second;
+    logic blocked_second;
 
-    found[0] = hit[0] || (vacant[0] != '0);
+    found[0] = hit[0] || (!blocked[0] && (vacant[0] != '0));
     opens = !hit[0];
     alloc_way[0] = hit[0] ? hit_way[0] : first_way(vacant[0]);
     alloc_head[0] = !hit[0] || tail_leaving[0];
     link_valid[0] = hit[0] && !tail_leaving[0];
     link_slot[0] = hit_tail[0];
 
+    // Take a fault on an idle key of a full set without a list
+    alloc_bypass[0] = alloc_valid[0] && alloc_ordered[0] && alloc_fault[0] && !hit[0]
+        && !blocked[0] && (vacant[0] == '0);
+
     // Resolve lane 1, chained behind lane 0 on an equal key
     vacant_second = vacant[1];
+    blocked_second = blocked[1];
     if (alloc_valid[0] && alloc_ordered[0] && opens && (set[0] == set[1])) begin
       vacant_second[alloc_way[0]] = 1'b0;
     end
+    if (alloc_bypass[0] && (set[0] == set[1])) begin
+      blocked_second = 1'b1;
+    end
+    alloc_bypass[1] = 1'b0;
     if (chain) begin
       found[1] = found[0];
       alloc_way[1] = alloc_way[0];
@@ -125,7 +147,9 @@ module arn_merger_order_table
       link_valid[1] = 1'b1;
       link_slot[1] = alloc_slot[0];
     end else begin
-      found[1] = hit[1] || (vacant_second != '0);
+      found[1] = hit[1] || (!blocked_second && (vacant_second != '0));
+      alloc_bypass[1] = alloc_valid[1] && alloc_ordered[1] && alloc_fault[1] && !hit[1]
+          && !blocked_second && (vacant_second == '0);
       alloc_way[1] = hit[1] ? hit_way[1] : first_way(vacant_second);
       alloc_head[1] = !hit[1] || tail_leaving[1];
       link_valid[1] = hit[1] && !tail_leaving[1];
@@ -133,12 +157,14 @@ module arn_merger_order_table
     end
 
     // Take allocations in order until one finds no way
-    alloc_taken[0] = alloc_valid[0] && (!alloc_ordered[0] || found[0]);
+    alloc_taken[0] = alloc_valid[0] && (!alloc_ordered[0] || found[0] || alloc_bypass[0]);
     alloc_taken[1] = alloc_valid[1] && (!alloc_valid[0] || alloc_taken[0])
-        && (!alloc_ordered[1] || found[1]);
+        && (!alloc_ordered[1] || found[1] || alloc_bypass[1]);
+    alloc_bypass[1] = alloc_bypass[1] && alloc_taken[1];
     for (int lane = 0; lane < 2; lane++) begin
-      if (!alloc_taken[lane] || !alloc_ordered[lane]) begin
-        alloc_head[lane] = !alloc_ordered[lane];
+      listed[lane] = alloc_taken[lane] && alloc_ordered[lane] && !alloc_bypass[lane];
+      if (!listed[lane]) begin
+        alloc_head[lane] = alloc_taken[lane];
         link_valid[lane] = 1'b0;
       end
     end
@@ -149,7 +175,7 @@ module arn_merger_order_table
     for (int port = 0; port < 2; port++) begin
       keep_list[port] = 1'b0;
       for (int lane = 0; lane < 2; lane++) begin
-        if (alloc_taken[lane] && alloc_ordered[lane] && hit[lane] && !(lane == 1 && chain)
+        if (listed[lane] && hit[lane] && !(lane == 1 && chain)
             && (hit_tail[lane] == tail_slot[port])) begin
           keep_list[port] = 1'b1;
         end
@@ -161,6 +187,7 @@ module arn_merger_order_table
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       tail_set[port] = set_of(tail_source[port], tail_stream[port]);
+      release_set[port] = set_of(release_source[port], release_stream[port]);
     end
   end
 
@@ -174,8 +201,27 @@ module arn_merger_order_table
         end
       end
       for (int lane = 0; lane < 2; lane++) begin
-        if (alloc_taken[lane] && alloc_ordered[lane]) begin
+        if (listed[lane]) begin
           way_valid[set[lane]][alloc_way[lane]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Hold new keys of a set until its unlisted fault leaves, because a later request of the
+  // fault's key has no list to wait on. A new fault of the set wins over a release.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bypass_pending <= '0;
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        if (release_valid[port]) begin
+          bypass_pending[release_set[port]] <= 1'b0;
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (alloc_bypass[lane]) begin
+          bypass_pending[set[lane]] <= 1'b1;
         end
       end
     end
@@ -183,7 +229,7 @@ module arn_merger_order_table
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
-      if (alloc_taken[lane] && alloc_ordered[lane]) begin
+      if (listed[lane]) begin
         way_key[set[lane]][alloc_way[lane]]  <= key[lane];
         way_tail[set[lane]][alloc_way[lane]] <= alloc_slot[lane];
       end

@@ -46,6 +46,7 @@ module arn_rsp_merger
 
   typedef struct packed {
     logic ordered;
+    logic bypass;
     logic [WayW-1:0] way;
     logic [SRC_W-1:0] source;
     logic [STREAM_W-1:0] stream;
@@ -67,6 +68,7 @@ module arn_rsp_merger
   logic [1:0][SlotW-1:0] request_slot;
   logic [1:0] taken;
   logic [1:0] list_head;
+  logic [1:0] list_bypass;
   logic [1:0][WayW-1:0] list_way;
   logic [1:0] link_valid;
   logic [1:0][SlotW-1:0] link_slot;
@@ -99,6 +101,7 @@ module arn_rsp_merger
   status_e [1:0] tag_status;
   reason_e [1:0] tag_reason;
   logic [1:0] tail_valid;
+  logic [1:0] release_valid;
   logic [1:0] handoff_valid;
   logic [1:0][SlotW-1:0] handoff_slot;
   rsp_hdr_t [1:0] emit_header;
@@ -168,11 +171,13 @@ module arn_rsp_merger
       .rst_n(rst_n),
       .alloc_valid(request_valid),
       .alloc_ordered({request[1].ordered, request[0].ordered}),
+      .alloc_fault({request[1].fault, request[0].fault}),
       .alloc_source({request[1].source, request[0].source}),
       .alloc_stream({request[1].stream, request[0].stream}),
       .alloc_slot(request_slot),
       .alloc_taken(taken),
       .alloc_head(list_head),
+      .alloc_bypass(list_bypass),
       .alloc_way(list_way),
       .link_valid(link_valid),
       .link_slot(link_slot),
@@ -180,7 +185,10 @@ module arn_rsp_merger
       .tail_slot(emit_slot),
       .tail_source({emit_context[1].source, emit_context[0].source}),
       .tail_stream({emit_context[1].stream, emit_context[0].stream}),
-      .tail_way({emit_context[1].way, emit_context[0].way})
+      .tail_way({emit_context[1].way, emit_context[0].way}),
+      .release_valid(release_valid),
+      .release_source({emit_context[1].source, emit_context[0].source}),
+      .release_stream({emit_context[1].stream, emit_context[0].stream})
   );
 
   // Store context and next pointers
@@ -189,7 +197,8 @@ module arn_rsp_merger
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       context_write[lane] = '{
-          ordered: request[lane].ordered,
+          ordered: request[lane].ordered && !list_bypass[lane],
+          bypass: list_bypass[lane],
           way: list_way[lane],
           source: request[lane].source,
           stream: request[lane].stream,
@@ -361,7 +370,7 @@ module arn_rsp_merger
     emit_forward_slot <= forward_slot;
   end
 
-  // Emit: free the list at its tail, otherwise pass the head on
+  // Emit: free the list at its tail, pass the head on, or release an unlisted fault
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       logic ordered;
@@ -370,6 +379,7 @@ module arn_rsp_merger
       tail_valid[port] = ordered && !emit_linked[port];
       handoff_valid[port] = ordered && emit_linked[port];
       handoff_slot[port] = emit_forward_valid[port] ? emit_forward_slot[port] : next_read[port];
+      release_valid[port] = emit_valid[port] && emit_context[port].bypass;
     end
   end
 

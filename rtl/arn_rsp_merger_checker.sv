@@ -25,6 +25,12 @@ module arn_rsp_merger_checker
     input logic [1:0] held_valid,
     input logic [1:0] taken,
     input logic [1:0][SlotW-1:0] request_slot,
+    input logic [1:0] request_fault,
+    input logic [1:0] request_ordered,
+    input logic [1:0] list_head,
+    input logic [1:0] list_bypass,
+    input logic [1:0] release_valid,
+    input logic [1:0][SlotW-1:0] emit_slot,
     input logic [1:0] pick_valid,
     input logic [1:0] emit_valid,
     input logic [RoomW-1:0] room
@@ -46,6 +52,20 @@ module arn_rsp_merger_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) taken[1] |-> taken[0])
   else $error("arn_rsp_merger: allocation taken out of order");
+
+  // Unlisted faults
+  for (genvar lane = 0; lane < 2; lane++) begin : g_bypass
+    assert property (@(posedge clk) disable iff (!rst_n)
+        list_bypass[lane] |-> (taken[lane] && request_fault[lane] && request_ordered[lane]))
+    else $error("arn_rsp_merger: allocation other than an ordered fault taken without a list");
+
+    assert property (@(posedge clk) disable iff (!rst_n) list_bypass[lane] |-> list_head[lane])
+    else $error("arn_rsp_merger: unlisted fault not eligible at once");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_valid[lane] |-> (emit_slot[lane] >= SlotW'(NumTags)))
+    else $error("arn_rsp_merger: tag released as an unlisted fault");
+  end
 
   // Done events
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -112,6 +132,12 @@ bind arn_rsp_merger arn_rsp_merger_checker #(
     .held_valid(held_valid),
     .taken(taken),
     .request_slot(request_slot),
+    .request_fault({request[1].fault, request[0].fault}),
+    .request_ordered({request[1].ordered, request[0].ordered}),
+    .list_head(list_head),
+    .list_bypass(list_bypass),
+    .release_valid(release_valid),
+    .emit_slot(emit_slot),
     .pick_valid(pick_valid),
     .emit_valid(emit_valid),
     .room(room)

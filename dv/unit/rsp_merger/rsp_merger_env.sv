@@ -88,6 +88,7 @@ module rsp_merger_env
   int seen_keep;
   int seen_hold;
   int seen_forward;
+  int seen_bypass;
   int seen_full_flit;
   int seen_not_ready;
   int late_retire;
@@ -345,6 +346,7 @@ module rsp_merger_env
         end
         if (item != null) begin
           item.header_cycle = cycle;
+          item.answer_rank  = model.answered;
           model.data_of(item, expect_flit, expect_line);
           last_progress = cycle;
         end
@@ -396,6 +398,9 @@ module rsp_merger_env
     end
     if (dut.forward_valid != '0) begin
       seen_forward++;
+    end
+    if (dut.order_table.alloc_bypass != '0) begin
+      seen_bypass++;
     end
 
     // Flits
@@ -488,6 +493,7 @@ module rsp_merger_env
     seen_keep = 0;
     seen_hold = 0;
     seen_forward = 0;
+    seen_bypass = 0;
     seen_full_flit = 0;
     seen_not_ready = 0;
     late_retire = 0;
@@ -659,7 +665,7 @@ module rsp_merger_env
       blockers.push_back(make_tag(keys[way], 1'b1, -1, 1'b0));
       send_queue.push_back(blockers[way]);
     end
-    stalled = make_fault(keys[NumOrderWays], 1'b1);
+    stalled = make_tag(keys[NumOrderWays], 1'b1, 0, 1'b0);
     key = order_key::in_set((set + 1) % NumOrderSets, NumOrderSets);
     behind = make_fault(key, 1'b1);
     send_queue.push_back(stalled);
@@ -727,6 +733,104 @@ module rsp_merger_env
       drain();
     end
     end_test("fault latency beside a slow request");
+  endtask
+
+  // Check that one response left before another
+  function automatic void check_before(alloc_item earlier, alloc_item later, string what);
+    if (!earlier.answered || !later.answered) begin
+      error($sformatf("%s: %s or %s not answered", what, earlier.describe(), later.describe()));
+    end else if (earlier.answer_rank >= later.answer_rank) begin
+      error($sformatf("%s: %s left before %s", what, later.describe(), earlier.describe()));
+    end
+  endfunction
+
+  // Faults on idle keys of a set whose ways all wait on slow tags
+  task automatic test_full_set_fault();
+    begin_test("faults on idle keys of a full set");
+    for (int round = 0; round < 3; round++) begin
+      int set;
+      order_key keys[$];
+      alloc_item blockers[$];
+      alloc_item first;
+      alloc_item second;
+      alloc_item follower;
+
+      // Fill every way of the set with a tag that never completes
+      set = $urandom_range(NumOrderSets - 1, 0);
+      keys_in_set(set, NumOrderWays + 2, keys);
+      blockers.delete();
+      for (int way = 0; way < NumOrderWays; way++) begin
+        blockers.push_back(make_tag(keys[way], 1'b1, -1, 1'b0));
+        send_queue.push_back(blockers[way]);
+      end
+      wait_sent(blockers[NumOrderWays-1]);
+      wait_cycles(8);
+      $display("[%s]   round %0d, set %0d full", Name, round, set);
+
+      // Send two faults on idle keys and a follower on the first key
+      first = make_fault(keys[NumOrderWays], 1'b1);
+      second = make_fault(keys[NumOrderWays+1], 1'b1);
+      follower = (round == 1) ? make_tag(keys[NumOrderWays], 1'b1, 0, 1'b0) :
+          make_fault(keys[NumOrderWays], 1'b1);
+      unique case (round)
+        0: begin
+          send_queue.push_back(first);
+          send_queue.push_back(follower);
+          send_queue.push_back(second);
+        end
+        1: begin
+          first.pair_next = 1'b1;
+          send_queue.push_back(first);
+          send_queue.push_back(second);
+          send_queue.push_back(follower);
+        end
+        default: begin
+          first.pair_next = 1'b1;
+          send_queue.push_back(first);
+          send_queue.push_back(follower);
+          send_queue.push_back(second);
+        end
+      endcase
+      wait_sent(second);
+      wait_cycles(24);
+
+      // Check the faults against the slow tags
+      check_latency(first);
+      check_before(first, second, "second fault");
+      if (round != 1) begin
+        check_before(first, follower, "fault behind the first fault");
+      end
+      if (second.answered) begin
+        $display("[%s]   second fault answered %0d cycles after its allocation", Name,
+                 second.header_cycle - second.alloc_cycle);
+      end
+      foreach (blockers[way]) begin
+        if (blockers[way].answered) begin
+          error($sformatf("%s answered before its done", blockers[way].describe()));
+        end
+      end
+
+      // A permitted request on an idle key waits for a way
+      if (round == 1) begin
+        if (follower.answered || !follower.sent) begin
+          error($sformatf("%s did not wait for a way", follower.describe()));
+        end
+        if (alloc.ready) begin
+          error("ready high while a permitted request waits for a way");
+        end
+      end
+
+      // Release the slow tags
+      foreach (blockers[way]) begin
+        blockers[way].done_due = cycle;
+      end
+      drain();
+      if (round == 1) begin
+        check_before(first, follower, "permitted request behind the first fault");
+      end
+    end
+    require_seen(seen_bypass, "fault taken without a list");
+    end_test("faults on idle keys of a full set");
   endtask
 
   // Random traffic
@@ -797,6 +901,7 @@ module rsp_merger_env
     drain();
     require_seen(seen_full_flit, "header flit with four responses");
     require_seen(seen_hold, "allocation held on a full set");
+    require_seen(seen_bypass, "fault taken without a list");
     end_test("random traffic");
   endtask
 
@@ -820,6 +925,7 @@ module rsp_merger_env
     test_tail_forward();
     test_set_full();
     test_fault_latency();
+    test_full_set_fault();
     test_random();
     finished = 1'b1;
   end

@@ -77,6 +77,7 @@ package rsp_merger_tb_pkg;
     // Progress seen at the ports
     longint alloc_cycle;
     longint header_cycle;
+    int answer_rank;
     bit sent;
     bit answered;
     bit retired;
