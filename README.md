@@ -68,7 +68,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The order-list table of each port is held in 61,440 flops (256 sets of 8 ways). Its allocation-cycle path (set fold, set select, key compare, way pick, tail compare) has not been timed and is a timing risk at 480 MHz.
 - An ordered stream can emit at most one response every two cycles.
 - When nine distinct source and stream keys with outstanding ordered requests fold to one order-list set, the port stops taking decisions until a way frees, so one tenant can slow the others on its link.
-- Coverage and the SymbiYosys proofs at 8 regions and 8 tags are not set up. The port invariants (one owner per tag and fault slot, AXI only for permitted requests, no response without a request) run as assertions in simulation only.
+- Coverage and the SymbiYosys proofs at 8 regions and 8 tags are not set up. The port invariants (one owner per tag, fault slot and read line, AXI only for permitted requests, no response without a request, responses in order per source and stream) run as assertions in simulation only.
 - The same-cycle tracker case of the design review (RLAST, another tag's B and two allocations in one cycle, then a back-to-back B pair) is tested in the tracker unit testbench only, and COMMIT refusal with PSLVERR in the region table unit testbench only.
 - The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
 - Mutant M24 (reset value of the second delayed priority copy) survives and is waived in `dv/mutants/waivers.tsv`, because the value is overwritten before any request can read it.
