@@ -51,7 +51,7 @@ make lint test elab mutants
 | Flit to AR or AW valid, lone permitted request in any slot | 10 cycles | 8 cycles | `make test` (top-level test `latency`) |
 | Flit to AR or AW valid, third or fourth header behind denied ones | 10 cycles | 9 cycles | `make test` (top-level test `latency`) |
 | Flit to response valid, fault with nothing pending on its stream | 14 cycles | 10 cycles | `make test` (top-level tests `latency`, `fault_bypass`, `fault_bypass_same_set`) |
-| Range matcher alone, 128 regions, worst setup slack after synthesis at the slow corner, 480 MHz | 0 ps or more | +317 ps, 123,113 cells | `make synth-matcher` |
+| Range matcher alone, 128 regions, worst setup slack after synthesis at the slow corner, 480 MHz | 0 ps or more | +316 ps, 123,113 cells | `make synth-matcher` |
 
 The throughput, violation-flood and full-chip timing targets have not been measured yet (see the known issues).
 
