@@ -27,6 +27,7 @@ class arn_tb_axi_memory;
   int unsigned b_valid_percent = 100;
   int unsigned error_percent = 0;
   bit hold_aw;
+  bit w_after_aw;
   int unsigned extra_latency[longint unsigned];
 
   line_t lines[longint unsigned];
@@ -43,6 +44,7 @@ class arn_tb_axi_memory;
   bit arready_driven;
   bit awready_driven;
   bit wready_driven;
+  bit w_gated;
   bit ar_was_valid;
   bit aw_was_valid;
   longint unsigned ar_valid_since;
@@ -51,6 +53,7 @@ class arn_tb_axi_memory;
   int unsigned ar_count;
   int unsigned aw_count;
   int unsigned w_count;
+  int unsigned w_withheld;
 
   function new(int unsigned port, virtual arn_tb_axi_if vif, arn_tb_scoreboard sb);
     this.port = port;
@@ -191,6 +194,7 @@ class arn_tb_axi_memory;
           writes_waiting.push_back(txn);
         end
 
+        if (vif.cb.wvalid && w_gated) w_withheld++;
         if (vif.cb.wvalid && wready_driven) begin
           beat = '{data: vif.cb.wdata, strobe: vif.cb.wstrb, last: vif.cb.wlast};
           w_beats.push_back(beat);
@@ -235,6 +239,7 @@ class arn_tb_axi_memory;
         arready_driven = 1'b0;
         awready_driven = 1'b0;
         wready_driven = 1'b0;
+        w_gated = 1'b0;
         continue;
       end
 
@@ -272,6 +277,10 @@ class arn_tb_axi_memory;
       arready_driven = chance(ar_ready_percent);
       awready_driven = !hold_aw && chance(aw_ready_percent);
       wready_driven = chance(w_ready_percent);
+
+      // Take W beats only for a burst whose AW is already in, as AXI lets a subordinate do
+      w_gated = w_after_aw && writes_waiting.size() == 0;
+      if (w_gated) wready_driven = 1'b0;
       vif.cb.arready <= arready_driven;
       vif.cb.awready <= awready_driven;
       vif.cb.wready <= wready_driven;

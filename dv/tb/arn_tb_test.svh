@@ -55,6 +55,12 @@ class arn_tb_test;
       "reset_mid": reset_mid();
       "latency": latency();
       "registers": registers();
+      "full_set_fault": full_set(1'b1);
+      "full_set_permitted": full_set(1'b0);
+      "list_reuse_race": list_reuse_race();
+      "same_cycle_pair": same_cycle_pair();
+      "commit_refused": commit_refused();
+      "aw_before_w_fabric": aw_before_w_fabric();
       default: report_error($sformatf("unknown test %s", name));
     endcase
 
@@ -914,5 +920,431 @@ class arn_tb_test;
       check(figure <= 14, $sformatf("fault in slot %0d: %0d cycles to response (target 14)", slot,
                                     figure));
     end
+  endtask
+
+  // Key index i folds onto the set of (0x010, 0), since the source and stream terms cancel
+  function bit [SRC_W-1:0] set_source(int unsigned index);
+    return 12'h010 ^ SRC_W'(index << 2);
+  endfunction
+
+  function bit [STREAM_W-1:0] set_stream(int unsigned index);
+    return STREAM_W'(index);
+  endfunction
+
+  // Place requests at slot positions counted across consecutive header flits
+  function void send_at(arn_tb_flit_source source, arn_tb_request requests[$],
+                        int unsigned positions[$], int unsigned last_gap = 0);
+    arn_tb_flit_group groups[$];
+    arn_tb_flit_group group;
+    int unsigned flits = 0;
+    foreach (positions[i])
+      if (positions[i] / SLOTS_PER_FLIT + 1 > flits) flits = positions[i] / SLOTS_PER_FLIT + 1;
+    for (int f = 0; f < flits; f++) begin
+      group = new();
+      groups.push_back(group);
+    end
+    foreach (requests[i]) begin
+      groups[positions[i]/SLOTS_PER_FLIT].slots[positions[i]%SLOTS_PER_FLIT] = requests[i];
+      source.track(requests[i]);
+    end
+    if (flits > 1) groups[$].gap_before = last_gap;
+    foreach (groups[f]) source.queue.push_back(groups[f]);
+  endfunction
+
+  function longint unsigned first_response(arn_tb_request requests[$]);
+    longint unsigned earliest = '1;
+    foreach (requests[i])
+      if (requests[i].responded && requests[i].response_cycle < earliest)
+        earliest = requests[i].response_cycle;
+    return earliest;
+  endfunction
+
+  // Eight ordered reads on eight keys of one set, R held for 2,000 cycles
+  task hold_full_set(output arn_tb_request reads[$]);
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request group[$];
+    int unsigned issued = env.memories[0].ar_count;
+    reads.delete();
+    for (int k = 0; k < NUM_ORDER_WAYS; k++) begin
+      check(order_set(set_source(k), set_stream(k), NUM_ORDER_SETS) ==
+                order_set(set_source(0), set_stream(0), NUM_ORDER_SETS),
+            $sformatf("key %0d folds to another set", k));
+      reads.push_back(source.build(OP_READ, 64'h100000 + k * 64'h1000, 64, set_source(k),
+                                   set_stream(k)));
+      reads[$].expected_reason = RSN_NONE;
+      env.memories[0].extra_latency[reads[$].hdr.addr] = 2000;
+      group.push_back(reads[$]);
+      if (group.size() == SLOTS_PER_FLIT) begin
+        source.send(group);
+        group.delete();
+      end
+    end
+    if (group.size() != 0) source.send(group);
+    while (env.memories[0].ar_count < issued + NUM_ORDER_WAYS && !any_responded(reads))
+      env.wait_cycles(1);
+    env.wait_cycles(4);
+    $display("[%0d] %0d reads hold every way of set 0x%02h", env.now(), reads.size(),
+             order_set(set_source(0), set_stream(0), NUM_ORDER_SETS));
+  endtask
+
+  function bit any_responded(arn_tb_request requests[$]);
+    foreach (requests[i]) if (requests[i].responded) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void report_fault(int round, string label, arn_tb_request req);
+    string outcome = req.responded ? "response valid" : "still unanswered";
+    longint unsigned cycles = (req.responded ? req.response_valid_cycle : env.now()) -
+        req.header_cycle;
+    $display("[%0d] round %0d, %s key fault in slot %0d: flit at %0d, %s %0d cycles later",
+             env.now(), round, label, req.slot, req.header_cycle, outcome, cycles);
+  endfunction
+
+  // A full order-list set, then two more keys of that set in consecutive header flits and
+  // then in one header flit
+  task full_set(bit denied);
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request reads[$];
+    arn_tb_request ninth;
+    arn_tb_request tenth;
+    arn_tb_request followers[$];
+    longint unsigned earliest_read;
+    longint unsigned offset;
+    int unsigned latency;
+    regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+    env.memories[0].latency_min = 2;
+    env.memories[0].latency_mean = 4;
+
+    for (int round = 0; round < 2; round++) begin
+      offset = round * 64'h10000;
+      hold_full_set(reads);
+
+      // Build the ninth and tenth keys of the set
+      if (denied) begin
+        ninth = source.build(OP_WRITE, 64'h300000 + offset, 64, set_source(8), set_stream(8));
+        ninth.expected_reason = RSN_NO_MATCH;
+        tenth = source.build(OP_WRITE, 64'h300080 + offset, 64, set_source(9), set_stream(9));
+        tenth.expected_reason = RSN_NO_MATCH;
+      end else begin
+        ninth = source.build(OP_READ, 64'h108000 + offset, 128, set_source(8), set_stream(8));
+        ninth.expected_reason = RSN_NONE;
+        tenth = source.build(OP_READ, 64'h109000 + offset, 200, set_source(9), set_stream(9));
+        tenth.expected_reason = RSN_NONE;
+      end
+      if (round == 0) begin
+        source.send('{ninth});
+        source.send('{tenth});
+      end else begin
+        source.send('{ninth, tenth});
+      end
+
+      // Queue more on a held key and on the new keys to exercise per-key order
+      followers.delete();
+      if (!denied) begin
+        followers.push_back(source.build(OP_READ, 64'h100800 + offset, 64, set_source(0),
+                                         set_stream(0)));
+        followers.push_back(source.build(OP_WRITE, 64'h108800 + offset, 96, set_source(8),
+                                         set_stream(8)));
+        followers.push_back(source.build(OP_READ, 64'h109800 + offset, 256, set_source(9),
+                                         set_stream(9)));
+        followers.push_back(source.build(OP_READ, 64'h300000 + offset, 64, set_source(8),
+                                         set_stream(8)));
+        followers[$].expected_reason = RSN_NO_MATCH;
+        source.send(followers);
+      end
+
+      if (denied) begin
+        while (ninth.header_cycle == 0) env.wait_cycles(1);
+        while (!(ninth.responded && tenth.responded) && !any_responded(reads) &&
+               env.now() < ninth.header_cycle + 2500)
+          env.wait_cycles(1);
+        earliest_read = first_response(reads);
+        latency = ninth.responded ? ninth.response_valid_cycle - ninth.header_cycle :
+            env.now() - ninth.header_cycle;
+        report_fault(round, "ninth", ninth);
+        report_fault(round, "tenth", tenth);
+        check(ninth.responded && latency <= 14, $sformatf(
+              "round %0d: fault on an idle key of a full set took %0d cycles (target 14)", round,
+              latency));
+        check(ninth.responded && ninth.response_cycle < earliest_read, $sformatf(
+              "round %0d: fault on an idle key of a full set waited for a fabric response",
+              round));
+        check(tenth.responded && tenth.response_cycle < earliest_read, $sformatf(
+              "round %0d: second fault on an idle key of a full set waited for a fabric response",
+              round));
+      end
+
+      env.drain();
+      $display("[%0d] round %0d: reads answered from %0d, ninth key at %0d, tenth key at %0d",
+               env.now(), round, first_response(reads), ninth.response_cycle,
+               tenth.response_cycle);
+      foreach (followers[i])
+        check(followers[i].responded, $sformatf("%s not answered", followers[i].describe()));
+    end
+  endtask
+
+  // A fault in slot 0 and a read on its key at every later position of three header flits
+  task list_reuse_race();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request fault;
+    arn_tb_request read;
+    int unsigned position;
+    int unsigned gap;
+    regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+    env.memories[0].latency_min = 2;
+    env.memories[0].latency_mean = 3;
+
+    // Denied reads keep the header flits back to back, denied writes put a data flit between.
+    // The last pass holds the read back by 0 to 10 idle cycles so its append sweeps across the
+    // cycle in which the fault leaves and its list is freed.
+    for (int pass = 0; pass < 3; pass++) begin
+      for (int round = 0; round < 3 * SLOTS_PER_FLIT - 1; round++) begin
+        position = (pass == 2) ? SLOTS_PER_FLIT : round + 1;
+        gap = (pass == 2) ? round : 0;
+        if (pass == 1) fault = source.build(OP_WRITE, 64'h300000 + round * 64'h100, 64, 12'h010, 3);
+        else fault = source.build(OP_READ, 64'h300000 + round * 64'h100, 64, 12'h010, 3);
+        fault.expected_reason = RSN_NO_MATCH;
+        read = source.build(OP_READ, 64'h100000 + (pass * 16 + round) * 64'h1000, 128, 12'h010,
+                            3);
+        read.expected_reason = RSN_NONE;
+        send_at(source, '{fault, read}, '{0, position}, gap);
+        env.drain(5000);
+        check(fault.responded && read.responded && fault.response_cycle <= read.response_cycle,
+              $sformatf("pass %0d position %0d gap %0d: fault answered at %0d, read at %0d",
+                        pass, position, gap, fault.response_cycle, read.response_cycle));
+        $display("[%0d] pass %0d, read at flit %0d slot %0d after %0d idle cycles: fault answered at +%0d, read at +%0d",
+                 env.now(), pass, position / SLOTS_PER_FLIT, position % SLOTS_PER_FLIT, gap,
+                 fault.response_cycle - fault.header_cycle,
+                 read.response_cycle - fault.header_cycle);
+        if (!env.quiet()) begin
+          report_error($sformatf("pass %0d position %0d hung, rounds stopped", pass, position));
+          return;
+        end
+      end
+    end
+  endtask
+
+  // Two headers of one idle key decided in the same cycle
+  task same_cycle_pair();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request first;
+    arn_tb_request second;
+    bit [STREAM_W-1:0] stream;
+    int unsigned round = 0;
+    string kinds[3] = '{"read, read", "fault, read", "read, fault"};
+    regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+    env.memories[0].latency_min = 2;
+    env.memories[0].latency_mean = 2;
+
+    for (int pair = 0; pair < 2; pair++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int repeat_index = 0; repeat_index < 4; repeat_index++) begin
+          stream = STREAM_W'(round % 64);
+          if (kind == 1)
+            first = source.build(OP_WRITE, 64'h300000 + round * 64'h100, 64, 12'h010, stream);
+          else first = source.build(OP_READ, 64'h100000 + round * 64'h1000, 128, 12'h010, stream);
+          if (kind == 2)
+            second = source.build(OP_WRITE, 64'h300000 + round * 64'h100, 64, 12'h010, stream);
+          else
+            second = source.build(OP_READ, 64'h180000 + round * 64'h1000, 64, 12'h010, stream);
+          first.expected_reason = (kind == 1) ? RSN_NO_MATCH : RSN_NONE;
+          second.expected_reason = (kind == 2) ? RSN_NO_MATCH : RSN_NONE;
+
+          // The older read is the slower one from the second repeat on
+          if (kind != 1) env.memories[0].extra_latency[first.hdr.addr] = repeat_index * 20;
+          source.send('{first, second}, 0, 0, pair * 2);
+          env.drain(5000);
+          check(first.responded && second.responded &&
+                first.response_cycle <= second.response_cycle, $sformatf(
+                "slots %0d and %0d (%s): answered at %0d and %0d", pair * 2, pair * 2 + 1,
+                kinds[kind], first.response_cycle, second.response_cycle));
+          $display("[%0d] slots %0d and %0d (%s), stream %0d: answered at +%0d and +%0d",
+                   env.now(), pair * 2, pair * 2 + 1, kinds[kind], stream,
+                   first.response_cycle - first.header_cycle,
+                   second.response_cycle - second.header_cycle);
+          round++;
+        end
+      end
+    end
+  endtask
+
+  task read_table_status(output bit [EPOCH_W-1:0] epoch, output bit pending);
+    bit [31:0] value;
+    env.apb.read(REG_TABLE_STATUS, value);
+    epoch = value[EPOCH_W-1:0];
+    pending = value[4];
+  endtask
+
+  // A request outlives three commits, so the fourth is refused
+  task commit_refused();
+    region_t table_open[$];
+    region_t table_closed[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request held;
+    arn_tb_request probe;
+    arn_tb_request probes[$];
+    bit [EPOCH_W-1:0] epoch;
+    bit [EPOCH_W-1:0] epoch_before;
+    bit pending;
+    bit accepted;
+    bit done_before;
+    bit done_after;
+    longint unsigned cleared_cycle = 0;
+    longint unsigned sample_cycles[$];
+    bit sample_pending[$];
+    table_open.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1));
+    table_closed.push_back(env.make_region(64'h100, 64'h1FF, 0, 1, 1));
+    env.program_regions(table_open);
+    env.commit();
+    env.wait_commit_done("first commit");
+    read_table_status(epoch, pending);
+    check(!pending, "TABLE_STATUS.PENDING set with nothing in flight");
+
+    held = source.build(OP_READ, 64'h100000, 64);
+    held.expected_reason = RSN_NONE;
+    env.memories[0].extra_latency[held.hdr.addr] = 3000;
+    source.send('{held});
+    while (env.memories[0].ar_count == 0) env.wait_cycles(1);
+    $display("[%0d] read held under epoch %0d", env.now(), epoch);
+
+    // Three accepted commits of the same table
+    for (int k = 0; k < 3; k++) begin
+      env.commit();
+      read_table_status(epoch, pending);
+      check(pending, $sformatf("TABLE_STATUS.PENDING clear after commit %0d with an older read out",
+                               k + 2));
+      $display("[%0d] commit accepted, epoch %0d, pending %0d", env.now(), epoch, pending);
+    end
+
+    // Fourth commit would reuse the held read's epoch
+    env.program_regions(table_closed);
+    read_table_status(epoch_before, pending);
+    env.read_commit_done(done_before);
+    env.apb.commit(accepted);
+    check(!accepted, $sformatf("COMMIT at %0d accepted while its epoch had a read outstanding",
+                               env.apb.last_access_cycle));
+    $display("[%0d] fourth commit %s", env.now(), accepted ? "accepted" : "refused with PSLVERR");
+    read_table_status(epoch, pending);
+    env.read_commit_done(done_after);
+    check(epoch == epoch_before, $sformatf("refused COMMIT moved the epoch from %0d to %0d",
+                                           epoch_before, epoch));
+    check(pending, "TABLE_STATUS.PENDING clear after the refused COMMIT");
+    check(done_after == done_before, "refused COMMIT changed COMMIT_DONE");
+
+    // Probes decided by the table before the refused commit
+    env.memories[0].latency_min = 2;
+    env.memories[0].latency_mean = 3;
+    for (int i = 0; i < 4; i++) begin
+      probe = source.build(OP_READ, 64'h180000 + i * 64'h80, 64, 12'h010, 1);
+      probe.timing_slack = 0;
+      probe.expected_reason = RSN_NONE;
+      probes.push_back(probe);
+      source.send('{probe});
+    end
+    while (any_pending(probes)) env.wait_cycles(1);
+    $display("[%0d] probes answered under the unchanged table", env.now());
+
+    // Sample PENDING until well past the held read's response, then judge each sample
+    while (!(held.responded && env.apb.last_access_cycle > held.response_cycle + 24)) begin
+      read_table_status(epoch, pending);
+      sample_cycles.push_back(env.apb.last_access_cycle);
+      sample_pending.push_back(pending);
+    end
+    foreach (sample_cycles[i]) begin
+      if (sample_cycles[i] <= held.response_cycle)
+        check(sample_pending[i], $sformatf(
+              "TABLE_STATUS.PENDING clear at %0d, the held read left at %0d", sample_cycles[i],
+              held.response_cycle));
+      else if (sample_cycles[i] > held.response_cycle + 24)
+        check(!sample_pending[i], $sformatf(
+              "TABLE_STATUS.PENDING still set at %0d, the held read left at %0d",
+              sample_cycles[i], held.response_cycle));
+      if (!sample_pending[i] && cleared_cycle == 0) cleared_cycle = sample_cycles[i];
+    end
+    $display("[%0d] held read answered at %0d, PENDING first read clear at %0d (%0d samples)",
+             env.now(), held.response_cycle, cleared_cycle, sample_cycles.size());
+
+    // The shadow kept the closed table, so a commit now installs it
+    env.wait_cycles(24);
+    env.commit();
+    probe = source.build(OP_READ, 64'h1A0000, 64);
+    probe.timing_slack = 0;
+    probe.expected_reason = RSN_PERMISSION;
+    source.send('{probe}, 4);
+    probe = source.build(OP_WRITE, 64'h1A1000, 64);
+    probe.timing_slack = 0;
+    probe.expected_reason = RSN_NONE;
+    source.send('{probe});
+    env.drain();
+    env.wait_commit_done("commit after the drain");
+  endtask
+
+  // Write data waits for its AW at the subordinate
+  task aw_before_w_fabric();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request writes[$];
+    arn_tb_request group[$];
+    arn_tb_request req;
+    int unsigned count = 0;
+    int unsigned written = env.memories[0].w_count;
+    regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+    env.memories[0].w_after_aw = 1'b1;
+
+    for (int phase = 0; phase < 4; phase++) begin
+      // One write per header flit, four per flit, writes with reads, then slow AW and W
+      if (phase == 3) begin
+        env.memories[0].aw_ready_percent = 30;
+        env.memories[0].w_ready_percent = 60;
+      end
+      for (int f = 0; f < 24; f++) begin
+        group.delete();
+        for (int s = 0; s < ((phase == 0) ? 1 : SLOTS_PER_FLIT); s++) begin
+          if (phase >= 2 && s % 2 == 1) begin
+            req = source.build(OP_READ, 64'h180000 + count * 64'h200, 200, 12'h010, s);
+          end else begin
+            req = source.build(OP_WRITE, 64'h100040 + count * 64'h400, 256, 12'h010, s);
+            check(req.hdr.dcount == 3, "write does not span three lines");
+            writes.push_back(req);
+          end
+          req.expected_reason = RSN_NONE;
+          group.push_back(req);
+          count++;
+        end
+        source.send(group);
+      end
+      env.drain();
+      $display("[%0d] phase %0d: %0d writes answered, %0d W beats taken, WREADY withheld from a valid beat in %0d cycles",
+               env.now(), phase, writes.size(), env.memories[0].w_count - written,
+               env.memories[0].w_withheld);
+    end
+    check(env.memories[0].w_count - written == 3 * writes.size(), $sformatf(
+          "%0d W beats for %0d three-line writes", env.memories[0].w_count - written,
+          writes.size()));
+    foreach (writes[i])
+      check(writes[i].responded && writes[i].response.status == ST_OK,
+            $sformatf("%s not answered OK", writes[i].describe()));
+
+    // Read back every written window
+    env.memories[0].aw_ready_percent = 100;
+    env.memories[0].w_ready_percent = 100;
+    foreach (writes[i]) begin
+      req = source.build(OP_READ, writes[i].hdr.addr, 256);
+      req.expected_reason = RSN_NONE;
+      source.send('{req});
+    end
+    env.drain();
+    $display("[%0d] %0d written windows read back", env.now(), writes.size());
   endtask
 endclass
