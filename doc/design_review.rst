@@ -100,9 +100,12 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        stream waited up to a fabric round trip behind another tenant's read.
      - High (fault waits on fabric)
      - Order lists are keyed by the exact source and stream in a
-       set-associative table, and intake stalls when a set is full.
-     - Top-level test ``fault_bypass_same_set`` and the set-full stall of the
-       ``rsp_merger`` unit testbench
+       set-associative table. A fault that finds its set full is answered
+       without a list, and a permitted request that finds its set full
+       stalls intake.
+     - Top-level tests ``fault_bypass_same_set``, ``full_set_fault`` and
+       ``full_set_permitted``, and the full-set tests of the ``rsp_merger``
+       unit testbench
    * - 11
      - Commit-done set by the drain of an earlier commit could be read as
        the newest commit's, while requests checked under the table it
@@ -117,4 +120,5 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        other ports.
      - High (deadlock across ports)
      - AW is held until every data flit of the write is inside the block.
-     - Top-level test ``aw_waits_data`` and the ``axi_bridge`` unit testbench
+     - Top-level tests ``aw_waits_data`` and ``aw_before_w_fabric``, and the
+       ``axi_bridge`` unit testbench

@@ -67,7 +67,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The ASAP7 macro mapping in `arn_ram_1r1w` (define `ARN_ASAP7_MACROS`) has not been through any flow. The receive buffer and write data buffer rely on the RAM read data holding between reads, which the macros must also do.
 - The order-list table of each port is held in 61,440 flops (256 sets of 8 ways). Its allocation-cycle path (set fold, set select, key compare, way pick, tail compare) has not been timed and is a timing risk at 480 MHz.
 - An ordered stream can emit at most one response every two cycles.
-- When nine distinct source and stream keys with outstanding ordered requests fold to one order-list set, the port stops taking decisions until a way frees, so one tenant can slow the others on its link.
+- When nine distinct source and stream keys with outstanding ordered requests fold to one order-list set, a permitted request of a further key stops the port from taking decisions until a way frees, so one tenant can slow the others on its link. Faults on idle keys of a full set are answered without a list, but one at a time about three cycles apart, so a third queued fault can take more than 14 cycles.
 - Coverage and the SymbiYosys proofs at 8 regions and 8 tags are not set up. The port invariants (one owner per tag, fault slot and read line, AXI only for permitted requests, no response without a request, responses in order per source and stream) run as assertions in simulation only.
 - The same-cycle tracker case of the design review (RLAST, another tag's B and two allocations in one cycle, then a back-to-back B pair) is tested in the tracker unit testbench only, and COMMIT refusal with PSLVERR in the region table unit testbench only.
 - The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
