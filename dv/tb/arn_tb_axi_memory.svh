@@ -30,6 +30,19 @@ class arn_tb_axi_memory;
   bit w_after_aw;
   int unsigned extra_latency[longint unsigned];
 
+  // Collision mode holds back last R beats and B responses so they can be sent in the same
+  // cycle while a header pair is decided, and sends the two B of a split write back to back
+  bit collide;
+  int unsigned hold_limit = 48;
+  int unsigned window_first = 3;
+  int unsigned window_last = 5;
+  arn_tb_flit_source source;
+  bit collision_driven;
+  arn_tb_axi_txn last_b_txn;
+  longint unsigned last_b_cycle;
+  int unsigned rlast_b_collisions;
+  int unsigned split_b_collisions;
+
   line_t lines[longint unsigned];
 
   // Transactions
@@ -70,6 +83,8 @@ class arn_tb_axi_memory;
     extra_latency.delete();
     r_current = null;
     b_current = null;
+    last_b_txn = null;
+    collision_driven = 1'b0;
     ar_was_valid = 1'b0;
     aw_was_valid = 1'b0;
     hold_aw = 1'b0;
@@ -117,17 +132,93 @@ class arn_tb_axi_memory;
                                       atomic_opcode(txn.addr.atop), amo_e'(txn.addr.atop[2:0]));
   endfunction
 
+  // Other burst of a split write, when it is still outstanding
+  function arn_tb_axi_txn split_sibling(arn_tb_axi_txn txn);
+    foreach (writes_waiting[i])
+      if (writes_waiting[i] != txn && writes_waiting[i].addr.id == txn.addr.id)
+        return writes_waiting[i];
+    foreach (writes_done[i])
+      if (writes_done[i] != txn && writes_done[i].addr.id == txn.addr.id) return writes_done[i];
+    return null;
+  endfunction
+
+  function bit in_writes_done(arn_tb_axi_txn txn);
+    foreach (writes_done[i]) if (writes_done[i] == txn) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit last_beat_next(arn_tb_axi_txn txn);
+    return !txn.is_atomic && txn.beat_index == txn.addr.len;
+  endfunction
+
+  // The first B of a split waits until the second can follow it in the next cycle
+  function bit split_ready(arn_tb_axi_txn txn, longint unsigned now);
+    arn_tb_axi_txn sibling = split_sibling(txn);
+    if (sibling == null) return 1'b1;
+    return in_writes_done(sibling) && sibling.due <= now + 1;
+  endfunction
+
+  function bit held(arn_tb_axi_txn txn, bit is_read, longint unsigned now);
+    if (!collide) return 1'b0;
+    if (is_read) return last_beat_next(txn) && now < txn.due + hold_limit;
+    if (txn.is_atomic) return 1'b0;
+    if (split_sibling(txn) != null) return !split_ready(txn, now);
+    if (last_b_txn != null && last_b_txn.addr.id == txn.addr.id && last_b_cycle == now)
+      return 1'b0;
+    return now < txn.due + hold_limit;
+  endfunction
+
   // Oldest transaction of each ID that is due, picked at random
-  function arn_tb_axi_txn pick(ref arn_tb_axi_txn transactions[$], longint unsigned now);
+  function arn_tb_axi_txn pick(ref arn_tb_axi_txn transactions[$], longint unsigned now,
+                               input bit is_read);
     arn_tb_axi_txn eligible[$];
     bit seen[bit [15:0]];
     foreach (transactions[i]) begin
       if (seen.exists(transactions[i].addr.id)) continue;
       seen[transactions[i].addr.id] = 1'b1;
-      if (transactions[i].due <= now) eligible.push_back(transactions[i]);
+      if (transactions[i].due <= now && !held(transactions[i], is_read, now))
+        eligible.push_back(transactions[i]);
     end
     if (eligible.size() == 0) return null;
     return eligible[$urandom%eligible.size()];
+  endfunction
+
+  // Header pair in its decision cycles when a response driven now is taken
+  function bit pair_window(longint unsigned now);
+    longint unsigned age;
+    if (source == null || source.pair_cycle == 0) return 1'b0;
+    age = now + 1 - source.pair_cycle;
+    return age >= window_first && age <= window_last;
+  endfunction
+
+  // Last R beat of one read and B of another write, both due, for the same cycle
+  function void pick_collision(longint unsigned now, output arn_tb_axi_txn read_txn,
+                               output arn_tb_axi_txn write_txn);
+    arn_tb_axi_txn reads_due[$];
+    arn_tb_axi_txn writes_due[$];
+    bit seen[bit [15:0]];
+    read_txn = null;
+    write_txn = null;
+    foreach (reads[i]) begin
+      if (seen.exists(reads[i].addr.id)) continue;
+      seen[reads[i].addr.id] = 1'b1;
+      if (reads[i].due <= now && last_beat_next(reads[i])) reads_due.push_back(reads[i]);
+    end
+    seen.delete();
+    foreach (writes_done[i]) begin
+      if (seen.exists(writes_done[i].addr.id)) continue;
+      seen[writes_done[i].addr.id] = 1'b1;
+      if (writes_done[i].due <= now && !writes_done[i].is_atomic &&
+          split_sibling(writes_done[i]) == null)
+        writes_due.push_back(writes_done[i]);
+    end
+    if (reads_due.size() == 0 || writes_due.size() == 0) return;
+    read_txn = reads_due[$urandom%reads_due.size()];
+    write_txn = writes_due[$urandom%writes_due.size()];
+    if (read_txn.addr.id == write_txn.addr.id) begin
+      read_txn = null;
+      write_txn = null;
+    end
   endfunction
 
   function void pair_write_data(longint unsigned now);
@@ -149,6 +240,24 @@ class arn_tb_axi_memory;
       end
     end
   endfunction
+
+  task drive_r();
+    arn_tb_axi_txn txn = r_current;
+    bit [1:0] resp;
+    if (txn.is_atomic) begin
+      execute_atomic(txn);
+      last_rdata = txn.atomic_old;
+    end else begin
+      last_rdata = read_line(txn.addr.addr / LINE_BYTES + txn.beat_index);
+    end
+    last_rlast = txn.is_atomic || txn.beat_index == txn.addr.len;
+    resp = (txn.beat_index == txn.error_beat || txn.is_atomic) ? txn.resp : AXI_OKAY;
+    if (resp != AXI_OKAY) last_rdata = random_line();
+    vif.cb.rid <= txn.addr.id;
+    vif.cb.rdata <= last_rdata;
+    vif.cb.rresp <= resp;
+    vif.cb.rlast <= last_rlast;
+  endtask
 
   task run();
     longint unsigned now;
@@ -202,6 +311,12 @@ class arn_tb_axi_memory;
         end
         pair_write_data(now);
 
+        // Count the collision when both halves were taken together
+        if (collision_driven && r_current != null && b_current != null && vif.cb.rready &&
+            vif.cb.bready)
+          rlast_b_collisions++;
+        collision_driven = 1'b0;
+
         // Responses taken, RREADY and BREADY being checked in the top
         if (r_current != null && vif.cb.rready) begin
           txn = r_current;
@@ -226,6 +341,11 @@ class arn_tb_axi_memory;
           end
           sb.on_b(port, txn.addr.id, txn.resp);
           writes_done = writes_done.find(t) with (t != txn);
+          if (last_b_txn != null && last_b_txn != txn && last_b_txn.addr.id == txn.addr.id &&
+              last_b_cycle + 1 == now)
+            split_b_collisions++;
+          last_b_txn = txn;
+          last_b_cycle = now;
         end
       end
 
@@ -243,30 +363,32 @@ class arn_tb_axi_memory;
         continue;
       end
 
-      // Next R beat, any due ID, so bursts interleave
-      if (r_current == null && chance(r_valid_percent)) begin
-        r_current = pick(reads, now);
-        if (r_current != null) begin
-          txn = r_current;
-          if (txn.is_atomic) begin
-            execute_atomic(txn);
-            last_rdata = txn.atomic_old;
-          end else begin
-            last_rdata = read_line(txn.addr.addr / LINE_BYTES + txn.beat_index);
-          end
-          last_rlast = txn.is_atomic || txn.beat_index == txn.addr.len;
-          resp = (txn.beat_index == txn.error_beat || txn.is_atomic) ? txn.resp : AXI_OKAY;
-          if (resp != AXI_OKAY) last_rdata = random_line();
-          vif.cb.rid <= txn.addr.id;
-          vif.cb.rdata <= last_rdata;
-          vif.cb.rresp <= resp;
-          vif.cb.rlast <= last_rlast;
+      // Pair a last R beat with a B while a header pair is decided
+      if (collide && r_current == null && b_current == null && pair_window(now)) begin
+        arn_tb_axi_txn read_txn;
+        arn_tb_axi_txn write_txn;
+        pick_collision(now, read_txn, write_txn);
+        if (read_txn != null) begin
+          r_current = read_txn;
+          b_current = write_txn;
+          collision_driven = 1'b1;
         end
+      end
+
+      // Next R beat, any due ID, so bursts interleave
+      if (r_current != null && collision_driven) begin
+        drive_r();
+      end else if (r_current == null && chance(r_valid_percent)) begin
+        r_current = pick(reads, now, 1'b1);
+        if (r_current != null) drive_r();
       end
       vif.cb.rvalid <= (r_current != null);
 
-      if (b_current == null && chance(b_valid_percent)) begin
-        b_current = pick(writes_done, now);
+      if (b_current != null && collision_driven) begin
+        vif.cb.bid <= b_current.addr.id;
+        vif.cb.bresp <= b_current.resp;
+      end else if (b_current == null && (chance(b_valid_percent) || collide)) begin
+        b_current = pick(writes_done, now, 1'b0);
         if (b_current != null) begin
           vif.cb.bid <= b_current.addr.id;
           vif.cb.bresp <= b_current.resp;

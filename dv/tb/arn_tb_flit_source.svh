@@ -34,6 +34,14 @@ class arn_tb_flit_source;
   bit [SRC_W-1:0] sources[$] = '{12'h010};
   bit [PART_W-1:0] partitions[$] = '{8'h00};
   int unsigned num_streams = 4;
+  int unsigned straddle_percent = 0;
+
+  // Pacing in hundredths of a flit per cycle, 0 for no limit
+  int unsigned rate_hundredths = 0;
+  int unsigned tokens;
+  bit measure;
+  longint unsigned wanted_cycles;
+  longint unsigned measured_flits;
 
   // Link state
   arn_tb_flit_group queue[$];
@@ -47,6 +55,7 @@ class arn_tb_flit_source;
   bit [RTAG_W-1:0] next_rtag;
   int unsigned in_flight;
   bit stop_traffic;
+  longint unsigned pair_cycle;
 
   // Lines touched by requests in flight, to keep reads and writes of one line apart
   int unsigned busy_write[longint unsigned];
@@ -175,6 +184,18 @@ class arn_tb_flit_source;
     return random_range(1, 256);
   endfunction
 
+  // Address whose window of length bytes runs into the next page
+  function longint unsigned straddle_address(int unsigned length);
+    longint unsigned page = page_low + ($urandom % (page_high - page_low));
+    return (page + 1) * PAGE_BYTES - random_range(1, length - 1);
+  endfunction
+
+  function longint unsigned line_address(longint unsigned addr, int unsigned length);
+    if (straddle_percent != 0 && length > 1 && page_high > page_low && chance(straddle_percent))
+      return straddle_address(length);
+    return addr;
+  endfunction
+
   // One random request, or null when no free address was found
   function arn_tb_request random_request();
     arn_tb_request req;
@@ -184,15 +205,20 @@ class arn_tb_flit_source;
     bit [STREAM_W-1:0] stream = $urandom % num_streams;
     bit unordered = chance(unordered_percent);
     int unsigned size;
+    longint unsigned addr;
+    int unsigned length;
     opcode_e opcode;
 
     for (int attempt = 0; attempt < 16; attempt++) begin
+      if (pick < read_weight + write_weight) begin
+        addr = random_address(1);
+        length = random_length();
+        addr = line_address(addr, length);
+      end
       if (pick < read_weight) begin
-        req = build(OP_READ, random_address(1), random_length(), source, stream, unordered,
-                    partition);
+        req = build(OP_READ, addr, length, source, stream, unordered, partition);
       end else if (pick < read_weight + write_weight) begin
-        req = build(OP_WRITE, random_address(1), random_length(), source, stream, unordered,
-                    partition);
+        req = build(OP_WRITE, addr, length, source, stream, unordered, partition);
       end else if (pick < read_weight + write_weight + atomic_weight) begin
         opcode = opcode_e'(random_range(OP_ATOMIC_STORE, OP_ATOMIC_COMPARE));
         if (opcode == OP_ATOMIC_COMPARE) begin
@@ -396,6 +422,7 @@ class arn_tb_flit_source;
                 sb.on_request(current_group.slots[s]);
                 requests_sent++;
               end
+              if (ordinal >= 2) pair_cycle = cycle;
             end else begin
               sb.on_data_flit(entry.req, cycle);
             end
@@ -413,9 +440,14 @@ class arn_tb_flit_source;
       if (!vif.cb.rst_req) begin
         pending.delete();
         credits = RX_DEPTH;
+        tokens = 0;
         vif.cb.rx_valid <= 1'b0;
         continue;
       end
+
+      // Earn a share of a flit each cycle, capped to limit catch-up bursts
+      if (rate_hundredths != 0) tokens = (tokens + rate_hundredths > 200) ? 200 :
+          tokens + rate_hundredths;
 
       if (pending.size() == 0 && queue.size() != 0) begin
         current_group = queue.pop_front();
@@ -423,7 +455,14 @@ class arn_tb_flit_source;
       end
       if (pending.size() != 0 && pending[0].delay != 0) pending[0].delay--;
       else if (idle_percent != 0 && chance(idle_percent)) driving = 1'b0;
-      else if (pending.size() != 0 && credits > 0) driving = 1'b1;
+      else if (pending.size() != 0 && (rate_hundredths == 0 || tokens >= 100)) begin
+        if (measure) wanted_cycles++;
+        if (credits > 0) begin
+          driving = 1'b1;
+          if (measure) measured_flits++;
+          if (rate_hundredths != 0) tokens -= 100;
+        end
+      end
       vif.cb.rx_valid <= driving;
       if (driving) vif.cb.rx_flit <= pending[0].flit;
     end

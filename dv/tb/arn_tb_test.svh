@@ -61,6 +61,8 @@ class arn_tb_test;
       "same_cycle_pair": same_cycle_pair();
       "commit_refused": commit_refused();
       "aw_before_w_fabric": aw_before_w_fabric();
+      "tracker_collisions": tracker_collisions();
+      "throughput": throughput();
       default: report_error($sformatf("unknown test %s", name));
     endcase
 
@@ -1289,6 +1291,121 @@ class arn_tb_test;
   endtask
 
   // Write data waits for its AW at the subordinate
+  task wait_until(longint unsigned cycle);
+    while (env.now() < cycle) env.wait_cycles(1);
+  endtask
+
+  // Last R beat and B of different tags in one cycle while a header pair is decided, and the
+  // two B of a split write on consecutive cycles
+  task tracker_collisions();
+    int unsigned rlast_b = 0;
+    int unsigned split_b = 0;
+    open_table();
+    env.set_backpressure(85);
+    foreach (env.sources[p]) begin
+      env.memories[p].collide = 1'b1;
+      env.memories[p].source = env.sources[p];
+      env.memories[p].r_valid_percent = 100;
+      env.memories[p].b_valid_percent = 100;
+      env.memories[p].latency_mean = 40;
+      env.memories[p].error_percent = 2;
+      env.sources[p].straddle_percent = 30;
+      env.sources[p].num_streams = 8;
+      env.sources[p].unordered_percent = 15;
+      env.sinks[p].ready_percent = 90;
+    end
+    run_traffic(3000, all_ports);
+    env.drain();
+
+    // Report and require both collisions
+    foreach (env.memories[p]) begin
+      $display("port %0d: %0d last R beats with a B during a header pair, %0d split B pairs",
+               p, env.memories[p].rlast_b_collisions, env.memories[p].split_b_collisions);
+      rlast_b += env.memories[p].rlast_b_collisions;
+      split_b += env.memories[p].split_b_collisions;
+    end
+    check(rlast_b != 0, "no last R beat was returned with a B while a header pair was decided");
+    check(split_b != 0, "no split write had its two B on consecutive cycles");
+  endtask
+
+  // Sustained load at the specified offered rate, with commits and violations in the mix
+  localparam int unsigned ThroughputCycles = 100000;
+  localparam int unsigned CommitInterval = 5000;
+  localparam int unsigned OfferedHundredths = 81;
+
+  task throughput();
+    region_t regions[$];
+    ident_t ident;
+    longint unsigned start;
+    real offered;
+    real accepted;
+    real sustained;
+
+    // Table grants sources up to 0x7FF, identity up to 0xBFF
+    regions.push_back(env.make_region(64'h100, 64'h13F, 1, 1, 1, 1, 0, 12'h000, 12'h7FF));
+    env.program_regions(regions);
+    ident = '0;
+    ident.source_low = 12'h000;
+    ident.source_high = 12'hBFF;
+    ident.partition_mask = '1;
+    foreach (env.sources[p]) env.apb.write_ident(p, ident);
+    env.commit();
+
+    // One source in ten denied by the table and one by identity
+    env.set_backpressure(80);
+    foreach (env.sources[p]) begin
+      env.sources[p].sources = '{12'h010, 12'h011, 12'h012, 12'h013, 12'h014, 12'h015, 12'h016,
+                                 12'h017, 12'h800, 12'hC00};
+      env.sources[p].read_weight = 33;
+      env.sources[p].write_weight = 33;
+      env.sources[p].atomic_weight = 34;
+      env.sources[p].malformed_weight = 0;
+      env.sources[p].long_percent = 100;
+      env.sources[p].gap_percent = 0;
+      env.sources[p].idle_percent = 0;
+      env.sources[p].num_streams = 16;
+      env.sources[p].max_outstanding = 4000;
+      env.sources[p].rate_hundredths = OfferedHundredths;
+      env.memories[p].latency_min = 2;
+      env.memories[p].latency_mean = 398;
+      env.sinks[p].ready_percent = OfferedHundredths;
+    end
+
+    // Offer traffic and commit the same table at a fixed interval
+    start = env.now();
+    foreach (env.sources[p]) begin
+      env.sources[p].measure = 1'b1;
+      env.sources[p].wanted_cycles = 0;
+      env.sources[p].measured_flits = 0;
+    end
+    env.traffic(32'hFFFF_FFFF, all_ports);
+    for (int block = 1; block <= ThroughputCycles / CommitInterval; block++) begin
+      wait_until(start + block * CommitInterval);
+      if (block % 2 == 0) env.report_progress(name);
+      if (block * CommitInterval < ThroughputCycles) begin
+        env.program_regions(regions);
+        env.commit();
+      end
+    end
+    foreach (env.sources[p]) begin
+      env.sources[p].measure = 1'b0;
+      env.sources[p].stop_traffic = 1'b1;
+    end
+
+    // Report and check each port
+    foreach (env.sources[p]) begin
+      offered = real'(env.sources[p].wanted_cycles) / ThroughputCycles;
+      accepted = real'(env.sources[p].measured_flits) / ThroughputCycles;
+      sustained = (env.sources[p].wanted_cycles == 0) ? 0.0 :
+          real'(env.sources[p].measured_flits) / real'(env.sources[p].wanted_cycles);
+      $display("port %0d: offered %.3f flits/cycle, accepted %.3f flits/cycle, %.2f%% of offered load sustained",
+               p, offered, accepted, 100.0 * sustained);
+      check(sustained >= 0.97, $sformatf("port %0d sustained %.2f%% of offered load, below 97%%",
+                                         p, 100.0 * sustained));
+      check(offered >= 0.8, $sformatf("port %0d offered only %.3f flits/cycle", p, offered));
+    end
+  endtask
+
   task aw_before_w_fabric();
     region_t regions[$];
     arn_tb_flit_source source = env.sources[0];
