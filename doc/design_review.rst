@@ -44,9 +44,8 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - Changing per-tag state is kept in flops with separate allocation, R and
        B update ports and same-tag forwarding. Fixed context is banked or
        duplicated for two writes and two reads per cycle.
-     - The same-cycle directed test of the ``req_tracker`` unit testbench.
-       The top-level directed case and the throughput measurement are not
-       written yet.
+     - The same-cycle directed test of the ``req_tracker`` unit testbench,
+       and top-level tests ``tracker_collisions`` and ``throughput``
    * - 4
      - 256 denied requests queued behind a read with a 1,500-cycle latency
        used every fault slot. A denied request on an idle stream then waited

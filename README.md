@@ -51,9 +51,10 @@ make lint test elab mutants
 | Flit to AR or AW valid, lone permitted request in any slot | 10 cycles | 8 cycles | `make test` (top-level test `latency`) |
 | Flit to AR or AW valid, third or fourth header behind denied ones | 10 cycles | 9 cycles | `make test` (top-level test `latency`) |
 | Flit to response valid, fault with nothing pending on its stream | 14 cycles | 10 cycles | `make test` (top-level tests `latency`, `fault_bypass`, `fault_bypass_same_set`) |
+| Throughput per port, 100,000 cycles, random mix with 20% violating, 400-cycle mean AXI latency with reordering, a commit every 5,000 cycles, 0.81 flits per cycle offered | 97% of offered load | 100% on every port | `make test` (top-level test `throughput`) |
 | Range matcher alone, 128 regions, worst setup slack after synthesis at the slow corner, 480 MHz | 0 ps or more | +316 ps, 123,113 cells | `make synth-matcher` |
 
-The throughput, violation-flood and full-chip timing targets have not been measured yet (see the known issues).
+The violation-flood and full-chip timing targets have not been measured yet (see the known issues).
 
 ## Known issues
 
@@ -61,7 +62,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 
 - The violation logger is not built. Violation records leave every port but are not stored, the log, first-error, drop-counter and coalescing registers read zero, and the THRESHOLD, TIMER and DROP interrupts are never raised.
 - The statistics counters are not built, and their registers read zero.
-- The throughput target (97% of offered load over 100,000 cycles) has not been measured, because no throughput test exists yet. The random top-level mix is about half denied rather than the target's 20%.
+- The throughput test offers flits at 0.81 per cycle and never saw a port hold the source back, so it shows no margin above that load. Atomics in it use their legal sizes of 1 to 32 bytes, not 64 to 256.
 - The violation-flood target and the corner case of a full log with the coalescing timer expiring in the same cycle cannot be tested until the logger exists.
 - Only the range matcher has been synthesized, and only up to post-synthesis timing without placement. `make synth` and `make pnr` for the whole block, and the gate-level check of the netlist, are not set up.
 - The ASAP7 macro mapping in `arn_ram_1r1w` (define `ARN_ASAP7_MACROS`) has not been through any flow. The receive buffer and write data buffer rely on the RAM read data holding between reads, which the macros must also do.
@@ -69,6 +70,6 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - An ordered stream can emit at most one response every two cycles.
 - When nine distinct source and stream keys with outstanding ordered requests fold to one order-list set, a permitted request of a further key stops the port from taking decisions until a way frees, so one tenant can slow the others on its link. Faults on idle keys of a full set are answered without a list, but one at a time about three cycles apart, so a third queued fault can take more than 14 cycles.
 - Coverage and the SymbiYosys proofs at 8 regions and 8 tags are not set up. The port invariants (one owner per tag, fault slot and read line, AXI only for permitted requests, no response without a request, responses in order per source and stream) run as assertions in simulation only.
-- The same-cycle tracker case of the design review (RLAST, another tag's B and two allocations in one cycle, then a back-to-back B pair) is tested in the tracker unit testbench only, and COMMIT refusal with PSLVERR in the region table unit testbench only.
+- The top-level test of tracker collisions times the RLAST and B pair from the specification's stage budget, so it cannot see that the two headers were being decided in exactly that cycle. The tracker unit testbench forces the case directly.
 - The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
 - Mutant M24 (reset value of the second delayed priority copy) survives and is waived in `dv/mutants/waivers.tsv`, because the value is overwritten before any request can read it.
