@@ -1569,7 +1569,7 @@ Protocol model findings
 =======================
 
 The ordering and commit protocol of one port is model-checked by two Murphi
-models (``make model``, described in ``dv/model/README.rst``). The message
+models (``make model``, described in the Protocol models document beside them). The message
 model covers decisions, fabric responses in any order, local faults, order
 lists, commits and commit-done. The pipeline model follows the tracker and
 merger cycle by cycle with their tables and the stated bypasses. Both pass at

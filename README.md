@@ -12,7 +12,7 @@ Arnsberg-FW is a four-port ingress security firewall for a load-store scale-up l
              +---------------------------------------------------------------------------+
 ```
 
-The interface, register map and timing are specified in `doc/interface.rst`. The findings of the design review and the test that covers each are in `doc/design_review.rst`.
+The interface, register map and timing are specified in the Arnsberg-FW interface specification, and the findings of the design review, with the test that covers each, in the Arnsberg-FW design review. Both are in the doc folder.
 
 ## Features
 
