@@ -33,10 +33,8 @@ module arn_merger_order_table
     input logic [1:0][STREAM_W-1:0] tail_stream,
     input logic [1:0][WayW-1:0] tail_way,
 
-    // Emitted faults that were taken without a list
-    input logic [1:0] release_valid,
-    input logic [1:0][SRC_W-1:0] release_source,
-    input logic [1:0][STREAM_W-1:0] release_stream
+    // Emitted faults that were taken without a list, keyed like the tails
+    input logic [1:0] release_valid
 );
 
   localparam int unsigned KeyW = SRC_W + STREAM_W;
@@ -50,7 +48,6 @@ module arn_merger_order_table
   logic [1:0][KeyW-1:0] key;
   logic [1:0][SetW-1:0] set;
   logic [1:0][SetW-1:0] tail_set;
-  logic [1:0][SetW-1:0] release_set;
   logic [1:0][NumOrderWays-1:0] match;
   logic [1:0][NumOrderWays-1:0] vacant;
   logic [1:0] hit;
@@ -187,7 +184,6 @@ module arn_merger_order_table
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       tail_set[port] = set_of(tail_source[port], tail_stream[port]);
-      release_set[port] = set_of(release_source[port], release_stream[port]);
     end
   end
 
@@ -216,7 +212,7 @@ module arn_merger_order_table
     end else begin
       for (int port = 0; port < 2; port++) begin
         if (release_valid[port]) begin
-          bypass_pending[release_set[port]] <= 1'b0;
+          bypass_pending[tail_set[port]] <= 1'b0;
         end
       end
       for (int lane = 0; lane < 2; lane++) begin

@@ -186,9 +186,7 @@ module arn_rsp_merger
       .tail_source({emit_context[1].source, emit_context[0].source}),
       .tail_stream({emit_context[1].stream, emit_context[0].stream}),
       .tail_way({emit_context[1].way, emit_context[0].way}),
-      .release_valid(release_valid),
-      .release_source({emit_context[1].source, emit_context[0].source}),
-      .release_stream({emit_context[1].stream, emit_context[0].stream})
+      .release_valid(release_valid)
   );
 
   // Store context and next pointers
