@@ -1349,12 +1349,63 @@ captured in the FIRST registers, which keep it until the next clear.
      - 0
      - [31:0] violations of reason *n* (1 to 9) dropped, saturating
 
-THRESHOLD is set when an entry written leaves LOG_COUNT at COAL_THRESHOLD or
-above. An entry is unreported until THRESHOLD or TIMER is next set. The coalescing timer starts
-when an entry is written while no unreported entry is in the log, and TIMER is
-set COAL_TIMER cycles after that entry was written unless THRESHOLD was set
-first. A full log and the timer expiring in the same cycle set both DROP and
-TIMER.
+Log timing
+~~~~~~~~~~
+
+A port places its violation records at its boundary in the cycle after the
+decision (cycle 6 for the first pair of a header flit at zero load). The
+rules below count from that cycle, called *t* for a record, and from the
+cycle of an APB access phase, called *c*. A read whose setup phase is in cycle
+*k* returns the register value held in cycle *k*, and a write takes effect at
+the end of its access phase, so it is seen from cycle *c* + 1.
+
+* Records at the boundary in cycle *t* are added in cycle *t* + 3. LOG_COUNT,
+  LOG_ENTRY, the FIRST registers, DROP_COUNT and the THRESHOLD, TIMER and DROP
+  bits of IRQ_STATUS change at the end of that cycle, so a read with its setup
+  phase in cycle *t* + 4 or later sees them. The records of one cycle are
+  added together.
+* Whether a record fits is decided for cycle *t* alone. It fits when the
+  entries held or in flight, plus the records ahead of it in the same cycle,
+  are fewer than 2,048. Entries in flight are records at the boundary before
+  cycle *t* that fitted and are not yet added.
+* LOG_POP in cycle *c* removes the oldest entry when LOG_COUNT held in cycle
+  *c* is nonzero, and does nothing otherwise, also when records are in
+  flight. LOG_COUNT drops at the end of cycle *c* and LOG_ENTRY shows the next
+  entry from cycle *c* + 1. The freed entry can take a record at the boundary
+  in cycle *c* + 1 or later, never one in cycle *c*, so a pop in the cycle of a
+  full batch does not make room for that batch.
+* LOG_CLEAR bit 0 in cycle *c* empties the log, discards every record at the
+  boundary in cycle *c* or earlier that has not yet been added, clears the
+  first error and stops the coalescing timer. Records at the boundary from
+  cycle *c* + 1 on enter the empty log, and the first of them is captured.
+  Drops of the discarded records stay counted.
+* LOG_CLEAR bit 1 in cycle *c* clears every drop counter, including the drops
+  of records at the boundary in cycle *c* or earlier that are not yet added.
+  Drops of records from cycle *c* + 1 on are counted.
+
+Coalescing
+~~~~~~~~~~
+
+An entry is unreported from the cycle it is added until THRESHOLD or TIMER
+is next set. An entry added in the cycle either bit is set counts as reported.
+Each rule below names the cycle *u* in which the hardware acts, and the
+status bit is seen from cycle *u* + 1.
+
+* THRESHOLD is set in a cycle *u* in which entries are added and LOG_COUNT
+  after cycle *u* (with a pop in cycle *u* taken off) is at or above
+  COAL_THRESHOLD. COAL_THRESHOLD is the value held in cycle *u*, and 0
+  disables it. A value above 2,048 is never reached.
+* The coalescing timer starts in a cycle *u* in which entries are added while
+  it is stopped, THRESHOLD is not set in that cycle and COAL_TIMER held in
+  cycle *u* is nonzero. It then sets TIMER in cycle *u* + COAL_TIMER and stops.
+  With COAL_TIMER 1 that is the next cycle. A change of COAL_TIMER applies
+  from the next start.
+* THRESHOLD set while the timer runs stops it. When THRESHOLD and the timer's
+  last cycle meet, both bits are set.
+* DROP is set in cycle *t* + 3 when a record at the boundary in cycle *t* did
+  not fit. A full log and the timer expiring in the same cycle set both DROP
+  and TIMER.
+* Pops do not stop the timer.
 
 Statistics
 ----------
@@ -1391,6 +1442,18 @@ compare them with your model once the port is idle.
 
 A write to STATS_CLEAR (0x0380, WO) with bit 0 set clears every counter of
 every port.
+
+Each port places its statistics events at its boundary one cycle after they
+occur. Decisions are counted in the cycle after the decision, and response
+headers in the cycle after they are taken by the merger's packer. An event at
+the boundary in cycle *t* is added at the end of cycle *t* + 1, so a read with
+its setup phase in cycle *k* returns the events at the boundary up to cycle
+*k* - 2. A read in the cycle that a counter changes returns the value before
+the change. STATS_CLEAR in cycle *c* clears the counters at the end of cycle
+*c*, discards every event at the boundary before cycle *c*, and keeps every
+event from cycle *c* on, so the counters afterwards hold exactly the events
+at the boundary from cycle *c* on. ACCEPTED is always PERMITTED + DENIED +
+MALFORMED once the port is idle.
 
 Violation log entry
 ===================

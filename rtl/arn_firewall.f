@@ -7,6 +7,8 @@ rtl/arn_epoch_if.sv
 rtl/arn_viol_if.sv
 rtl/arn_apb_if.sv
 rtl/arn_cfg_if.sv
+rtl/arn_log_if.sv
+rtl/arn_stats_if.sv
 rtl/arn_axi_if.sv
 rtl/arn_issue_if.sv
 rtl/arn_fabric_rsp_if.sv
@@ -22,6 +24,8 @@ rtl/arn_src_check.sv
 rtl/arn_range_matcher.sv
 rtl/arn_region_table.sv
 rtl/arn_regs.sv
+rtl/arn_viol_logger.sv
+rtl/arn_stats.sv
 rtl/arn_tracker_free_list.sv
 rtl/arn_tracker_out_stage.sv
 rtl/arn_tracker_tag_state.sv

@@ -96,6 +96,11 @@ module arn_firewall
   ) table_bus ();
   arn_apb_if apb ();
   arn_cfg_if table_cfg ();
+  arn_log_if log ();
+  arn_stats_if stats ();
+  arn_viol_if viol[NumPorts] ();
+
+  stat_event_t [NumPorts-1:0] stat_event;
 
   logic [NumPorts-1:0][NUM_EPOCHS-1:0] epoch_busy;
   logic commit_accepted;
@@ -121,6 +126,8 @@ module arn_firewall
       .rst_n(rst_n),
       .apb(apb),
       .table_cfg(table_cfg),
+      .log(log),
+      .stats(stats),
       .commit_accepted(commit_accepted),
       .commit_drained(commit_drained),
       .irq(irq)
@@ -139,13 +146,30 @@ module arn_firewall
       .commit_drained(commit_drained)
   );
 
+  // Shared logger and counters
+  arn_viol_logger #(
+      .NumPorts(NumPorts)
+  ) viol_logger (
+      .clk(clk),
+      .rst_n(rst_n),
+      .viol(viol),
+      .log(log)
+  );
+
+  arn_stats #(
+      .NumPorts(NumPorts)
+  ) stats_counters (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stat_event(stat_event),
+      .stats(stats)
+  );
+
   // Ports
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     arn_flit_if link_rx ();
     arn_flit_if link_tx ();
     arn_axi_if #(.IdW(TagW)) axi ();
-    arn_viol_if viol ();
-    stat_event_t stat_event;
 
     assign link_rx.valid = rx_valid[port];
     assign link_rx.flit = rx_flit[port];
@@ -216,8 +240,8 @@ module arn_firewall
         .axi(axi),
         .table_in(table_bus),
         .epoch_busy(epoch_busy[port]),
-        .viol(viol),
-        .stat_event(stat_event)
+        .viol(viol[port]),
+        .stat_event(stat_event[port])
     );
   end
 

@@ -15,6 +15,11 @@ package arn_pkg;
   localparam int unsigned DQ_DEPTH = 16;
   localparam int unsigned LOG_DEPTH = 2048;
   localparam int unsigned LOG_BANKS = 8;
+  localparam int unsigned LOG_COUNT_W = $clog2(LOG_DEPTH) + 1;
+  localparam int unsigned LOG_ENTRY_W = 128;
+  localparam int unsigned COAL_TIMER_W = 16;
+  localparam int unsigned DROP_COUNT_W = 32;
+  localparam int unsigned STAT_W = 32;
 
   // Flits and lines
   localparam int unsigned FLIT_BYTES = 128;
@@ -235,7 +240,19 @@ package arn_pkg;
     viol_t viol;
   } log_entry_t;
 
-  // Per-port statistics events of one cycle
+  // Per-port statistics counters, in register order
+  typedef enum logic [2:0] {
+    STAT_ACCEPTED     = 3'd0,
+    STAT_PERMITTED    = 3'd1,
+    STAT_DENIED       = 3'd2,
+    STAT_MALFORMED    = 3'd3,
+    STAT_FABRIC_ERROR = 3'd4,
+    STAT_RESPONSES    = 3'd5
+  } stat_e;
+
+  localparam int unsigned NUM_STATS = 6;
+
+  // Per-port statistics events of one cycle, each a count of 0 to 2
   typedef struct packed {
     logic [1:0] accepted;
     logic [1:0] permitted;

@@ -11,6 +11,8 @@ module arn_regs
 
     arn_apb_if.completer apb,
     arn_cfg_if.requester table_cfg,
+    arn_log_if.regs log,
+    arn_stats_if.regs stats,
 
     input  logic commit_accepted,
     input  logic commit_drained,
@@ -83,6 +85,14 @@ module arn_regs
   assign table_cfg.wstrb = apb.pstrb;
 
   assign apb.pslverr = table_cfg.write && table_cfg.error;
+
+  // Logger and statistics are not served yet
+  assign log.pop = 1'b0;
+  assign log.clear_log = 1'b0;
+  assign log.clear_drops = 1'b0;
+  assign log.threshold = '0;
+  assign log.timer = '0;
+  assign stats.clear = 1'b0;
 
   // Read the local registers
   always_comb begin

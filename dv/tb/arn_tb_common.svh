@@ -23,6 +23,7 @@ localparam int unsigned IRQ_COMMIT_DONE = 3;
 virtual arn_tb_link_if link_vifs[NUM_PORTS];
 virtual arn_tb_axi_if axi_vifs[NUM_PORTS];
 virtual arn_tb_cfg_if cfg_vif;
+virtual arn_tb_probe_if probe_vif;
 
 // Check counts
 int unsigned checks_passed;

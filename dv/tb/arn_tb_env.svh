@@ -11,6 +11,8 @@ class arn_tb_env;
   arn_tb_rsp_sink sinks[NUM_PORTS];
   arn_tb_axi_memory memories[NUM_PORTS];
   arn_tb_apb_driver apb;
+  arn_tb_log_model log_model;
+  arn_tb_stats_model stats_model;
 
   int unsigned regions_written;
 
@@ -26,6 +28,8 @@ class arn_tb_env;
       memories[p] = new(p, axi_vifs[p], sb);
     end
     apb = new(cfg, model, sb);
+    log_model = new(probe_vif);
+    stats_model = new(probe_vif);
   endfunction
 
   function longint unsigned now();
@@ -34,6 +38,10 @@ class arn_tb_env;
 
   task start();
     apb.idle();
+    fork
+      log_model.run();
+      stats_model.run();
+    join_none
     foreach (sources[p]) begin
       automatic int unsigned port = p;
       fork
@@ -60,6 +68,8 @@ class arn_tb_env;
     end
     sb.reset();
     model.reset();
+    log_model.reset();
+    stats_model.reset();
     regions_written = 0;
     cfg.cb.rst_req <= 1'b1;
   endtask

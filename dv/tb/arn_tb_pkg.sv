@@ -12,6 +12,8 @@ package arn_tb_pkg;
   `include "arn_tb_rsp_sink.svh"
   `include "arn_tb_axi_memory.svh"
   `include "arn_tb_apb_driver.svh"
+  `include "arn_tb_log_model.svh"
+  `include "arn_tb_stats_model.svh"
   `include "arn_tb_env.svh"
   `include "arn_tb_test.svh"
 

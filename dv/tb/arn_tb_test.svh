@@ -8,6 +8,9 @@ class arn_tb_test;
   bit all_ports[NUM_PORTS] = '{1, 1, 1, 1};
   bit port_zero[NUM_PORTS] = '{1, 0, 0, 0};
 
+  // Cleared by tests that send no request
+  bit expect_responses = 1'b1;
+
   function new(int unsigned num_regions, int unsigned num_tags);
     env = new(num_regions, num_tags);
   endfunction
@@ -54,7 +57,10 @@ class arn_tb_test;
       "aw_waits_data": aw_waits_data();
       "reset_mid": reset_mid();
       "latency": latency();
-      "registers": registers();
+      "registers": begin
+        expect_responses = 1'b0;
+        registers();
+      end
       "full_set_fault": full_set(1'b1);
       "full_set_permitted": full_set(1'b0);
       "list_reuse_race": list_reuse_race();
@@ -63,7 +69,13 @@ class arn_tb_test;
       "aw_before_w_fabric": aw_before_w_fabric();
       "tracker_collisions": tracker_collisions();
       "throughput": throughput();
-      default: report_error($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_log_test(name, found);
+        if (!found) run_reg_test(name, found);
+        if (!found) run_order_test(name, found);
+        if (!found) report_error($sformatf("unknown test %s", name));
+      end
     endcase
 
     env.drain();
@@ -80,7 +92,7 @@ class arn_tb_test;
   endtask
 
   function void finish();
-    check(env.sb.responses_checked != 0 || name == "registers", "test checked no response");
+    check(env.sb.responses_checked != 0 || !expect_responses, "test checked no response");
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) $fatal(1, "test %s failed", name);
     $finish;
@@ -1464,4 +1476,7 @@ class arn_tb_test;
     env.drain();
     $display("[%0d] %0d written windows read back", env.now(), writes.size());
   endtask
+  `include "arn_tb_log_tests.svh"
+  `include "arn_tb_reg_tests.svh"
+  `include "arn_tb_order_tests.svh"
 endclass

@@ -32,6 +32,7 @@ module arn_tb_top;
   arn_tb_cfg_if cfg (.clk(clk));
   arn_tb_link_if link[NumPorts] (.clk(clk));
   arn_tb_axi_if axi[NumPorts] (.clk(clk));
+  arn_tb_probe_if probe (.clk(clk));
 
   // The test requests reset one cycle ahead, so every driver knows the next cycle's reset
   initial cfg.rst_req = 1'b0;
@@ -275,10 +276,18 @@ module arn_tb_top;
       .irq(irq)
   );
 
+  // Violation records and statistics events at each port boundary
+  for (genvar p = 0; p < NumPorts; p++) begin : g_probe
+    assign probe.viol_valid[p] = dut.viol[p].valid;
+    assign probe.viol_record[p] = dut.viol[p].record;
+    assign probe.stat_event[p] = dut.stat_event[p];
+  end
+
   // Run the selected test
   initial begin
     arn_tb_test test;
     cfg_vif = cfg;
+    probe_vif = probe;
     #0;
     test = new(NumRegions, NumTags);
     test.run();

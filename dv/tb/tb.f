@@ -5,5 +5,6 @@
 dv/tb/arn_tb_link_if.sv
 dv/tb/arn_tb_axi_if.sv
 dv/tb/arn_tb_cfg_if.sv
+dv/tb/arn_tb_probe_if.sv
 dv/tb/arn_tb_pkg.sv
 dv/tb/arn_tb_top.sv

@@ -1,0 +1,15 @@
+// Statistics counter reference model
+
+class arn_tb_stats_model;
+  virtual arn_tb_probe_if probe;
+
+  function new(virtual arn_tb_probe_if probe);
+    this.probe = probe;
+  endfunction
+
+  task run();
+  endtask
+
+  function void reset();
+  endfunction
+endclass

@@ -1,0 +1,14 @@
+// Statistics counters seen from the register block
+
+interface arn_stats_if
+  import arn_pkg::*;
+();
+
+  // Clear strobe in the APB access phase
+  logic clear;
+  logic [NUM_PORTS-1:0][NUM_STATS-1:0][STAT_W-1:0] count;
+
+  modport stats(input clear, output count);
+  modport regs(output clear, input count);
+
+endinterface
