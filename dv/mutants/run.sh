@@ -34,12 +34,21 @@ PY
     return
   fi
 
-  # Build the test's simulator, then run it
-  if ! make -C "$work" -s "build/${test}/sim" BUILD=build JOBS=2 > "$work/build.txt" 2>&1; then
+  # Build the test's simulator, then run it: unit-NAME is a unit testbench, top-NAME a
+  # top-level test run on its first seed in the test list
+  local target=$test sim="build/${test}/sim"
+  if [[ "$test" == top-* ]]; then
+    local name=${test#top-} seed
+    seed=$(awk -v name="$name" '$1 == name { print $2; exit }' dv/tb/tests.txt)
+    target="top-run TEST=$name SEED=$seed"
+    sim=build/top/sim
+  fi
+  if ! make -C "$work" -s "$sim" BUILD=build JOBS=2 > "$work/build.txt" 2>&1; then
     echo "no-build" > "$work/verdict"
     return
   fi
-  timeout 900 make -C "$work" -s "$test" BUILD=build JOBS=2 > "$work/run.txt" 2>&1
+  # shellcheck disable=SC2086
+  timeout 900 make -C "$work" -s $target BUILD=build JOBS=2 > "$work/run.txt" 2>&1
   case $? in
     0) echo "survived" > "$work/verdict" ;;
     124) echo "timeout" > "$work/verdict" ;;
