@@ -35,6 +35,8 @@ lint:
 	slang -Werror -f $(RTL_LIST) --top $(TOP)
 	@echo "== lint: slang proof size"
 	slang -Werror -f $(RTL_LIST) --top $(TOP) $(SLANG_SMALL)
+	@echo "== lint: register header"
+	cc -std=c99 -Wall -Werror -fsyntax-only sw/arn_firewall_regs.h
 	@echo "lint passed"
 
 # Elaborate in Yosys and reject latches, loops and bad drivers

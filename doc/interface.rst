@@ -1151,9 +1151,7 @@ addresses and to RO registers are ignored. PSTRB applies to RW registers only.
 IRQ_STATUS and the WO registers act on PWDATA regardless of PSTRB. PSLVERR is
 high only for a refused COMMIT. Bits not listed read 0.
 
-The logger registers (0x0200 to 0x0280), the THRESHOLD, TIMER and DROP bits of
-IRQ_STATUS and IRQ_ENABLE, and the statistics registers (0x0300 to 0x0380) are
-specified here but their hardware is not built yet.
+PADDR[1:0] are ignored, so every access acts on the whole 32-bit word.
 
 Control and status
 ------------------
@@ -1332,7 +1330,8 @@ captured in the FIRST registers, which keep it until the next clear.
      - FIRST_ENTRY0 to 3
      - RO
      - 0
-     - bits [32k+31:32k] of the first-error entry
+     - bits [32k+31:32k] of the first-error entry, 0 while FIRST_STATUS.VALID
+       is 0
    * - 0x0240
      - COAL_THRESHOLD
      - RW
@@ -1435,7 +1434,8 @@ compare them with your model once the port is idle.
      - malformed headers
    * - 4
      - FABRIC_ERROR
-     - responses sent with status FABRIC_ERROR
+     - permitted requests answered with FABRIC_ERROR, counted when their
+       last fabric response arrives
    * - 5
      - RESPONSES
      - response headers sent on ``tx_flit``
@@ -1444,8 +1444,9 @@ A write to STATS_CLEAR (0x0380, WO) with bit 0 set clears every counter of
 every port.
 
 Each port places its statistics events at its boundary one cycle after they
-occur. Decisions are counted in the cycle after the decision, and response
-headers in the cycle after they are taken by the merger's packer. An event at
+occur. Decisions are counted in the cycle after the decision, fabric errors in
+the cycle after the request's last fabric response arrives, and response
+headers in the cycle after the merger hands them to the response flit packer. An event at
 the boundary in cycle *t* is added at the end of cycle *t* + 1, so a read with
 its setup phase in cycle *k* returns the events at the boundary up to cycle
 *k* - 2. A read in the cycle that a counter changes returns the value before

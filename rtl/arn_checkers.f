@@ -5,5 +5,6 @@ rtl/arn_hdr_unpack_checker.sv
 rtl/arn_port_checker.sv
 rtl/arn_range_matcher_checker.sv
 rtl/arn_region_table_checker.sv
+rtl/arn_regs_checker.sv
 rtl/arn_req_tracker_checker.sv
 rtl/arn_rsp_merger_checker.sv

@@ -19,20 +19,47 @@ module arn_regs
     output logic irq
 );
 
-  // Register map
+  // Control and status
   localparam logic [APB_ADDR_W-1:0] IdAddr = 16'h0000;
   localparam logic [APB_ADDR_W-1:0] ParamsAddr = 16'h0004;
   localparam logic [APB_ADDR_W-1:0] IrqStatusAddr = 16'h0010;
   localparam logic [APB_ADDR_W-1:0] IrqEnableAddr = 16'h0014;
   localparam logic [APB_DATA_W-1:0] BlockId = 32'h41524E01;
 
+  // Violation logger
+  localparam logic [APB_ADDR_W-1:0] LogCountAddr = 16'h0200;
+  localparam logic [APB_ADDR_W-1:0] LogPopAddr = 16'h0204;
+  localparam logic [APB_ADDR_W-1:0] LogClearAddr = 16'h0208;
+  localparam logic [APB_ADDR_W-1:0] LogEntryAddr = 16'h0210;
+  localparam logic [APB_ADDR_W-1:0] FirstStatusAddr = 16'h0220;
+  localparam logic [APB_ADDR_W-1:0] FirstEntryAddr = 16'h0230;
+  localparam logic [APB_ADDR_W-1:0] CoalThresholdAddr = 16'h0240;
+  localparam logic [APB_ADDR_W-1:0] CoalTimerAddr = 16'h0244;
+  localparam logic [APB_ADDR_W-1:0] DropCountAddr = 16'h0260;
+
+  // Statistics
+  localparam logic [APB_ADDR_W-1:0] StatsAddr = 16'h0300;
+  localparam logic [APB_ADDR_W-1:0] StatsClearAddr = 16'h0380;
+  localparam int unsigned StatsPortWords = 8;
+
   // Address windows served by the region table
   localparam logic [7:0] CommitPage = 8'h01;
   localparam logic [7:0] IdentPage = 8'h04;
   localparam logic [3:0] RegionBlock = 4'h1;
 
-  localparam int unsigned NumIrq = 4;
+  // Local registers all sit below 0x0400
   localparam int unsigned WordOffsetW = 2;
+  localparam int unsigned LocalIndexW = 8;
+  localparam int unsigned LocalWords = 1 << LocalIndexW;
+  localparam int unsigned EntryWords = LOG_ENTRY_W / APB_DATA_W;
+
+  // Bits of the write-only and status words
+  localparam int unsigned PopBit = 0;
+  localparam int unsigned ClearLogBit = 0;
+  localparam int unsigned ClearDropsBit = 1;
+  localparam int unsigned StatsClearBit = 0;
+
+  localparam int unsigned NumIrq = 4;
 
   typedef enum logic [1:0] {
     IRQ_THRESHOLD   = 2'd0,
@@ -53,17 +80,40 @@ module arn_regs
       regions: 16'(NumRegions)
   };
 
+  function automatic int unsigned local_index(logic [APB_ADDR_W-1:0] addr);
+    return int'(addr) >> WordOffsetW;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] merge_bytes(logic [APB_DATA_W-1:0] old_value,
+                                                        logic [APB_DATA_W-1:0] new_value,
+                                                        logic [APB_STRB_W-1:0] strobe);
+    logic [APB_DATA_W-1:0] merged;
+    merged = old_value;
+    for (int b = 0; b < APB_STRB_W; b++) begin
+      if (strobe[b]) begin
+        merged[8*b+:8] = new_value[8*b+:8];
+      end
+    end
+    return merged;
+  endfunction
+
   logic read_strobe;
   logic write_access;
   logic table_window;
+  logic local_window;
   logic [APB_ADDR_W-1:0] word_addr;
+  logic [LocalWords-1:0][APB_DATA_W-1:0] local_words;
   logic [APB_DATA_W-1:0] local_value;
   logic [APB_DATA_W-1:0] local_rdata;
   logic table_selected;
+  log_entry_t oldest_entry;
+  log_entry_t first_entry;
+
+  logic [LOG_COUNT_W-1:0] coal_threshold;
+  logic [COAL_TIMER_W-1:0] coal_timer;
   logic [NumIrq-1:0] irq_status;
   logic [NumIrq-1:0] irq_status_next;
   logic [NumIrq-1:0] irq_enable;
-  logic [NumIrq-1:0] irq_enable_next;
   logic [NumIrq-1:0] irq_event;
   logic irq_level;
 
@@ -76,6 +126,7 @@ module arn_regs
   assign write_access = apb.psel && apb.penable && apb.pwrite && apb.pready;
   assign table_window = apb.paddr[15:8] == CommitPage || apb.paddr[15:8] == IdentPage
       || apb.paddr[15:12] == RegionBlock;
+  assign local_window = apb.paddr[APB_ADDR_W-1:WordOffsetW+LocalIndexW] == '0;
 
   // Route the table windows
   assign table_cfg.read = read_strobe && table_window;
@@ -86,28 +137,50 @@ module arn_regs
 
   assign apb.pslverr = table_cfg.write && table_cfg.error;
 
-  // Logger and statistics are not served yet
-  assign log.pop = 1'b0;
-  assign log.clear_log = 1'b0;
-  assign log.clear_drops = 1'b0;
-  assign log.threshold = '0;
-  assign log.timer = '0;
-  assign stats.clear = 1'b0;
+  // Raise the logger and statistics strobes
+  assign log.pop = write_access && word_addr == LogPopAddr && apb.pwdata[PopBit];
+  assign log.clear_log = write_access && word_addr == LogClearAddr && apb.pwdata[ClearLogBit];
+  assign log.clear_drops = write_access && word_addr == LogClearAddr && apb.pwdata[ClearDropsBit];
+  assign stats.clear = write_access && word_addr == StatsClearAddr && apb.pwdata[StatsClearBit];
 
-  // Read the local registers
+  // Hide the stale entries
+  assign oldest_entry = log.count != '0 ? log.oldest : '0;
+  assign first_entry = log.first_valid ? log.first : '0;
+
+  // Lay out the local words
+
+  // Words that are not filled in below, write-only registers included, read as zero.
   always_comb begin
-    local_value = '0;
-    case (word_addr)
-      IdAddr: local_value = BlockId;
-      ParamsAddr: local_value = ParamsValue;
-      IrqStatusAddr: local_value = APB_DATA_W'(irq_status);
-      IrqEnableAddr: local_value = APB_DATA_W'(irq_enable);
-      default: ;
-    endcase
+    local_words = '0;
+    local_words[local_index(IdAddr)] = BlockId;
+    local_words[local_index(ParamsAddr)] = ParamsValue;
+    local_words[local_index(IrqStatusAddr)] = APB_DATA_W'(irq_status);
+    local_words[local_index(IrqEnableAddr)] = APB_DATA_W'(irq_enable);
+
+    local_words[local_index(LogCountAddr)] = APB_DATA_W'(log.count);
+    for (int k = 0; k < EntryWords; k++) begin
+      local_words[local_index(LogEntryAddr)+k]   = oldest_entry[APB_DATA_W*k+:APB_DATA_W];
+      local_words[local_index(FirstEntryAddr)+k] = first_entry[APB_DATA_W*k+:APB_DATA_W];
+    end
+    local_words[local_index(FirstStatusAddr)] = APB_DATA_W'(log.first_valid);
+    local_words[local_index(CoalThresholdAddr)] = APB_DATA_W'(coal_threshold);
+    local_words[local_index(CoalTimerAddr)] = APB_DATA_W'(coal_timer);
+    for (int n = 0; n < NUM_VIOL_REASONS; n++) begin
+      local_words[local_index(DropCountAddr)+n] = log.drop_count[n];
+    end
+
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int c = 0; c < NUM_STATS; c++) begin
+        local_words[local_index(StatsAddr)+StatsPortWords*p+c] = stats.count[p][c];
+      end
+    end
   end
 
-  // Read data is loaded without reset on purpose: a setup phase held through the last
-  // reset cycle must still return its data in the first cycle after reset.
+  // Select the local word
+  assign local_value = local_window ? local_words[apb.paddr[WordOffsetW+:LocalIndexW]] : '0;
+
+  // Read data is loaded without reset, because a setup phase held through the last reset
+  // cycle must still return its data in the first cycle after reset.
   always_ff @(posedge clk) begin
     if (read_strobe) begin
       local_rdata <= local_value;
@@ -117,22 +190,35 @@ module arn_regs
 
   assign apb.prdata = table_selected ? table_cfg.rdata : local_rdata;
 
-  // Update interrupt status and enable
+  // Write the coalescing settings
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      coal_threshold <= '0;
+      coal_timer <= '0;
+    end else if (write_access && word_addr == CoalThresholdAddr) begin
+      coal_threshold <=
+          LOG_COUNT_W'(merge_bytes(APB_DATA_W'(coal_threshold), apb.pwdata, apb.pstrb));
+    end else if (write_access && word_addr == CoalTimerAddr) begin
+      coal_timer <= COAL_TIMER_W'(merge_bytes(APB_DATA_W'(coal_timer), apb.pwdata, apb.pstrb));
+    end
+  end
 
-  // Only commit-done has a source, the logger bits stay clear
+  assign log.threshold = coal_threshold;
+  assign log.timer = coal_timer;
+
+  // Update interrupt status and enable
   always_comb begin
     irq_event = '0;
+    irq_event[IRQ_THRESHOLD] = log.threshold_event;
+    irq_event[IRQ_TIMER] = log.timer_event;
+    irq_event[IRQ_DROP] = log.drop_event;
     irq_event[IRQ_COMMIT_DONE] = commit_drained;
   end
 
   always_comb begin
     irq_status_next = irq_status;
-    irq_enable_next = irq_enable;
     if (write_access && word_addr == IrqStatusAddr) begin
       irq_status_next = irq_status & ~apb.pwdata[NumIrq-1:0];
-    end
-    if (write_access && word_addr == IrqEnableAddr && apb.pstrb[0]) begin
-      irq_enable_next = apb.pwdata[NumIrq-1:0];
     end
     irq_status_next |= irq_event;
 
@@ -149,8 +235,10 @@ module arn_regs
       irq_level  <= 1'b0;
     end else begin
       irq_status <= irq_status_next;
-      irq_enable <= irq_enable_next;
-      irq_level  <= |(irq_status & irq_enable);
+      if (write_access && word_addr == IrqEnableAddr && apb.pstrb[0]) begin
+        irq_enable <= apb.pwdata[NumIrq-1:0];
+      end
+      irq_level <= |(irq_status & irq_enable);
     end
   end
 

@@ -30,6 +30,8 @@ module arn_region_table_env
 
   arn_apb_if apb ();
   arn_cfg_if table_cfg ();
+  arn_log_if log ();
+  arn_stats_if stats ();
   arn_table_if #(.NumRegions(NumRegions)) table_bus ();
 
   arn_regs #(
@@ -40,10 +42,23 @@ module arn_region_table_env
       .rst_n(rst_n),
       .apb(apb),
       .table_cfg(table_cfg),
+      .log(log),
+      .stats(stats),
       .commit_accepted(commit_accepted),
       .commit_drained(commit_drained),
       .irq(irq)
   );
+
+  // Hold the logger and statistics idle
+  assign log.count = '0;
+  assign log.oldest = '0;
+  assign log.first_valid = 1'b0;
+  assign log.first = '0;
+  assign log.drop_count = '0;
+  assign log.threshold_event = 1'b0;
+  assign log.timer_event = 1'b0;
+  assign log.drop_event = 1'b0;
+  assign stats.count = '0;
 
   arn_region_table #(
       .NumRegions(NumRegions),
