@@ -1,15 +1,158 @@
 // Statistics counter reference model
 
+typedef bit [STAT_W-1:0] stat_count_t;
+typedef stat_count_t stat_table_t[NUM_PORTS][NUM_STATS];
+
+typedef struct {
+  longint unsigned cycle;
+  stat_event_t events;
+} stat_stamp_t;
+
+function automatic int unsigned stat_field(stat_event_t events, int unsigned kind);
+  case (kind)
+    STAT_ACCEPTED: return events.accepted;
+    STAT_PERMITTED: return events.permitted;
+    STAT_DENIED: return events.denied;
+    STAT_MALFORMED: return events.malformed;
+    STAT_FABRIC_ERROR: return events.fabric_error;
+    default: return events.responses;
+  endcase
+endfunction
+
+function automatic string stat_name(int unsigned kind);
+  case (kind)
+    STAT_ACCEPTED: return "ACCEPTED";
+    STAT_PERMITTED: return "PERMITTED";
+    STAT_DENIED: return "DENIED";
+    STAT_MALFORMED: return "MALFORMED";
+    STAT_FABRIC_ERROR: return "FABRIC_ERROR";
+    default: return "RESPONSES";
+  endcase
+endfunction
+
+function automatic bit [15:0] stat_address(int unsigned port, int unsigned kind);
+  return 16'h0300 + 16'(port * 32 + kind * 4);
+endfunction
+
 class arn_tb_stats_model;
   virtual arn_tb_probe_if probe;
+
+  // Nonzero boundary events of each port since reset, with the cycle they were seen in
+  stat_stamp_t stamps[NUM_PORTS][$];
+
+  // Access cycles of STATS_CLEAR writes with bit 0 set
+  longint unsigned clear_cycles[$];
+
+  longint unsigned cycles_sampled;
 
   function new(virtual arn_tb_probe_if probe);
     this.probe = probe;
   endfunction
 
+  // Sample the boundary every cycle outside reset
   task run();
+    stat_event_t events;
+    longint unsigned cycle;
+    forever begin
+      @(probe.cb);
+      if (cfg_vif.cb.rst_n !== 1'b1) continue;
+      cycle = cfg_vif.cb.cycle;
+      cycles_sampled++;
+      foreach (stamps[p]) begin
+        events = probe.cb.stat_event[p];
+        if (events == '0) continue;
+        check_cycle(p, cycle, events);
+        stamps[p].push_back('{cycle: cycle, events: events});
+      end
+    end
   endtask
 
+  // Fields of one decision or one response header arrive together
+  function void check_cycle(int unsigned port, longint unsigned cycle, stat_event_t events);
+    bit in_range = 1'b1;
+    for (int kind = 0; kind < NUM_STATS; kind++) if (stat_field(events, kind) > 2) in_range = 1'b0;
+    check(in_range, $sformatf("port %0d: stat_event 0x%03h at cycle %0d has a count above 2",
+                              port, events, cycle));
+    check(events.accepted == events.permitted + events.denied + events.malformed, $sformatf(
+          "port %0d: stat_event at cycle %0d has ACCEPTED %0d, PERMITTED %0d, DENIED %0d, MALFORMED %0d",
+          port, cycle, events.accepted, events.permitted, events.denied, events.malformed));
+  endfunction
+
   function void reset();
+    foreach (stamps[p]) stamps[p].delete();
+    clear_cycles.delete();
+  endfunction
+
+  // Record a STATS_CLEAR by its access cycle
+  function void note_clear(longint unsigned access_cycle);
+    clear_cycles.push_back(access_cycle);
+  endfunction
+
+  // Value held in cycle k, the events at the boundary from the last clear before k up to k - 2
+  function stat_count_t expected_held(int unsigned port, int unsigned kind, longint unsigned cycle);
+    longint unsigned first = 0;
+    stat_count_t total = 0;
+    foreach (clear_cycles[i]) if (clear_cycles[i] < cycle && clear_cycles[i] > first) first = clear_cycles[i];
+    foreach (stamps[port][i]) begin
+      if (stamps[port][i].cycle < first) continue;
+      if (stamps[port][i].cycle + 2 > cycle) break;
+      total += stat_field(stamps[port][i].events, kind);
+    end
+    return total;
+  endfunction
+
+  // A read with its setup phase in cycle k returns the value held in cycle k
+  function stat_count_t expected_read(int unsigned port, int unsigned kind,
+                                      longint unsigned access_cycle);
+    return expected_held(port, kind, access_cycle - 1);
+  endfunction
+
+  // Whether the counter changes at the end of the cycle (an event two cycles earlier)
+  function bit changes_after(int unsigned port, int unsigned kind, longint unsigned cycle);
+    foreach (stamps[port][i])
+      if (stamps[port][i].cycle + 1 == cycle && stat_field(stamps[port][i].events, kind) != 0)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function stat_table_t probe_totals();
+    stat_table_t totals;
+    foreach (totals[p, kind]) totals[p][kind] = 0;
+    foreach (stamps[p]) foreach (stamps[p][i])
+      for (int kind = 0; kind < NUM_STATS; kind++)
+        totals[p][kind] += stat_field(stamps[p][i].events, kind);
+    return totals;
+  endfunction
+
+  // Counts from the reference model view of every request since reset
+  function stat_table_t model_totals(arn_tb_scoreboard sb);
+    stat_table_t totals;
+    arn_tb_request req;
+    decision_t decision;
+    rsp_hdr_t expected;
+    foreach (totals[p, kind]) totals[p][kind] = 0;
+    foreach (sb.history[i]) begin
+      req = sb.history[i];
+      totals[req.port][STAT_ACCEPTED]++;
+      if (!req.responded) continue;
+      decision = sb.decision(req, req.chosen_version);
+      if (req.malformed != RSN_NONE) totals[req.port][STAT_MALFORMED]++;
+      else if (decision.permit) totals[req.port][STAT_PERMITTED]++;
+      else totals[req.port][STAT_DENIED]++;
+      expected = sb.model.expected_header(req, decision);
+      totals[req.port][STAT_RESPONSES]++;
+      if (expected.status == ST_FABRIC_ERROR) totals[req.port][STAT_FABRIC_ERROR]++;
+    end
+    return totals;
+  endfunction
+
+  // At idle, the boundary events since reset must add up to the model counts
+  function void check_idle(arn_tb_scoreboard sb, string label);
+    stat_table_t expected = model_totals(sb);
+    stat_table_t seen = probe_totals();
+    foreach (expected[p, kind])
+      check(seen[p][kind] == expected[p][kind], $sformatf(
+            "%s: port %0d boundary %s events total %0d, model counts %0d", label, p,
+            stat_name(kind), seen[p][kind], expected[p][kind]));
   endfunction
 endclass
