@@ -1381,6 +1381,11 @@ the end of its access phase, so it is seen from cycle *c* + 1.
 * LOG_CLEAR bit 1 in cycle *c* clears every drop counter, including the drops
   of records at the boundary in cycle *c* or earlier that are not yet added.
   Drops of records from cycle *c* + 1 on are counted.
+* A LOG_CLEAR bit 0 in cycle *c* also discards the records due to be added in
+  cycle *c*. Nothing is added in that cycle, so THRESHOLD is not set and the
+  timer does not start in it, but a timer whose last cycle is *c* still sets
+  TIMER. DROP is set for every record that did not fit, whether or not a clear
+  of either kind falls between its boundary cycle and *t* + 3.
 
 Coalescing
 ~~~~~~~~~~

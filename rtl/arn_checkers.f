@@ -8,3 +8,4 @@ rtl/arn_region_table_checker.sv
 rtl/arn_regs_checker.sv
 rtl/arn_req_tracker_checker.sv
 rtl/arn_rsp_merger_checker.sv
+rtl/arn_viol_logger_checker.sv
