@@ -84,6 +84,75 @@ at small values.
 
 The violation log holds 2,048 entries and is not a module parameter.
 
+Storage
+-------
+
+The response merger of each port keeps a context entry for every order slot,
+which is a tag (slots 0 to ``NumTags`` - 1) or a fault slot (the slots after
+them). It writes up to two entries and reads up to two in every cycle. The
+tracker hands out the two slots of one cycle with opposite parity, whether
+they are tags, fault slots or one of each. The context RAM is therefore split
+into an even and an odd bank of half the depth, each written by at most one
+allocation per cycle and held in one copy per read port. The tag free list
+and the fault-slot free list each consist of an even and an odd list. When
+every free slot of one kind has the same parity, the tracker takes only one
+request of that kind per cycle. If you drive the merger from a testbench, you
+must give the two allocations of a cycle slots of opposite parity, because the
+bound slot RAM checker fails on any other pair.
+
+The next-pointer RAM is written at the tail of an order list, and two tails
+written in one cycle can have the same parity. It keeps one bank per write
+lane, one copy per read port, and a table of the lane that last wrote each
+slot.
+
+The table gives the storage of one port at the default sizes. RAM bits are
+the arrays behind ``arn_ram_1r1w``, and flops are every other register of the
+structure, the free-list prefetch rings included. The figures are calculated
+from the RTL widths as shown in the last column (79-bit context, 11-bit slot
+pointer), and they agree with a Yosys elaboration of each module alone
+(``read_slang``, ``proc``, ``memory_collect``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 9 13 9 34
+
+   * - Structure
+     - RAM bits before
+     - Flops before
+     - RAM bits after
+     - Flops after
+     - Calculation
+   * - Context RAM
+     - 647,168
+     - 2,050
+     - 323,584
+     - 2
+     - Before 4 x 2,048 x 79 bits, a 2,048-flop lane table and 2 read
+       selects. After 4 x 1,024 x 79 bits and 2 read selects.
+   * - Next-pointer RAM (unchanged)
+     - 90,112
+     - 2,050
+     - 90,112
+     - 2,050
+     - 4 x 2,048 x 11 bits, a 2,048-flop lane table and 2 read selects
+   * - Fault-slot free list
+     - 10,240
+     - 169
+     - 9,216
+     - 308
+     - Before one list with 2 x 512 x 10 bits and 169 flops. After two
+       lists, each with 2 x 256 x 9 bits and 154 flops.
+   * - Total
+     - 747,520
+     - 4,269
+     - 422,912
+     - 2,360
+     -
+
+With ``ARN_ASAP7_MACROS`` defined, a 79-bit entry takes two 64-bit macro
+columns, and the context RAM maps to 64 register-file macros of 128 x 64
+instead of 128.
+
 Top-level ports
 ===============
 

@@ -3,6 +3,7 @@
 module arn_merger_slot_ram #(
     parameter  int unsigned Width = 32,
     parameter  int unsigned Depth = 2048,
+    parameter  bit          ParityBanked = 1'b0,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk,
@@ -15,55 +16,120 @@ module arn_merger_slot_ram #(
     output logic [1:0][Width-1:0] read_data
 );
 
-  // Write lane that holds the newest copy of each entry
-  logic [Depth-1:0] live_lane;
-  logic [1:0] read_lane;
-  logic [1:0][1:0][Width-1:0] bank_data;
+  if (ParityBanked) begin : g_parity
+    // The two writes of one cycle must have opposite address parity. Each parity bank then has
+    // one writer and holds one copy per read port.
+    localparam int unsigned BankDepth = Depth / 2;
+    localparam int unsigned BankAddrW = AddrW - 1;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      live_lane <= '0;
-    end else begin
+    logic [1:0] bank_write_enable;
+    logic [1:0][BankAddrW-1:0] bank_write_addr;
+    logic [1:0][Width-1:0] bank_write_data;
+    logic [1:0] read_bank;
+    logic [1:0][1:0][Width-1:0] bank_data;
+
+    if (Depth < 4 || Depth % 2 != 0) begin : g_depth_check
+      $error("arn_merger_slot_ram: a parity-banked RAM needs an even depth of 4 or more");
+    end
+
+    // Steer each write to the bank of its parity
+    always_comb begin
+      bank_write_enable = '0;
+      bank_write_addr   = '0;
+      bank_write_data   = '0;
       for (int lane = 0; lane < 2; lane++) begin
         if (write_enable[lane]) begin
-          live_lane[write_addr[lane]] <= lane[0];
+          bank_write_enable[write_addr[lane][0]] = 1'b1;
+          bank_write_addr[write_addr[lane][0]]   = write_addr[lane][AddrW-1:1];
+          bank_write_data[write_addr[lane][0]]   = write_data[lane];
         end
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_lane <= '0;
-    end else begin
-      for (int port = 0; port < 2; port++) begin
-        if (read_enable[port]) begin
-          read_lane[port] <= live_lane[read_addr[port]];
+    // Remember the bank each port read
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_bank <= '0;
+      end else begin
+        for (int port = 0; port < 2; port++) begin
+          if (read_enable[port]) begin
+            read_bank[port] <= read_addr[port][0];
+          end
         end
       end
     end
-  end
 
-  // One bank per write lane, one copy per read port
-  for (genvar lane = 0; lane < 2; lane++) begin : g_bank
-    for (genvar port = 0; port < 2; port++) begin : g_copy
-      arn_ram_1r1w #(
-          .Width(Width),
-          .Depth(Depth)
-      ) copy (
-          .clk(clk),
-          .write_enable(write_enable[lane]),
-          .write_addr(write_addr[lane]),
-          .write_data(write_data[lane]),
-          .read_enable(read_enable[port]),
-          .read_addr(read_addr[port]),
-          .read_data(bank_data[lane][port])
-      );
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      for (genvar port = 0; port < 2; port++) begin : g_copy
+        arn_ram_1r1w #(
+            .Width(Width),
+            .Depth(BankDepth)
+        ) copy (
+            .clk(clk),
+            .write_enable(bank_write_enable[bank]),
+            .write_addr(bank_write_addr[bank]),
+            .write_data(bank_write_data[bank]),
+            .read_enable(read_enable[port] && (read_addr[port][0] == 1'(bank))),
+            .read_addr(read_addr[port][AddrW-1:1]),
+            .read_data(bank_data[bank][port])
+        );
+      end
     end
-  end
 
-  for (genvar port = 0; port < 2; port++) begin : g_read
-    assign read_data[port] = bank_data[read_lane[port]][port];
+    for (genvar port = 0; port < 2; port++) begin : g_read
+      assign read_data[port] = bank_data[read_bank[port]][port];
+    end
+  end else begin : g_lane
+    // Write lane that holds the newest copy of each entry
+    logic [Depth-1:0] live_lane;
+    logic [1:0] read_lane;
+    logic [1:0][1:0][Width-1:0] bank_data;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        live_lane <= '0;
+      end else begin
+        for (int lane = 0; lane < 2; lane++) begin
+          if (write_enable[lane]) begin
+            live_lane[write_addr[lane]] <= lane[0];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_lane <= '0;
+      end else begin
+        for (int port = 0; port < 2; port++) begin
+          if (read_enable[port]) begin
+            read_lane[port] <= live_lane[read_addr[port]];
+          end
+        end
+      end
+    end
+
+    // One bank per write lane, one copy per read port
+    for (genvar lane = 0; lane < 2; lane++) begin : g_bank
+      for (genvar port = 0; port < 2; port++) begin : g_copy
+        arn_ram_1r1w #(
+            .Width(Width),
+            .Depth(Depth)
+        ) copy (
+            .clk(clk),
+            .write_enable(write_enable[lane]),
+            .write_addr(write_addr[lane]),
+            .write_data(write_data[lane]),
+            .read_enable(read_enable[port]),
+            .read_addr(read_addr[port]),
+            .read_data(bank_data[lane][port])
+        );
+      end
+    end
+
+    for (genvar port = 0; port < 2; port++) begin : g_read
+      assign read_data[port] = bank_data[read_lane[port]][port];
+    end
   end
 
 endmodule

@@ -28,6 +28,8 @@ module arn_req_tracker
   localparam int unsigned QueueBankDepth = DqDepth / Banks;
   localparam int unsigned TagListDepth = NumTags / Banks;
   localparam int unsigned TagListW = TagW - 1;
+  localparam int unsigned FaultListDepth = NumFaultSlots / Banks;
+  localparam int unsigned FaultListW = FaultW - 1;
   localparam int unsigned LineHeads = MAX_LINES;
   localparam int unsigned LineHeadCountW = $clog2(LineHeads + 1);
   localparam int unsigned LineNeedW = $clog2(MAX_LINES + 1);
@@ -102,7 +104,6 @@ module arn_req_tracker
   logic [0:0][TagListW-1:0] tag_odd_head;
   logic tag_even_take;
   logic tag_odd_take;
-  logic [1:0] tag_odd;
   logic [1:0][TagW-1:0] lane_tag;
   logic [1:0] retire_tag_valid;
   logic [1:0][TagW-1:0] retire_tag;
@@ -117,12 +118,22 @@ module arn_req_tracker
   logic retire_line_valid;
   line_index_t retire_line;
 
-  logic [1:0] fault_head_count;
-  logic [1:0][FaultW-1:0] fault_head;
-  logic [1:0] fault_take_count;
+  logic fault_even_head_count;
+  logic fault_odd_head_count;
+  logic [0:0][FaultListW-1:0] fault_even_head;
+  logic [0:0][FaultListW-1:0] fault_odd_head;
+  logic fault_even_take;
+  logic fault_odd_take;
   logic [1:0][FaultW-1:0] lane_fault;
   logic [1:0] retire_fault_valid;
   logic [1:0][FaultW-1:0] retire_fault;
+  logic [1:0] fault_even_free;
+  logic [1:0] fault_odd_free;
+  logic [1:0][FaultListW-1:0] fault_free_index;
+
+  // Slot heads on offer to each lane by parity, and the parity each lane takes
+  logic [1:0][1:0] slot_ready;
+  logic [1:0] slot_odd;
 
   // Records and output stage
   alloc_record_t [1:0] alloc_record;
@@ -209,49 +220,66 @@ module arn_req_tracker
     end
   end
 
+  // Offer each lane the tag or fault slot heads it can take
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      slot_ready[lane] = need_tag[lane] ? {tag_odd_head_count, tag_even_head_count}
+                                        : {fault_odd_head_count, fault_even_head_count};
+    end
+  end
+
+  // Give the two slots of one cycle opposite parity so the merger can bank its context by parity.
+  // Lane 0 prefers even, and takes odd when lane 1 could then only get an even slot.
+  always_comb begin
+    slot_odd[0] = !slot_ready[0][0]
+        || (candidate_valid[1] && slot_ready[0][1] && slot_ready[1][0] && !slot_ready[1][1]);
+    slot_odd[1] = !slot_odd[0];
+  end
+
   // Take in order, lane 1 only behind lane 0
   always_comb begin
-    logic tag_any;
-    logic tag_ok;
+    logic slot_ok;
     logic line_ok;
-    logic fault_ok;
 
-    tag_any = tag_even_head_count || tag_odd_head_count;
-
-    tag_ok = !need_tag[0] || tag_any;
+    slot_ok = slot_ready[0] != '0;
     line_ok = need_lines[0] <= LineNeedW'(line_head_count);
-    fault_ok = !need_fault[0] || (fault_head_count != '0);
-    take[0] = candidate_valid[0] && out_room && tag_ok && line_ok && fault_ok;
+    take[0] = candidate_valid[0] && out_room && slot_ok && line_ok;
 
-    tag_ok = !need_tag[1] || (need_tag[0] ? (tag_even_head_count && tag_odd_head_count) : tag_any);
+    slot_ok = slot_ready[1][slot_odd[1]];
     line_ok = (LineNeedW + 1)'(need_lines[0]) + (LineNeedW + 1)'(need_lines[1])
         <= (LineNeedW + 1)'(line_head_count);
-    fault_ok = !need_fault[1]
-        || (need_fault[0] ? (fault_head_count == 2'd2) : (fault_head_count != '0));
-    take[1] = take[0] && candidate_valid[1] && tag_ok && line_ok && fault_ok;
+    take[1] = take[0] && candidate_valid[1] && slot_ok && line_ok;
 
     take_count = PairCountW'(take[0]) + PairCountW'(take[1]);
   end
 
-  // Hand out tags, two in one cycle always of opposite parity
+  // Hand out tags and fault slots of the chosen parity
   always_comb begin
-    tag_odd[0] = !tag_even_head_count;
-    tag_odd[1] = need_tag[0] || !tag_even_head_count;
     tag_even_take = 1'b0;
     tag_odd_take = 1'b0;
+    fault_even_take = 1'b0;
+    fault_odd_take = 1'b0;
     for (int lane = 0; lane < 2; lane++) begin
-      lane_tag[lane] = tag_odd[lane] ? {tag_odd_head[0], 1'b1} : {tag_even_head[0], 1'b0};
+      lane_tag[lane] = slot_odd[lane] ? {tag_odd_head[0], 1'b1} : {tag_even_head[0], 1'b0};
+      lane_fault[lane] = slot_odd[lane] ? {fault_odd_head[0], 1'b1} : {fault_even_head[0], 1'b0};
       if (take[lane] && need_tag[lane]) begin
-        if (tag_odd[lane]) begin
+        if (slot_odd[lane]) begin
           tag_odd_take = 1'b1;
         end else begin
           tag_even_take = 1'b1;
         end
       end
+      if (take[lane] && need_fault[lane]) begin
+        if (slot_odd[lane]) begin
+          fault_odd_take = 1'b1;
+        end else begin
+          fault_even_take = 1'b1;
+        end
+      end
     end
   end
 
-  // Hand out lines and fault slots from the heads
+  // Hand out lines from the heads
   always_comb begin
     lane_line[0] = line_head;
     lane_line[1] = '0;
@@ -266,15 +294,6 @@ module arn_req_tracker
     for (int lane = 0; lane < 2; lane++) begin
       if (take[lane]) begin
         line_take_count = line_take_count + LineHeadCountW'(need_lines[lane]);
-      end
-    end
-
-    lane_fault[0] = fault_head[0];
-    lane_fault[1] = need_fault[0] ? fault_head[1] : fault_head[0];
-    fault_take_count = '0;
-    for (int lane = 0; lane < 2; lane++) begin
-      if (take[lane] && need_fault[lane]) begin
-        fault_take_count = fault_take_count + 1'b1;
       end
     end
   end
@@ -342,12 +361,15 @@ module arn_req_tracker
     retire_line  <= retire.line;
   end
 
-  // Split returned tags by parity
+  // Split returned tags and fault slots by parity
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      tag_even_free[lane]  = retire_tag_valid[lane] && !retire_tag[lane][0];
-      tag_odd_free[lane]   = retire_tag_valid[lane] && retire_tag[lane][0];
+      tag_even_free[lane] = retire_tag_valid[lane] && !retire_tag[lane][0];
+      tag_odd_free[lane] = retire_tag_valid[lane] && retire_tag[lane][0];
       tag_free_index[lane] = retire_tag[lane][TagW-1:1];
+      fault_even_free[lane] = retire_fault_valid[lane] && !retire_fault[lane][0];
+      fault_odd_free[lane] = retire_fault_valid[lane] && retire_fault[lane][0];
+      fault_free_index[lane] = retire_fault[lane][FaultW-1:1];
     end
   end
 
@@ -394,17 +416,31 @@ module arn_req_tracker
   );
 
   arn_tracker_free_list #(
-      .Depth(NumFaultSlots),
-      .Heads(2),
+      .Depth(FaultListDepth),
+      .Heads(1),
       .Frees(2)
-  ) fault_list (
+  ) fault_even_list (
       .clk(clk),
       .rst_n(rst_n),
-      .head_count(fault_head_count),
-      .head_index(fault_head),
-      .take_count(fault_take_count),
-      .free_valid(retire_fault_valid),
-      .free_index(retire_fault)
+      .head_count(fault_even_head_count),
+      .head_index(fault_even_head),
+      .take_count(fault_even_take),
+      .free_valid(fault_even_free),
+      .free_index(fault_free_index)
+  );
+
+  arn_tracker_free_list #(
+      .Depth(FaultListDepth),
+      .Heads(1),
+      .Frees(2)
+  ) fault_odd_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .head_count(fault_odd_head_count),
+      .head_index(fault_odd_head),
+      .take_count(fault_odd_take),
+      .free_valid(fault_odd_free),
+      .free_index(fault_free_index)
   );
 
   // Build the records of the taken decisions

@@ -10,7 +10,8 @@ module arn_req_tracker_checker
     parameter int unsigned RecordW = 8,
     localparam int unsigned TagW = $clog2(NumTags),
     localparam int unsigned FaultW = $clog2(NumFaultSlots),
-    localparam int unsigned LineIdxW = $clog2(NumReadLines)
+    localparam int unsigned LineIdxW = $clog2(NumReadLines),
+    localparam int unsigned IndexW = (TagW > FaultW) ? TagW : FaultW
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,6 +33,7 @@ module arn_req_tracker_checker
     input logic [1:0] alloc_valid,
     input logic alloc_ready,
     input logic [1:0] alloc_fault,
+    input logic [1:0][IndexW-1:0] alloc_index,
     input logic [1:0][DCOUNT_W-1:0] alloc_dcount,
     input logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] alloc_line,
     input status_e [1:0] alloc_status,
@@ -234,9 +236,15 @@ module arn_req_tracker_checker
       (take[1] && need_tag[1]) |-> !tag_owned[lane_tag[1]])
   else $error("arn_req_tracker: tag %0d handed out twice", lane_tag[1]);
 
+  // Slots of one cycle, tag or fault slot, fall in opposite parity banks of the merger
   assert property (@(posedge clk) disable iff (!rst_n)
-      (take == 2'b11 && need_tag == 2'b11) |-> (lane_tag[0][0] != lane_tag[1][0]))
-  else $error("arn_req_tracker: two tags of one parity in one cycle");
+      (take == 2'b11) |-> ((need_tag[0] ? lane_tag[0][0] : lane_fault[0][0])
+      != (need_tag[1] ? lane_tag[1][0] : lane_fault[1][0])))
+  else $error("arn_req_tracker: two slots of one parity taken in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_valid == 2'b11) |-> (alloc_index[0][0] != alloc_index[1][0]))
+  else $error("arn_req_tracker: alloc record pair with slots of one parity");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       (take[0] && need_fault[0]) |-> !fault_owned[lane_fault[0]])
@@ -350,6 +358,7 @@ bind arn_req_tracker arn_req_tracker_checker #(
     .alloc_valid(alloc.valid),
     .alloc_ready(alloc.ready),
     .alloc_fault(alloc.fault),
+    .alloc_index(alloc.index),
     .alloc_dcount(alloc.dcount),
     .alloc_line(alloc.line),
     .alloc_status(alloc.status),

@@ -213,7 +213,8 @@ module arn_rsp_merger
 
   arn_merger_slot_ram #(
       .Width($bits(context_t)),
-      .Depth(NumSlots)
+      .Depth(NumSlots),
+      .ParityBanked(1'b1)
   ) context_ram (
       .clk(clk),
       .rst_n(rst_n),

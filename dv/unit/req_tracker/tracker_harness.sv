@@ -93,6 +93,8 @@ module tracker_harness
   int credits;
   int delivered;
   int next_alloc;
+  int issue_allocs;
+  int issue_records;
   int last_alloc_cycle;
   int tags_live;
   int faults_live;
@@ -138,6 +140,8 @@ module tracker_harness
     credits = DqDepth;
     delivered = 0;
     next_alloc = 0;
+    issue_allocs = 0;
+    issue_records = 0;
     last_alloc_cycle = cycle;
     tags_live = 0;
     faults_live = 0;
@@ -228,6 +232,9 @@ module tracker_harness
     expect_item = expects[seq];
     expect_item.alloc_seen = 1'b1;
     expect_item.index = index;
+    if (expect_item.issue) begin
+      issue_allocs++;
+    end
     scoreboard.check(alloc.fault[lane] == expect_item.fault, $sformatf("alloc %0d fault flag", seq
                      ));
     scoreboard.check(
@@ -294,6 +301,7 @@ module tracker_harness
     end
     seq = issue_order.pop_front();
     expect_item = expects[seq];
+    issue_records++;
     scoreboard.check(issue.permit[lane] == expect_item.dec.permit, $sformatf("issue %0d permit", seq
                      ));
     scoreboard.check(issue.req[lane] == expect_item.dec.req, $sformatf("issue %0d request", seq));
@@ -382,6 +390,9 @@ module tracker_harness
     scoreboard.check(!alloc.valid[1] || alloc.valid[0], "alloc lane 1 alone");
     scoreboard.check(!issue.valid[1] || issue.valid[0], "issue lane 1 alone");
     scoreboard.check(!done.valid[1] || done.valid[0], "done lane 1 alone");
+    scoreboard.check(alloc.valid != 2'b11 || alloc.index[0][0] != alloc.index[1][0],
+                     $sformatf("alloc pair %0d and %0d with slots of one parity", alloc.index[0],
+                               alloc.index[1]));
     for (int lane = 0; lane < 2; lane++) begin
       if (alloc.valid[lane]) begin
         check_alloc(lane);
@@ -809,6 +820,45 @@ module tracker_harness
     end_test(2000);
   endtask
 
+  // Pair a tag with a fault slot until every fault slot is held. Both parities of tag stay free,
+  // so every pair must be taken in one cycle however the held fault slots fall.
+  task automatic test_slot_parity();
+    int together = 0;
+    int lane_zero_odd = 0;
+    begin_test("slot_parity");
+    hold_fault_retire = 1'b1;
+    latency_max = 4;
+    retire_delay_max = 4;
+    for (int round = 0; round < int'(NumFaultSlots); round++) begin
+      int when = cycle + 6;
+      logic fault_first = (round % 4 == 3);
+      if (fault_first) begin
+        send_pair_at(when, shaped(KIND_DENIED_WRITE, 0, 1'b0), shaped(KIND_WRITE, 1, 1'b0));
+      end else begin
+        send_pair_at(when, shaped(KIND_WRITE, 1, 1'b0), shaped(KIND_DENIED_READ, 0, 1'b0));
+      end
+      while (cycle < when + 1) begin
+        @(negedge clk);
+      end
+      if (alloc.valid == 2'b11 && alloc.fault == {!fault_first, fault_first}) begin
+        together++;
+        if (alloc.index[0][0]) begin
+          lane_zero_odd++;
+        end
+      end
+      wait_cycles(12);
+    end
+    scoreboard.check(together == int'(NumFaultSlots), $sformatf(
+                     "%0d of %0d tag and fault slot pairs taken in one cycle", together,
+                     NumFaultSlots));
+    scoreboard.check(faults_live == int'(NumFaultSlots), $sformatf(
+                     "%0d fault slots held, expected all %0d", faults_live, NumFaultSlots));
+    $display("[%s] %0d pairs in one cycle, %0d with lane 0 odd", scoreboard.name, together,
+             lane_zero_odd);
+    hold_fault_retire = 1'b0;
+    end_test(50 * NumFaultSlots);
+  endtask
+
   // Run out of tags, stall, resume on retire
   task automatic test_tag_exhaustion();
     begin_test("tag_exhaustion");
@@ -862,6 +912,8 @@ module tracker_harness
   // Hold each record channel off, then both
   task automatic test_backpressure();
     int sent;
+    int sent_with_issue;
+    int issued;
     begin_test("backpressure");
     for (int k = 0; k < 3 * int'(DqDepth); k++) begin
       stim_q.push_back(stimulus.make(KIND_RANDOM, '0));
@@ -871,9 +923,21 @@ module tracker_harness
       alloc_ready_pct = (phase == 0) ? 100 : 0;
       wait_cycles(1);
       sent = next_alloc;
+      sent_with_issue = issue_allocs;
+      issued = issue_records;
       wait_cycles(300);
-      scoreboard.check(next_alloc == sent, $sformatf(
-                       "%0d records sent while held off", next_alloc - sent));
+
+      // With only issue held off, a fault without data may still pass on the alloc channel
+      if (phase == 0) begin
+        scoreboard.check(issue_records == issued && issue_allocs == sent_with_issue, $sformatf(
+                         "%0d issue records and %0d alloc records needing one sent while held off",
+                         issue_records - issued, issue_allocs - sent_with_issue));
+        $display("[%s] %0d alloc records without an issue record passed while issue was held",
+                 scoreboard.name, next_alloc - sent);
+      end else begin
+        scoreboard.check(next_alloc == sent, $sformatf(
+                         "%0d records sent while held off", next_alloc - sent));
+      end
       issue_ready_pct = 100;
       alloc_ready_pct = 100;
       wait_cycles(40);
@@ -923,6 +987,7 @@ module tracker_harness
     test_tag_exhaustion();
     test_line_exhaustion();
     test_fault_exhaustion();
+    test_slot_parity();
     test_backpressure();
     test_random();
     finished = 1'b1;

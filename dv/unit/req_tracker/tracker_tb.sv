@@ -4,7 +4,7 @@ module tracker_tb;
 
   localparam int unsigned CycleLimit = 400000;
   localparam int unsigned Sizes = 3;
-  localparam int unsigned TestsPerSize = 6;
+  localparam int unsigned TestsPerSize = 7;
 
   logic clk;
   logic full_finished;

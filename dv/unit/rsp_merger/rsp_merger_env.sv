@@ -91,6 +91,11 @@ module rsp_merger_env
   int seen_bypass;
   int seen_full_flit;
   int seen_not_ready;
+  int seen_split_write[2];
+  int seen_mixed_write;
+  int seen_pair_read;
+  int seen_bank_read;
+  longint context_written[int];
   int late_retire;
   int worst_latency;
   int latency_checks;
@@ -224,6 +229,33 @@ module rsp_merger_env
     return item;
   endfunction
 
+  // Move an item to a free slot of the other parity, putting its own slot back in the pool
+  function automatic void flip_parity(ref int pool[$], input alloc_item item);
+    foreach (pool[position]) begin
+      if (pool[position] % 2 != item.index % 2) begin
+        int index;
+        index = pool[position];
+        pool[position] = item.index;
+        item.index = index;
+        return;
+      end
+    end
+    error($sformatf("no free slot of the other parity for %s", item.describe()));
+  endfunction
+
+  // Send two items in one cycle. The tracker gives such a pair slots of opposite parity, and the
+  // parity of a fault slot index is that of its merger slot because NumTags is even.
+  function automatic void pair_up(alloc_item first, alloc_item second);
+    first.pair_next = 1'b1;
+    if (first.index % 2 == second.index % 2) begin
+      if (second.fault) begin
+        flip_parity(free_faults, second);
+      end else begin
+        flip_parity(free_tags, second);
+      end
+    end
+  endfunction
+
   // Allocation driver, the tracker side
   always @(negedge clk) begin
     alloc.valid = '0;
@@ -234,7 +266,8 @@ module rsp_merger_env
       if (send_queue[0].pair_next) begin
         count = 2;
       end else if (send_queue.size() > 1 && send_queue[1].send_cycle <= cycle
-                   && !send_queue[1].pair_next && $urandom_range(
+                   && !send_queue[1].pair_next && send_queue[1].index % 2 != send_queue[0].index % 2
+                   && $urandom_range(
               1, 0
           ) == 1) begin
         count = 2;
@@ -383,6 +416,36 @@ module rsp_merger_env
     last_progress = cycle;
   endfunction
 
+  // Count context writes and reads that meet in one cycle, stamping each slot with its write cycle
+  function automatic void watch_context();
+    int read_slot[2];
+    int write_slot[2];
+    for (int lane = 0; lane < 2; lane++) begin
+      read_slot[lane]  = int'(dut.context_ram.read_addr[lane]);
+      write_slot[lane] = int'(dut.context_ram.write_addr[lane]);
+    end
+    if (dut.context_ram.read_enable == 2'b11) begin
+      if (read_slot[0] % 2 == read_slot[1] % 2) begin
+        seen_bank_read++;
+      end
+      if (context_written.exists(read_slot[0]) && context_written.exists(read_slot[1])
+          && context_written[read_slot[0]] == context_written[read_slot[1]]) begin
+        seen_pair_read++;
+      end
+    end
+    if (dut.context_ram.write_enable == 2'b11) begin
+      seen_split_write[write_slot[0]%2]++;
+      if ((write_slot[0] < int'(NumTags)) != (write_slot[1] < int'(NumTags))) begin
+        seen_mixed_write++;
+      end
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (dut.context_ram.write_enable[lane]) begin
+        context_written[write_slot[lane]] = cycle;
+      end
+    end
+  endfunction
+
   function automatic void monitor_cycle();
     if (!alloc.ready) begin
       seen_not_ready++;
@@ -402,6 +465,7 @@ module rsp_merger_env
     if (dut.order_table.alloc_bypass != '0) begin
       seen_bypass++;
     end
+    watch_context();
 
     // Flits
     if (link_tx.valid && link_tx.ready) begin
@@ -496,6 +560,11 @@ module rsp_merger_env
     seen_bypass = 0;
     seen_full_flit = 0;
     seen_not_ready = 0;
+    seen_split_write = '{0, 0};
+    seen_mixed_write = 0;
+    seen_pair_read = 0;
+    seen_bank_read = 0;
+    context_written.delete();
     late_retire = 0;
     worst_latency = 0;
     latency_checks = 0;
@@ -600,20 +669,20 @@ module rsp_merger_env
       key = order_key::in_set($urandom_range(NumOrderSets - 1, 0), NumOrderSets);
       first = make_tag(key, 1'b1, cycle + 40, 1'b1);
       second = make_tag(key, 1'b1, cycle + 5, 1'b1);
-      first.pair_next = 1'b1;
+      pair_up(first, second);
       send_queue.push_back(first);
       send_queue.push_back(second);
       key = order_key::in_set($urandom_range(NumOrderSets - 1, 0), NumOrderSets);
       first = make_fault(key, 1'b1);
       second = make_fault(key, 1'b1);
-      first.pair_next = 1'b1;
+      pair_up(first, second);
       send_queue.push_back(first);
       send_queue.push_back(second);
       key = order_key::in_set($urandom_range(NumOrderSets - 1, 0), NumOrderSets);
       first = make_tag(key, 1'b1, cycle + 30, 1'b1);
       second = make_fault(key, 1'b1);
       third = make_tag(key, 1'b1, cycle + 3, 1'b1);
-      second.pair_next = 1'b1;
+      pair_up(second, third);
       send_queue.push_back(first);
       send_queue.push_back(second);
       send_queue.push_back(third);
@@ -723,7 +792,7 @@ module rsp_merger_env
       end
       pair_first = make_fault(keys[2], 1'b1);
       pair_second = make_fault(order_key::in_set((set + 1) % NumOrderSets, NumOrderSets), 1'b1);
-      pair_first.pair_next = 1'b1;
+      pair_up(pair_first, pair_second);
       send_queue.push_back(pair_first);
       send_queue.push_back(pair_second);
       wait_cycles(12);
@@ -779,13 +848,13 @@ module rsp_merger_env
           send_queue.push_back(second);
         end
         1: begin
-          first.pair_next = 1'b1;
+          pair_up(first, second);
           send_queue.push_back(first);
           send_queue.push_back(second);
           send_queue.push_back(follower);
         end
         default: begin
-          first.pair_next = 1'b1;
+          pair_up(first, follower);
           send_queue.push_back(first);
           send_queue.push_back(follower);
           send_queue.push_back(second);
@@ -831,6 +900,56 @@ module rsp_merger_env
     end
     require_seen(seen_bypass, "fault taken without a list");
     end_test("faults on idle keys of a full set");
+  endtask
+
+  // Pairs of allocations in both parity orders, written together and read together
+  task automatic test_parity_banks();
+    begin_test("context pairs across the parity banks");
+    for (int round = 0; round < 16; round++) begin
+      alloc_item first;
+      alloc_item second;
+      longint due;
+
+      // Send two faults on unrelated keys, eligible at once
+      first = make_fault(order_key::any(), round % 2 == 0);
+      second = make_fault(order_key::any(), 1'b0);
+      pair_up(first, second);
+      send_queue.push_back(first);
+      send_queue.push_back(second);
+      drain();
+
+      // Send a tag and a fault slot in one cycle, in either lane order
+      first = make_tag(order_key::any(), 1'b0, cycle + 2, 1'b1);
+      second = make_fault(order_key::any(), 1'b0);
+      if (round % 2 == 0) begin
+        pair_up(first, second);
+        send_queue.push_back(first);
+        send_queue.push_back(second);
+      end else begin
+        pair_up(second, first);
+        send_queue.push_back(second);
+        send_queue.push_back(first);
+      end
+      drain();
+
+      // Send two tags whose fabric answers are due together
+      due = cycle + 3;
+      first = make_tag(order_key::any(), 1'b0, due, 1'b1);
+      second = make_tag(order_key::any(), 1'b0, due, 1'b1);
+      pair_up(first, second);
+      send_queue.push_back(first);
+      send_queue.push_back(second);
+      drain();
+    end
+    $display("[%s]   %0d even-odd and %0d odd-even pair writes, %0d tag and fault writes", Name,
+             seen_split_write[0], seen_split_write[1], seen_mixed_write);
+    $display("[%s]   %0d reads of a pair written together, %0d double reads of one bank", Name,
+             seen_pair_read, seen_bank_read);
+    require_seen(seen_split_write[0], "pair written with lane 0 even");
+    require_seen(seen_split_write[1], "pair written with lane 0 odd");
+    require_seen(seen_mixed_write, "tag and fault slot written in one cycle");
+    require_seen(seen_pair_read, "pair written in one cycle read in one cycle");
+    end_test("context pairs across the parity banks");
   endtask
 
   // Random traffic
@@ -902,6 +1021,7 @@ module rsp_merger_env
     require_seen(seen_full_flit, "header flit with four responses");
     require_seen(seen_hold, "allocation held on a full set");
     require_seen(seen_bypass, "fault taken without a list");
+    require_seen(seen_bank_read, "two reads of one parity bank in one cycle");
     end_test("random traffic");
   endtask
 
@@ -926,6 +1046,7 @@ module rsp_merger_env
     test_set_full();
     test_fault_latency();
     test_full_set_fault();
+    test_parity_banks();
     test_random();
     finished = 1'b1;
   end
