@@ -1,10 +1,10 @@
 // Slot RAM with two writes and two reads
 
 module arn_merger_slot_ram #(
-    parameter  int unsigned Width = 32,
-    parameter  int unsigned Depth = 2048,
+    parameter  int unsigned Width        = 32,
+    parameter  int unsigned Depth        = 2048,
     parameter  bit          ParityBanked = 1'b0,
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    localparam int unsigned AddrW        = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk,
     input logic rst_n,

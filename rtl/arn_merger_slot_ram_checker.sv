@@ -1,9 +1,9 @@
 // Slot RAM checker
 
 module arn_merger_slot_ram_checker #(
-    parameter  int unsigned Depth = 2048,
+    parameter  int unsigned Depth        = 2048,
     parameter  bit          ParityBanked = 1'b0,
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    localparam int unsigned AddrW        = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk,
     input logic rst_n,

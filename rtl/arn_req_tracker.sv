@@ -260,7 +260,7 @@ module arn_req_tracker
     fault_even_take = 1'b0;
     fault_odd_take = 1'b0;
     for (int lane = 0; lane < 2; lane++) begin
-      lane_tag[lane] = slot_odd[lane] ? {tag_odd_head[0], 1'b1} : {tag_even_head[0], 1'b0};
+      lane_tag[lane]   = slot_odd[lane] ? {tag_odd_head[0], 1'b1} : {tag_even_head[0], 1'b0};
       lane_fault[lane] = slot_odd[lane] ? {fault_odd_head[0], 1'b1} : {fault_even_head[0], 1'b0};
       if (take[lane] && need_tag[lane]) begin
         if (slot_odd[lane]) begin

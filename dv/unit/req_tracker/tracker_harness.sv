@@ -390,9 +390,9 @@ module tracker_harness
     scoreboard.check(!alloc.valid[1] || alloc.valid[0], "alloc lane 1 alone");
     scoreboard.check(!issue.valid[1] || issue.valid[0], "issue lane 1 alone");
     scoreboard.check(!done.valid[1] || done.valid[0], "done lane 1 alone");
-    scoreboard.check(alloc.valid != 2'b11 || alloc.index[0][0] != alloc.index[1][0],
-                     $sformatf("alloc pair %0d and %0d with slots of one parity", alloc.index[0],
-                               alloc.index[1]));
+    scoreboard.check(
+        alloc.valid != 2'b11 || alloc.index[0][0] != alloc.index[1][0], $sformatf(
+        "alloc pair %0d and %0d with slots of one parity", alloc.index[0], alloc.index[1]));
     for (int lane = 0; lane < 2; lane++) begin
       if (alloc.valid[lane]) begin
         check_alloc(lane);
@@ -830,7 +830,7 @@ module tracker_harness
     latency_max = 4;
     retire_delay_max = 4;
     for (int round = 0; round < int'(NumFaultSlots); round++) begin
-      int when = cycle + 6;
+      int   when = cycle + 6;
       logic fault_first = (round % 4 == 3);
       if (fault_first) begin
         send_pair_at(when, shaped(KIND_DENIED_WRITE, 0, 1'b0), shaped(KIND_WRITE, 1, 1'b0));
@@ -848,9 +848,9 @@ module tracker_harness
       end
       wait_cycles(12);
     end
-    scoreboard.check(together == int'(NumFaultSlots), $sformatf(
-                     "%0d of %0d tag and fault slot pairs taken in one cycle", together,
-                     NumFaultSlots));
+    scoreboard.check(
+        together == int'(NumFaultSlots), $sformatf(
+        "%0d of %0d tag and fault slot pairs taken in one cycle", together, NumFaultSlots));
     scoreboard.check(faults_live == int'(NumFaultSlots), $sformatf(
                      "%0d fault slots held, expected all %0d", faults_live, NumFaultSlots));
     $display("[%s] %0d pairs in one cycle, %0d with lane 0 odd", scoreboard.name, together,
@@ -931,7 +931,9 @@ module tracker_harness
       if (phase == 0) begin
         scoreboard.check(issue_records == issued && issue_allocs == sent_with_issue, $sformatf(
                          "%0d issue records and %0d alloc records needing one sent while held off",
-                         issue_records - issued, issue_allocs - sent_with_issue));
+                         issue_records - issued,
+                         issue_allocs - sent_with_issue
+                         ));
         $display("[%s] %0d alloc records without an issue record passed while issue was held",
                  scoreboard.name, next_alloc - sent);
       end else begin

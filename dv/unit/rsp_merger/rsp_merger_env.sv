@@ -266,7 +266,8 @@ module rsp_merger_env
       if (send_queue[0].pair_next) begin
         count = 2;
       end else if (send_queue.size() > 1 && send_queue[1].send_cycle <= cycle
-                   && !send_queue[1].pair_next && send_queue[1].index % 2 != send_queue[0].index % 2
+                   && !send_queue[1].pair_next
+                   && send_queue[1].index % 2 != send_queue[0].index % 2
                    && $urandom_range(
               1, 0
           ) == 1) begin
@@ -416,9 +417,16 @@ module rsp_merger_env
     last_progress = cycle;
   endfunction
 
+  function automatic bit written_together(int first, int second);
+    if (!context_written.exists(first) || !context_written.exists(second)) begin
+      return 1'b0;
+    end
+    return context_written[first] == context_written[second];
+  endfunction
+
   // Count context writes and reads that meet in one cycle, stamping each slot with its write cycle
   function automatic void watch_context();
-    int read_slot[2];
+    int read_slot [2];
     int write_slot[2];
     for (int lane = 0; lane < 2; lane++) begin
       read_slot[lane]  = int'(dut.context_ram.read_addr[lane]);
@@ -428,8 +436,7 @@ module rsp_merger_env
       if (read_slot[0] % 2 == read_slot[1] % 2) begin
         seen_bank_read++;
       end
-      if (context_written.exists(read_slot[0]) && context_written.exists(read_slot[1])
-          && context_written[read_slot[0]] == context_written[read_slot[1]]) begin
+      if (written_together(read_slot[0], read_slot[1])) begin
         seen_pair_read++;
       end
     end
@@ -790,7 +797,7 @@ module rsp_merger_env
       if (queued.answered) begin
         error("fault answered ahead of a pending request on its key");
       end
-      pair_first = make_fault(keys[2], 1'b1);
+      pair_first  = make_fault(keys[2], 1'b1);
       pair_second = make_fault(order_key::in_set((set + 1) % NumOrderSets, NumOrderSets), 1'b1);
       pair_up(pair_first, pair_second);
       send_queue.push_back(pair_first);
@@ -911,7 +918,7 @@ module rsp_merger_env
       longint due;
 
       // Send two faults on unrelated keys, eligible at once
-      first = make_fault(order_key::any(), round % 2 == 0);
+      first  = make_fault(order_key::any(), round % 2 == 0);
       second = make_fault(order_key::any(), 1'b0);
       pair_up(first, second);
       send_queue.push_back(first);
@@ -919,7 +926,7 @@ module rsp_merger_env
       drain();
 
       // Send a tag and a fault slot in one cycle, in either lane order
-      first = make_tag(order_key::any(), 1'b0, cycle + 2, 1'b1);
+      first  = make_tag(order_key::any(), 1'b0, cycle + 2, 1'b1);
       second = make_fault(order_key::any(), 1'b0);
       if (round % 2 == 0) begin
         pair_up(first, second);
