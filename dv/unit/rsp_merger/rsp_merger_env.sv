@@ -243,19 +243,6 @@ module rsp_merger_env
     error($sformatf("no free slot of the other parity for %s", item.describe()));
   endfunction
 
-  // Send two items in one cycle. The tracker gives such a pair slots of opposite parity, and the
-  // parity of a fault slot index is that of its merger slot because NumTags is even.
-  function automatic void pair_up(alloc_item first, alloc_item second);
-    first.pair_next = 1'b1;
-    if (first.index % 2 == second.index % 2) begin
-      if (second.fault) begin
-        flip_parity(free_faults, second);
-      end else begin
-        flip_parity(free_tags, second);
-      end
-    end
-  endfunction
-
   // Allocation driver, the tracker side
   always @(negedge clk) begin
     alloc.valid = '0;
@@ -263,8 +250,15 @@ module rsp_merger_env
         && send_queue[0].send_cycle <= cycle) begin
       int count;
       count = 1;
+      // Give a pair slots of opposite parity, as the tracker does. A fault slot index has the
+      // parity of its merger slot because NumTags is even.
       if (send_queue[0].pair_next) begin
         count = 2;
+        if (send_queue[1].index % 2 == send_queue[0].index % 2 && send_queue[1].fault) begin
+          flip_parity(free_faults, send_queue[1]);
+        end else if (send_queue[1].index % 2 == send_queue[0].index % 2) begin
+          flip_parity(free_tags, send_queue[1]);
+        end
       end else if (send_queue.size() > 1 && send_queue[1].send_cycle <= cycle
                    && !send_queue[1].pair_next
                    && send_queue[1].index % 2 != send_queue[0].index % 2
@@ -676,20 +670,20 @@ module rsp_merger_env
       key = order_key::in_set($urandom_range(NumOrderSets - 1, 0), NumOrderSets);
       first = make_tag(key, 1'b1, cycle + 40, 1'b1);
       second = make_tag(key, 1'b1, cycle + 5, 1'b1);
-      pair_up(first, second);
+      first.pair_next = 1'b1;
       send_queue.push_back(first);
       send_queue.push_back(second);
       key = order_key::in_set($urandom_range(NumOrderSets - 1, 0), NumOrderSets);
       first = make_fault(key, 1'b1);
       second = make_fault(key, 1'b1);
-      pair_up(first, second);
+      first.pair_next = 1'b1;
       send_queue.push_back(first);
       send_queue.push_back(second);
       key = order_key::in_set($urandom_range(NumOrderSets - 1, 0), NumOrderSets);
       first = make_tag(key, 1'b1, cycle + 30, 1'b1);
       second = make_fault(key, 1'b1);
       third = make_tag(key, 1'b1, cycle + 3, 1'b1);
-      pair_up(second, third);
+      second.pair_next = 1'b1;
       send_queue.push_back(first);
       send_queue.push_back(second);
       send_queue.push_back(third);
@@ -797,9 +791,9 @@ module rsp_merger_env
       if (queued.answered) begin
         error("fault answered ahead of a pending request on its key");
       end
-      pair_first  = make_fault(keys[2], 1'b1);
+      pair_first = make_fault(keys[2], 1'b1);
       pair_second = make_fault(order_key::in_set((set + 1) % NumOrderSets, NumOrderSets), 1'b1);
-      pair_up(pair_first, pair_second);
+      pair_first.pair_next = 1'b1;
       send_queue.push_back(pair_first);
       send_queue.push_back(pair_second);
       wait_cycles(12);
@@ -855,13 +849,13 @@ module rsp_merger_env
           send_queue.push_back(second);
         end
         1: begin
-          pair_up(first, second);
+          first.pair_next = 1'b1;
           send_queue.push_back(first);
           send_queue.push_back(second);
           send_queue.push_back(follower);
         end
         default: begin
-          pair_up(first, follower);
+          first.pair_next = 1'b1;
           send_queue.push_back(first);
           send_queue.push_back(follower);
           send_queue.push_back(second);
@@ -918,9 +912,9 @@ module rsp_merger_env
       longint due;
 
       // Send two faults on unrelated keys, eligible at once
-      first  = make_fault(order_key::any(), round % 2 == 0);
+      first = make_fault(order_key::any(), round % 2 == 0);
       second = make_fault(order_key::any(), 1'b0);
-      pair_up(first, second);
+      first.pair_next = 1'b1;
       send_queue.push_back(first);
       send_queue.push_back(second);
       drain();
@@ -929,11 +923,11 @@ module rsp_merger_env
       first  = make_tag(order_key::any(), 1'b0, cycle + 2, 1'b1);
       second = make_fault(order_key::any(), 1'b0);
       if (round % 2 == 0) begin
-        pair_up(first, second);
+        first.pair_next = 1'b1;
         send_queue.push_back(first);
         send_queue.push_back(second);
       end else begin
-        pair_up(second, first);
+        second.pair_next = 1'b1;
         send_queue.push_back(second);
         send_queue.push_back(first);
       end
@@ -943,7 +937,7 @@ module rsp_merger_env
       due = cycle + 3;
       first = make_tag(order_key::any(), 1'b0, due, 1'b1);
       second = make_tag(order_key::any(), 1'b0, due, 1'b1);
-      pair_up(first, second);
+      first.pair_next = 1'b1;
       send_queue.push_back(first);
       send_queue.push_back(second);
       drain();
