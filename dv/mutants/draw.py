@@ -75,7 +75,7 @@ def main():
                 picked.append(entry)
                 taken.add((entry[0], entry[1]))
     rows = TABLE.read_text().splitlines() if TABLE.exists() else ["id\tfile\tline\tkind\told\tnew\ttest"]
-    start = len(rows)
+    start = 1 + max((int(row.split("\t")[0][1:]) for row in rows[1:]), default=0)
     for offset, (path, number, old, new) in enumerate(picked):
         kind = "control" if CONTROL.search(old) else "data"
         rows.append("\t".join([f"M{start + offset:02d}", path, str(number), kind, old.strip(), new.strip(), unit_test[path]]))
