@@ -29,6 +29,9 @@ class arn_tb_flit_source;
   int unsigned max_slots = 4;
   int unsigned max_outstanding = 900;
   int unsigned long_percent = 60;
+  int unsigned long_min = 64;
+  int unsigned long_max = 256;
+  int unsigned rw_alignment = 1;
   longint unsigned page_low = 64'h100;
   longint unsigned page_high = 64'h13F;
   bit [SRC_W-1:0] sources[$] = '{12'h010};
@@ -42,6 +45,9 @@ class arn_tb_flit_source;
   bit measure;
   longint unsigned wanted_cycles;
   longint unsigned measured_flits;
+
+  // No flit is offered before this handshake cycle, 0 for no hold
+  longint unsigned hold_until = 0;
 
   // Link state
   arn_tb_flit_group queue[$];
@@ -180,7 +186,7 @@ class arn_tb_flit_source;
   endfunction
 
   function int unsigned random_length();
-    if (chance(long_percent)) return random_range(64, 256);
+    if (chance(long_percent)) return random_range(long_min, long_max);
     return random_range(1, 256);
   endfunction
 
@@ -211,7 +217,7 @@ class arn_tb_flit_source;
 
     for (int attempt = 0; attempt < 16; attempt++) begin
       if (pick < read_weight + write_weight) begin
-        addr = random_address(1);
+        addr = random_address(rw_alignment);
         length = random_length();
         addr = line_address(addr, length);
       end
@@ -454,6 +460,7 @@ class arn_tb_flit_source;
         expand(current_group);
       end
       if (pending.size() != 0 && pending[0].delay != 0) pending[0].delay--;
+      else if (cycle + 1 < hold_until) driving = 1'b0;
       else if (idle_percent != 0 && chance(idle_percent)) driving = 1'b0;
       else if (pending.size() != 0 && (rate_hundredths == 0 || tokens >= 100)) begin
         if (measure) wanted_cycles++;
