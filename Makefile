@@ -20,7 +20,7 @@ VERILATOR_SIM := verilator --binary --timing --assert -j $(JOBS) \
 	--x-assign unique --x-initial unique
 SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab unit top-run mutants synth-matcher model clean
+.PHONY: all lint test elab unit top-run mutants synth synth-matcher top-macros model clean
 .PRECIOUS: $(BUILD)/unit-%/sim
 
 all: lint test elab
@@ -71,6 +71,24 @@ $(BUILD)/top/sim: $(RTL_LIST) $(CHECKER_LIST) dv/tb/tb.f $(wildcard rtl/*.sv dv/
 top-run: $(BUILD)/top/sim
 	$(BUILD)/top/sim $(SIM_RUN_FLAGS) +test=$(TEST) +seed=$(SEED)
 
+# Top-level testbench on the register file models that ARN_ASAP7_MACROS maps to
+MACRO_MODELS := $(wildcard dv/macros/*.sv)
+MACRO_TESTS := smoke:1 random:4 latency:20
+
+$(BUILD)/top-macros/sim: $(RTL_LIST) $(CHECKER_LIST) dv/tb/tb.f $(MACRO_MODELS) $(wildcard rtl/*.sv dv/tb/*.sv dv/tb/*.svh)
+	@echo "== build top-level testbench with macro models"
+	@mkdir -p $(BUILD)/top-macros
+	$(VERILATOR_SIM) +define+ARN_ASAP7_MACROS -Mdir $(BUILD)/top-macros -o sim -f dv/tb/tb.f $(MACRO_MODELS) \
+		> $(BUILD)/top-macros/build.log 2>&1 || (tail -40 $(BUILD)/top-macros/build.log; exit 1)
+
+top-macros: $(BUILD)/top-macros/sim
+	@for entry in $(MACRO_TESTS); do \
+		test=$${entry%%:*}; seed=$${entry##*:}; \
+		echo "== top-level $$test seed $$seed on macro models"; \
+		$(BUILD)/top-macros/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
+			+test=$$test +seed=$$seed || exit 1; \
+	done
+
 # Every unit and top-level test, known failures excepted
 test:
 	BUILD=$(BUILD) JOBS=$(JOBS) bash dv/run_tests.sh
@@ -79,15 +97,29 @@ test:
 mutants:
 	BUILD=$(BUILD) bash dv/mutants/run.sh
 
-# Range matcher alone at full size, synthesis and slow-corner timing, outside CI
-MATCHER_WORK = $(abspath $(BUILD))/syn/range_matcher
-MATCHER_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/*RVT_SS*.lib*)
+# Synthesis of each unit at full size on ASAP7 with slow-corner timing, outside CI
+SYN_UNITS := port shared range_matcher
+SYN_WORK = $(abspath $(BUILD))/syn
+SYN_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/*RVT_SS*.lib*) \
+	$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_*.lib)
+SYN_TOP_port := arn_port_syn
+SYN_TOP_shared := arn_shared_syn
+SYN_TOP_range_matcher := arn_range_matcher_syn
 
-synth-matcher:
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/range_matcher/config.mk) \
-		WORK_HOME=$(MATCHER_WORK) synth
-	NETLIST=$(MATCHER_WORK)/results/asap7/range_matcher/base/1_2_yosys.v \
-		LIB_FILES="$(MATCHER_LIBS)" sta -exit syn/range_matcher/sta.tcl
+synth: $(addprefix synth-,$(SYN_UNITS))
+
+synth-matcher: synth-range_matcher
+
+synth-%:
+	@echo "== synth $*"
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) SYN_UNIT=$* \
+		WORK_HOME=$(SYN_WORK) synth
+	@mkdir -p $(SYN_WORK)/sta/$*
+	@echo "== timing $*"
+	DESIGN_NAME=$(SYN_TOP_$*) NETLIST=$(SYN_WORK)/results/asap7/$*/base/1_2_yosys.v \
+		LIB_FILES="$(SYN_LIBS)" REPORT_DIR=$(SYN_WORK)/sta/$* \
+		sta -exit syn/sta.tcl | tee $(SYN_WORK)/sta/$*/sta.log
+	python3 syn/summary.py $(SYN_WORK)/reports/asap7/$*/base/synth_stat.txt $(SYN_WORK)/sta/$*/sta.log
 
 # Protocol models, outside CI
 MODELS := arn_order arn_pipeline

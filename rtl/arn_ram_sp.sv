@@ -13,17 +13,40 @@ module arn_ram_sp #(
     output logic [Width-1:0] read_data
 );
 
-  logic [Width-1:0] mem[Depth];
+`ifdef ARN_ASAP7_MACROS
+  localparam int unsigned MaxFlopBits = 4096;
+  localparam bit UseMacro = (Width * Depth > MaxFlopBits);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
-  // Access port, read data held after a write
-  always_ff @(posedge clk) begin
-    if (enable) begin
-      if (write) begin
-        mem[addr] <= write_data;
-      end else begin
-        read_data <= mem[addr];
+  if (!UseMacro) begin : g_model
+    logic [Width-1:0] mem[Depth];
+
+    // Access port, read data held after a write
+    always_ff @(posedge clk) begin
+      if (enable) begin
+        if (write) begin
+          mem[addr] <= write_data;
+        end else begin
+          read_data <= mem[addr];
+        end
       end
     end
+  end else begin : g_macro
+    // Use the two-port register files with one address, reading only when not writing
+    arn_ram_1r1w #(
+        .Width(Width),
+        .Depth(Depth)
+    ) ram (
+        .clk(clk),
+        .write_enable(enable && write),
+        .write_addr(addr),
+        .write_data(write_data),
+        .read_enable(enable && !write),
+        .read_addr(addr),
+        .read_data(read_data)
+    );
   end
 
 endmodule

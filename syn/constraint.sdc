@@ -1,12 +1,12 @@
 # 480 MHz, ASAP7 units are picoseconds
 
-current_design arn_range_matcher_syn
+current_design $::env(DESIGN_NAME)
 
 set clk_period 2083
 set io_delay [expr {$clk_period * 0.2}]
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Table and request inputs come from registers in the region table and the unpacker
+# Inputs and outputs are registered in the neighbouring unit
 set_input_delay $io_delay -clock clk [delete_from_list [all_inputs] [get_ports clk]]
 set_output_delay $io_delay -clock clk [all_outputs]

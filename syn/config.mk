@@ -1,0 +1,50 @@
+# Arnsberg-FW units at full size on ASAP7, one unit per run (SYN_UNIT)
+
+SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
+REPO_DIR := $(abspath $(SYN_DIR)/..)
+SYN_UNIT ?= port
+
+PLATFORM_LIB = $(PLATFORM_DIR)/lib/NLDM
+PLATFORM_LEF = $(PLATFORM_DIR)/lef
+RTL_FILES := $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/arn_firewall.f))
+
+export PLATFORM = asap7
+
+ifeq ($(SYN_UNIT),port)
+export DESIGN_NAME = arn_port_syn
+export SYNTH_HIERARCHICAL = 1
+# The order-list table is an inferred array of 36,864 and 22,528 bits that the merger reads
+# combinationally, so it cannot sit in a register file. Let it through as flops to measure it.
+export SYNTH_MEMORY_MAX_BITS = 36864
+else ifeq ($(SYN_UNIT),shared)
+export DESIGN_NAME = arn_shared_syn
+export SYNTH_HIERARCHICAL = 1
+else ifeq ($(SYN_UNIT),range_matcher)
+export DESIGN_NAME = arn_range_matcher_syn
+else
+$(error SYN_UNIT must be port, shared or range_matcher)
+endif
+
+export DESIGN_NICKNAME = $(SYN_UNIT)
+export VERILOG_FILES = $(RTL_FILES) $(SYN_DIR)/wrappers/$(DESIGN_NAME).sv
+export VERILOG_DEFINES = -D ARN_ASAP7_MACROS
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+# Register file macros behind arn_ram_1r1w
+MACROS := fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_LEF)/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_LIB)/$(macro).lib)
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.5

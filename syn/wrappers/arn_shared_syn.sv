@@ -1,0 +1,122 @@
+// Shared units synthesis wrapper
+
+module arn_shared_syn
+  import arn_pkg::*;
+#(
+    parameter int unsigned NumRegions = NUM_REGIONS,
+    localparam int unsigned NumPorts = NUM_PORTS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 configuration
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic [APB_STRB_W-1:0] pstrb,
+    input logic [2:0] pprot,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic pready,
+    output logic pslverr,
+    output logic irq,
+
+    // Active table towards the ports
+    output region_t [NumRegions-1:0] region,
+    output ident_t [NumPorts-1:0] ident,
+    output logic [EPOCH_W-1:0] table_epoch,
+    output logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage1,
+    output logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage2,
+    input logic [NumPorts-1:0][NUM_EPOCHS-1:0] epoch_busy,
+
+    // Port boundary events
+    input logic [NumPorts-1:0][1:0] viol_valid,
+    input viol_t [NumPorts-1:0][1:0] viol_record,
+    input stat_event_t [NumPorts-1:0] stat_event
+);
+
+  arn_table_if #(
+      .NumRegions(NumRegions),
+      .NumPorts(NumPorts)
+  ) table_bus ();
+  arn_apb_if apb ();
+  arn_cfg_if table_cfg ();
+  arn_log_if log ();
+  arn_stats_if stats ();
+  arn_viol_if viol[NumPorts] ();
+
+  logic commit_accepted;
+  logic commit_drained;
+
+  // APB
+  assign apb.psel = psel;
+  assign apb.penable = penable;
+  assign apb.pwrite = pwrite;
+  assign apb.paddr = paddr;
+  assign apb.pwdata = pwdata;
+  assign apb.pstrb = pstrb;
+  assign apb.pprot = pprot;
+  assign prdata = apb.prdata;
+  assign pready = apb.pready;
+  assign pslverr = apb.pslverr;
+
+  // Table
+  assign region = table_bus.region;
+  assign ident = table_bus.ident;
+  assign table_epoch = table_bus.epoch;
+  assign priority_stage1 = table_bus.priority_stage1;
+  assign priority_stage2 = table_bus.priority_stage2;
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_viol
+    assign viol[port].valid = viol_valid[port];
+    assign viol[port].record = viol_record[port];
+  end
+
+  arn_regs #(
+      .NumRegions(NumRegions),
+      .NumPorts(NumPorts)
+  ) regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb(apb),
+      .table_cfg(table_cfg),
+      .log(log),
+      .stats(stats),
+      .commit_accepted(commit_accepted),
+      .commit_drained(commit_drained),
+      .irq(irq)
+  );
+
+  arn_region_table #(
+      .NumRegions(NumRegions),
+      .NumPorts(NumPorts)
+  ) region_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(table_cfg),
+      .table_out(table_bus),
+      .epoch_busy(epoch_busy),
+      .commit_accepted(commit_accepted),
+      .commit_drained(commit_drained)
+  );
+
+  arn_viol_logger #(
+      .NumPorts(NumPorts)
+  ) viol_logger (
+      .clk(clk),
+      .rst_n(rst_n),
+      .viol(viol),
+      .log(log)
+  );
+
+  arn_stats #(
+      .NumPorts(NumPorts)
+  ) stats_counters (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stat_event(stat_event),
+      .stats(stats)
+  );
+
+endmodule
