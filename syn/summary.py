@@ -4,21 +4,35 @@
 import re
 import sys
 
+FLOP_PREFIXES = ("DFF", "SDF", "ASYNC_DFF")
+
 
 def read_stat(path):
-    """Return the cell counts and area of the whole design from a Yosys stat report."""
     text = open(path).read()
 
-    # Take the hierarchy total when the netlist keeps modules, otherwise the only module
-    sections = re.split(r"^=== (.+?) ===$", text, flags=re.M)
-    named = dict(zip(sections[1::2], sections[2::2]))
-    body = named.get("design hierarchy", sections[-1])
+    # Use the hierarchy totals when modules were kept, otherwise the only module
+    parts = re.split(r"^=== (.+?) ===$", text, flags=re.M)
+    sections = dict(zip(parts[1::2], parts[2::2]))
+    body = sections.get("design hierarchy", parts[-1])
 
     cells = {}
-    for count, name in re.findall(r"^\s+(\d+)\s+(?:[\d.eE+-]+\s+)?(\S+_ASAP7\S*|fake\S+)\s*$", body, flags=re.M):
+    for count, name in re.findall(r"^\s+(\d+)\s+\S+\s+((?:\S+_ASAP7_\S+)|(?:fake\S+))\s*$", body, flags=re.M):
         cells[name] = cells.get(name, 0) + int(count)
-    area = re.search(r"Chip area for (?:top )?module.*?:\s*([\d.]+)", body)
-    return cells, float(area.group(1)) if area else None, named
+    total = re.search(r"^\s+(\d+)\s+\S+\s+cells\s*$", body, flags=re.M)
+    area = re.search(r"Chip area for (?:top )?module '.*?': ([\d.]+)", body)
+
+    # List the local cells, flops and area of each kept module
+    modules = []
+    for name, section in sections.items():
+        if name == "design hierarchy" or len(sections) == 1:
+            continue
+        local = {}
+        for count, cell in re.findall(r"^\s+(\d+)\s+\S+\s+((?:\S+_ASAP7_\S+)|(?:fake\S+))\s*$", section, flags=re.M):
+            local[cell] = local.get(cell, 0) + int(count)
+        local_area = re.search(r"Chip area for module '.*?': ([\d.]+)", section)
+        local_flops = sum(count for cell, count in local.items() if cell.startswith(FLOP_PREFIXES))
+        modules.append((name, sum(local.values()), local_flops, float(local_area.group(1)) if local_area else 0.0))
+    return cells, int(total.group(1)) if total else None, float(area.group(1)) if area else None, modules
 
 
 def read_slack(path):
@@ -26,25 +40,32 @@ def read_slack(path):
     wns = re.search(r"^wns\s+(?:max\s+)?(-?[\d.]+)", text, flags=re.M)
     tns = re.search(r"^tns\s+(?:max\s+)?(-?[\d.]+)", text, flags=re.M)
     failing = re.search(r"^failing endpoints: (\d+)", text, flags=re.M)
-    return (wns.group(1) if wns else "?", tns.group(1) if tns else "?",
-            failing.group(1) if failing else "?")
+    return [match.group(1) if match else "?" for match in (wns, tns, failing)]
 
 
 def main():
     stat_path, sta_path = sys.argv[1:3]
-    cells, area, _ = read_stat(stat_path)
-    flops = sum(count for name, count in cells.items() if name.startswith(("DFF", "DHL", "DLL", "SDF", "ASYNC")))
-    macros = {name: count for name, count in cells.items() if name.startswith("fake")}
+    cells, total, area, modules = read_stat(stat_path)
+    flops = sum(count for name, count in cells.items() if name.startswith(FLOP_PREFIXES))
     wns, tns, failing = read_slack(sta_path)
 
-    print(f"cells          {sum(cells.values())}")
-    print(f"flops          {flops}")
-    for name, count in sorted(macros.items()):
-        print(f"macros         {count} {name}")
-    print(f"area           {area} um2")
-    print(f"worst slack    {wns} ps")
-    print(f"total slack    {tns} ps")
-    print(f"failing ends   {failing}")
+    # Print the unit totals
+    print(f"cells            {total}")
+    print(f"flops            {flops}")
+    for name, count in sorted(cells.items()):
+        if name.startswith("fake"):
+            print(f"macros           {count} {name}")
+    print(f"area             {area} um2")
+    print(f"worst slack      {wns} ps")
+    print(f"total slack      {tns} ps")
+    print(f"failing ends     {failing}")
+
+    # Print the kept modules, each without its submodules
+    if modules:
+        print(f"  {'module':64s} {'cells':>8s} {'flops':>8s} {'area um2':>12s}")
+    for name, count, module_flops, module_area in sorted(modules):
+        short = name.split("$")[-1].lstrip("\\")
+        print(f"  {short:64s} {count:8d} {module_flops:8d} {module_area:12.1f}")
 
 
 if __name__ == "__main__":
