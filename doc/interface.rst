@@ -84,6 +84,99 @@ at small values.
 
 The violation log holds 2,048 entries and is not a module parameter.
 
+Storage
+-------
+
+The arrays of each port are listed below at the default sizes. When you
+define ``ARN_ASAP7_MACROS``, every array of more than 4,096 bits is placed in
+ASAP7 register files (``fakeregfile_128x64`` or ``fakeregfile_64x64``, one
+write and one read port, 64 bits wide), and every smaller array is built from
+flops. Entries of 32 bits or less are packed into the 64-bit words, a power of
+two per word, and written through the register file bit mask.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 26 16 12
+
+   * - Structure
+     - Unit
+     - Entries x bits
+     - ASAP7 per port
+     - Bits per port
+   * - Receive buffer
+     - ``arn_flit_rx``
+     - 64 x 1,025
+     - 17 x 64x64
+     - 65,600
+   * - Write data buffer
+     - ``arn_bridge_wdata``
+     - 64 x 1,024
+     - 16 x 64x64
+     - 65,536
+   * - Read data buffer
+     - ``arn_merger_flit_packer``
+     - 1,024 x 1,024
+     - 128 x 128x64
+     - 1,048,576
+   * - Slot context
+     - ``arn_merger_slot_ram``
+     - 2,048 x 79, four copies
+     - 128 x 128x64
+     - 647,168
+   * - Slot successor
+     - ``arn_merger_slot_ram``
+     - 2,048 x 11, four copies
+     - 16 x 128x64
+     - 90,112
+   * - Event queues
+     - ``arn_merger_event_lane``
+     - 2 x 1,024 x 11, 2 x 512 x 11, 2 x 1,024 x 11
+     - 10 x 128x64
+     - 56,320
+   * - Fault-slot and read-line free lists
+     - ``arn_tracker_free_list``
+     - 4 x 512 x 10
+     - 4 x 128x64
+     - 20,480
+   * - Read-line sets
+     - ``arn_tracker_tag_state``
+     - 2 x 512 x 30
+     - 4 x 128x64
+     - 30,720
+   * - Tag free lists
+     - ``arn_tracker_free_list``
+     - 4 x 256 x 9
+     - flops
+     - 9,216
+   * - Tag response state
+     - ``arn_tracker_tag_state``
+     - 1,024 x 12
+     - flops
+     - 12,288
+   * - Slot response state
+     - ``arn_merger_slot_state``
+     - 1,024 x 6
+     - flops
+     - 6,144
+   * - Order-list table
+     - ``arn_merger_order_table``
+     - 256 x 8 x 29, with valid and mark bits
+     - flops
+     - 61,696
+
+A port uses 323 register files (33 of 64x64 and 290 of 128x64), so the block
+uses 1,292.
+
+The violation log is not built yet. At 8 banks of 256 x 128 bits it would take
+32 more register files of 128x64.
+
+No layout has been run. The read data buffer and the slot context are the
+structures that a full-size layout is least likely to hold, because together
+they need 256 register files per port and 1,024 in the block. With the 2 um
+placement halo the register files of one port cover about 0.15 mm2. The
+order-list table is the largest flop array, and all of one set is read in the
+cycle that a request is allocated.
+
 Top-level ports
 ===============
 

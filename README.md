@@ -41,8 +41,23 @@ make lint test elab mutants
 | `make test` | Every unit testbench under `dv/unit/` and every top-level test listed in `dv/tb/tests.txt`, with assertions on and random initial state. |
 | `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net. |
 | `make mutants` | Applies each of the 30 one-line faults of `dv/mutants/mutants.tsv` to a copy and runs the test named for it. A fault must be caught, proved equivalent by eqy (`dv/mutants/equivalent.tsv`) or waived with a reason (`dv/mutants/waivers.tsv`, at most two). |
-| `make synth-matcher` | Synthesizes the range matcher alone at full size with the OpenROAD flow and reports slow-corner timing with OpenSTA (not run in CI). |
+| `make synth` | Synthesizes the port, the shared units and the range matcher one at a time at full size with the OpenROAD flow on ASAP7, with `ARN_ASAP7_MACROS` defined, and reports slow-corner setup timing with OpenSTA (not run in CI). `make synth-port`, `make synth-shared` and `make synth-range_matcher` run one unit, and `make synth-matcher` is kept as a name for the last one. |
+| `make top-macros` | Builds the top-level testbench with `ARN_ASAP7_MACROS` defined and the register file models of `dv/macros/`, then runs the tests smoke (seed 1), random (seed 4) and latency (seed 20) on it. The build takes about as long as the normal top-level build, and the three tests take under 15 s (not run in CI). |
 | `make model` | The Murphi models of response ordering and commit under `dv/model/` (needs the `rumur` package, not run in CI). |
+
+## Synthesis
+
+The whole block, with four ports of about 300,000 cells each, is too large to synthesize in one run on a machine with 24 GB that is shared with other jobs. `make synth` therefore synthesizes three units alone at full size, from one flow configuration (`syn/config.mk`) and one constraint file (`syn/constraint.sdc`) selected by `SYN_UNIT`:
+
+| Unit | Top module | What it contains |
+| --- | --- | --- |
+| `port` | `arn_port_syn` | One `arn_port` with flat ports, and the active region table as inputs |
+| `shared` | `arn_shared_syn` | The registers, the region table, the violation logger and the statistics counters |
+| `range_matcher` | `arn_range_matcher_syn` | The two matcher lanes of one port |
+
+The block figures are four times the port plus the shared units. The port and shared units are synthesized with their hierarchy kept, so `synth_stat.txt` in the unit's report folder under `build/syn/reports` gives cells and area for each module. The flow log, the netlist and the OpenSTA reports (`paths.txt` and `endpoints.txt` under `build/syn/sta/<unit>`) stay in the build folder.
+
+Every input and output is constrained at 20% of the 2,083 ps period. The reset input is excluded from timing until placement buffers its net. Inside the port, every array above 4,096 bits maps onto register files, except the order-list table. The flow refuses that array as an unmapped memory, so the port run raises `SYNTH_MEMORY_MAX_BITS` to let it through as flops.
 
 ## Measured results
 
@@ -53,8 +68,9 @@ make lint test elab mutants
 | Flit to response valid, fault with nothing pending on its stream | 14 cycles | 10 cycles | `make test` (top-level tests `latency`, `fault_bypass`, `fault_bypass_same_set`) |
 | Throughput per port, 100,000 cycles, random mix with 20% violating, 400-cycle mean AXI latency with reordering, a commit every 5,000 cycles, 0.81 flits per cycle offered | 97% of offered load | 100% on every port | `make test` (top-level test `throughput`) |
 | Range matcher alone, 128 regions, worst setup slack after synthesis at the slow corner, 480 MHz | 0 ps or more | +316 ps, 123,113 cells | `make synth-matcher` |
+| Top-level tests of `dv/tb/tests.txt` (30 runs) with `ARN_ASAP7_MACROS` defined, on the register file models | every run passes | 30 of 30 passed, with the same latency and throughput as above | `make top-macros` runs smoke, random and latency, and the other runs use the same binary with their test name and seed |
 
-The violation-flood and full-chip timing targets have not been measured yet (see the known issues).
+The violation-flood target and the timing of the port and the shared units have not been measured yet (see the known issues).
 
 ## Known issues
 
@@ -64,9 +80,11 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The statistics counters are not built, and their registers read zero.
 - The throughput test offers flits at 0.81 per cycle and never saw a port hold the source back, so it shows no margin above that load. Atomics in it use their legal sizes of 1 to 32 bytes, not 64 to 256.
 - The violation-flood target and the corner case of a full log with the coalescing timer expiring in the same cycle cannot be tested until the logger exists.
-- Only the range matcher has been synthesized, and only up to post-synthesis timing without placement. `make synth` and `make pnr` for the whole block, and the gate-level check of the netlist, are not set up.
-- The ASAP7 macro mapping in `arn_ram_1r1w` (define `ARN_ASAP7_MACROS`) has not been through any flow. The receive buffer and write data buffer rely on the RAM read data holding between reads, which the macros must also do.
-- The order-list table of each port is held in 61,440 flops (256 sets of 8 ways). Its allocation-cycle path (set fold, set select, key compare, way pick, tail compare) has not been timed and is a timing risk at 480 MHz.
+- Only the range matcher has a measured slack. `make synth` for the port and the shared units is set up, but the port run did not finish in the time available, because ABC spends over 30 minutes on the order-list table alone, and the shared units have not been run. `make pnr` and the gate-level check of the netlist are not set up.
+- With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits except the order-list table maps onto `fakeregfile_128x64` and `fakeregfile_64x64` through synthesis. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the top-level runs they occur only in the packed arrays (slot successor, event queues, read-line sets), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write.
+- The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
+- A port needs 323 register files and the block 1,292, of which the read data buffer and the slot context take 256 per port. No layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
+- The order-list table of each port is held in 61,696 flops (256 sets of 8 ways). The flow refuses it as an unmapped array of more than 4,096 bits, and it cannot move to a register file while a whole set is read in the allocation cycle. Its allocation-cycle path (set fold, set select, key compare, way pick, tail compare) has not been timed and is a timing risk at 480 MHz.
 - An ordered stream can emit at most one response every two cycles.
 - When nine distinct source and stream keys with outstanding ordered requests fold to one order-list set, a permitted request of a further key stops the port from taking decisions until a way frees, so one tenant can slow the others on its link. Faults on idle keys of a full set are answered without a list, but one at a time about three cycles apart, so a third queued fault can take more than 14 cycles.
 - Coverage and the SymbiYosys proofs at 8 regions and 8 tags are not set up. The port invariants (one owner per tag, fault slot and read line, AXI only for permitted requests, no response without a request, responses in order per source and stream) run as assertions in simulation only.
