@@ -47,7 +47,7 @@ make lint test elab mutants
 
 ## Synthesis
 
-The whole block, with four ports of about 300,000 cells each, is too large to synthesize in one run on a machine with 24 GB that is shared with other jobs. `make synth` therefore synthesizes three units alone at full size, from one flow configuration (`syn/config.mk`) and one constraint file (`syn/constraint.sdc`) selected by `SYN_UNIT`:
+The whole block is too large to synthesize in one run on a machine with 24 GB that is shared with other jobs, because the two matcher lanes of one port alone are 123,113 cells and ABC spends over 30 minutes on the order-list table of one port. `make synth` therefore synthesizes three units alone at full size, from one flow configuration (`syn/config.mk`) and one constraint file (`syn/constraint.sdc`) selected by `SYN_UNIT`:
 
 | Unit | Top module | What it contains |
 | --- | --- | --- |
@@ -57,7 +57,7 @@ The whole block, with four ports of about 300,000 cells each, is too large to sy
 
 The block figures are four times the port plus the shared units. The port and shared units are synthesized with their hierarchy kept, so `synth_stat.txt` in the unit's report folder under `build/syn/reports` gives cells and area for each module. The flow log, the netlist and the OpenSTA reports (`paths.txt` and `endpoints.txt` under `build/syn/sta/<unit>`) stay in the build folder.
 
-Every input and output is constrained at 20% of the 2,083 ps period. The reset input is excluded from timing until placement buffers its net. Inside the port, every array above 4,096 bits maps onto register files, except the order-list table. The flow refuses that array as an unmapped memory, so the port run raises `SYNTH_MEMORY_MAX_BITS` to let it through as flops.
+Every input and output is constrained at 20% of the 2,083 ps period. The reset input is excluded from timing until placement buffers its net. Inside the port, every array above 4,096 bits maps onto register files, except the order-list table. The flow refuses that array as an unmapped memory, so the port run raises `SYNTH_MEMORY_MAX_BITS` to let it through as flops. The port and the shared units are mapped with ABC's area script (`ABC_AREA`), which usually leaves less slack than the speed script that the range matcher uses.
 
 ## Measured results
 
