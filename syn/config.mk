@@ -16,8 +16,8 @@ export SYNTH_HIERARCHICAL = 1
 # The order-list table is an inferred array of 36,864 and 22,528 bits that the merger reads
 # combinationally, so it cannot sit in a register file. Let it through as flops to measure it.
 export SYNTH_MEMORY_MAX_BITS = 36864
-# Map with ABC's area script. The speed script ran for over 30 minutes on the order-list table
-# alone on a shared machine, and the area script usually gives less slack, not more.
+# Map with ABC's area script, the lighter of the two. Both ran for over 30 minutes on the
+# order-list table alone on a shared machine. The area script usually gives less slack, not more.
 export ABC_AREA = 1
 else ifeq ($(SYN_UNIT),shared)
 export DESIGN_NAME = arn_shared_syn
