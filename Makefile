@@ -118,7 +118,8 @@ synth-%:
 	@echo "== timing $*"
 	DESIGN_NAME=$(SYN_TOP_$*) NETLIST=$(SYN_WORK)/results/asap7/$*/base/1_2_yosys.v \
 		LIB_FILES="$(SYN_LIBS)" REPORT_DIR=$(SYN_WORK)/sta/$* \
-		sta -exit syn/sta.tcl | tee $(SYN_WORK)/sta/$*/sta.log
+		sta -exit syn/sta.tcl > $(SYN_WORK)/sta/$*/sta.log 2>&1 || (cat $(SYN_WORK)/sta/$*/sta.log; exit 1)
+	@cat $(SYN_WORK)/sta/$*/sta.log
 	python3 syn/summary.py $(SYN_WORK)/reports/asap7/$*/base/synth_stat.txt $(SYN_WORK)/sta/$*/sta.log
 
 # Protocol models, outside CI

@@ -42,7 +42,7 @@ make lint test elab mutants
 | `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net. |
 | `make mutants` | Applies each of the 30 one-line faults of `dv/mutants/mutants.tsv` to a copy and runs the test named for it. A fault must be caught, proved equivalent by eqy (`dv/mutants/equivalent.tsv`) or waived with a reason (`dv/mutants/waivers.tsv`, at most two). |
 | `make synth` | Synthesizes the port, the shared units and the range matcher one at a time at full size with the OpenROAD flow on ASAP7, with `ARN_ASAP7_MACROS` defined, and reports slow-corner setup timing with OpenSTA (not run in CI). `make synth-port`, `make synth-shared` and `make synth-range_matcher` run one unit, and `make synth-matcher` is kept as a name for the last one. |
-| `make top-macros` | Builds the top-level testbench with `ARN_ASAP7_MACROS` defined and the register file models of `dv/macros/`, then runs the tests smoke (seed 1), random (seed 4) and latency (seed 20) on it. The build takes about as long as the normal top-level build, and the three tests take under 15 s (not run in CI). |
+| `make top-macros` | Builds the top-level testbench with `ARN_ASAP7_MACROS` defined and the register file models of `dv/macros/`, then runs the tests smoke (seed 1), random (seed 4) and latency (seed 20) on it. The build took 13 minutes with `JOBS=2` on a loaded machine, and the three tests take under 15 s (not run in CI). |
 | `make model` | The Murphi models of response ordering and commit under `dv/model/` (needs the `rumur` package, not run in CI). |
 
 ## Synthesis
@@ -80,7 +80,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The statistics counters are not built, and their registers read zero.
 - The throughput test offers flits at 0.81 per cycle and never saw a port hold the source back, so it shows no margin above that load. Atomics in it use their legal sizes of 1 to 32 bytes, not 64 to 256.
 - The violation-flood target and the corner case of a full log with the coalescing timer expiring in the same cycle cannot be tested until the logger exists.
-- Only the range matcher has a measured slack. `make synth` for the port and the shared units is set up, but no port run has finished. ABC ran for 32 minutes with the speed script and for more than 35 minutes with the area script on the order-list table alone, on a machine shared with other synthesis jobs. The shared units and the range matcher have not been run with `make synth`. `make pnr` and the gate-level check of the netlist are not set up.
+- Only the range matcher has a measured slack. `make synth` for the port and the shared units is set up, but no port run has finished. ABC ran for 32 minutes with the speed script and for more than 35 minutes with the area script on the order-list table alone, on a machine shared with other synthesis jobs. The shared units and the range matcher have not been run with `make synth`, so `syn/sta.tcl` and `syn/summary.py` have not yet run on a netlist. `make pnr` and the gate-level check of the netlist are not set up.
 - With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits except the order-list table maps onto `fakeregfile_128x64` and `fakeregfile_64x64` through synthesis. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the top-level runs they occur only in the packed arrays (slot successor, event queues, read-line sets), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
 - A port needs 323 register files and the block 1,292, of which the read data buffer and the slot context take 256 per port. No layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
