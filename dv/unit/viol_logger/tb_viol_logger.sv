@@ -1,0 +1,378 @@
+// Violation logger testbench
+
+module tb_viol_logger;
+  import arn_pkg::*;
+  import viol_logger_model_pkg::*;
+
+  localparam int unsigned MaxPrinted = 30;
+  localparam int unsigned AccessSpacing = 2;
+
+  logic clk;
+  logic rst_n;
+  log_inputs_t drive;
+  longint unsigned cycle;
+  int unsigned passed;
+  int unsigned failed;
+
+  viol_logger_model model;
+
+  // Stimulus settings of the current phase
+  int unsigned record_percent;
+  int unsigned one_reason_percent;
+  int unsigned full_batch_percent;
+  int unsigned pop_percent;
+  int unsigned clear_log_percent;
+  int unsigned clear_drops_percent;
+  int unsigned setting_percent;
+  bit [LOG_COUNT_W-1:0] threshold_choices[$];
+  bit [COAL_TIMER_W-1:0] timer_choices[$];
+  longint unsigned last_access;
+  bit [LOG_COUNT_W-1:0] next_threshold;
+  bit [COAL_TIMER_W-1:0] next_timer;
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // Device under test, driven as the ports and the register block would
+  arn_viol_if viol[NUM_PORTS] ();
+  arn_log_if log_bus ();
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign viol[p].valid = drive.valid[p];
+    assign viol[p].record = drive.record[p];
+  end
+
+  assign log_bus.pop = drive.pop;
+  assign log_bus.clear_log = drive.clear_log;
+  assign log_bus.clear_drops = drive.clear_drops;
+  assign log_bus.threshold = drive.threshold;
+  assign log_bus.timer = drive.timer;
+
+  arn_viol_logger dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .viol(viol),
+      .log(log_bus)
+  );
+
+  function automatic log_outputs_t observed();
+    log_outputs_t out;
+    out.count = log_bus.count;
+    out.oldest = log_bus.oldest;
+    out.first_valid = log_bus.first_valid;
+    out.first = log_bus.first;
+    out.drop_count = log_bus.drop_count;
+    out.threshold_event = log_bus.threshold_event;
+    out.timer_event = log_bus.timer_event;
+    out.drop_event = log_bus.drop_event;
+    return out;
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= MaxPrinted) $display("[%0d] ERROR: %s", cycle, message);
+      if (failed == MaxPrinted) $display("further errors are counted but not printed");
+    end
+  endfunction
+
+  // Compare every output with the model, field by field
+  function automatic void compare(log_outputs_t expected, log_outputs_t seen);
+    check(seen.count === expected.count, $sformatf("count %0d, expected %0d", seen.count,
+                                                    expected.count));
+    check(seen.oldest === expected.oldest, $sformatf(
+          "oldest entry 0x%032h, expected 0x%032h", seen.oldest, expected.oldest));
+    check(seen.first_valid === expected.first_valid, $sformatf(
+          "first_valid %0d, expected %0d", seen.first_valid, expected.first_valid));
+    check(seen.first === expected.first, $sformatf("first entry 0x%032h, expected 0x%032h",
+                                                    seen.first, expected.first));
+    for (int r = 0; r < NUM_VIOL_REASONS; r++)
+      check(seen.drop_count[r] === expected.drop_count[r], $sformatf(
+            "drop count of reason %0d is %0d, expected %0d", r + 1, seen.drop_count[r],
+            expected.drop_count[r]));
+    check(seen.threshold_event === expected.threshold_event, $sformatf(
+          "threshold_event %0d, expected %0d", seen.threshold_event, expected.threshold_event));
+    check(seen.timer_event === expected.timer_event, $sformatf(
+          "timer_event %0d, expected %0d", seen.timer_event, expected.timer_event));
+    check(seen.drop_event === expected.drop_event, $sformatf(
+          "drop_event %0d, expected %0d", seen.drop_event, expected.drop_event));
+  endfunction
+
+  function automatic viol_t random_record(int unsigned reason);
+    viol_t record;
+    record.source = SRC_W'($urandom);
+    record.partition = PART_W'($urandom);
+    record.opcode = opcode_e'($urandom % 16);
+    record.addr = {20'($urandom), 32'($urandom)};
+    record.length = LEN_W'($urandom);
+    record.region_hit = reason >= RSN_STRADDLE;
+    record.region = record.region_hit ? REGION_IDX_W'($urandom) : '0;
+    record.reason = reason_e'(reason);
+    record.stream = STREAM_W'($urandom);
+    record.rtag = RTAG_W'($urandom);
+    return record;
+  endfunction
+
+  // Records and register accesses of one cycle
+  function automatic log_inputs_t next_inputs();
+    log_inputs_t in = '0;
+    int unsigned reason = 1 + $urandom % NUM_VIOL_REASONS;
+    bit one_reason = ($urandom % 100) < one_reason_percent;
+    bit full_batch = ($urandom % 100) < full_batch_percent;
+    bit access_free = cycle >= last_access + AccessSpacing;
+    int unsigned pick;
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int l = 0; l < 2; l++) begin
+        in.valid[p][l] = full_batch || ($urandom % 100) < record_percent;
+        in.record[p][l] = random_record(one_reason ? reason : 1 + $urandom % NUM_VIOL_REASONS);
+      end
+    end
+
+    // A setting written in the last access applies from this cycle
+    in.threshold = next_threshold;
+    in.timer = next_timer;
+
+    // One APB access at a time, each taking a setup and an access cycle
+    if (access_free) begin
+      pick = $urandom % 100;
+      if (pick < pop_percent) begin
+        in.pop = 1'b1;
+      end else if (pick < pop_percent + clear_log_percent) begin
+        in.clear_log = 1'b1;
+        in.clear_drops = ($urandom % 100) < 30;
+      end else if (pick < pop_percent + clear_log_percent + clear_drops_percent) begin
+        in.clear_drops = 1'b1;
+      end else if (pick < pop_percent + clear_log_percent + clear_drops_percent + setting_percent)
+      begin
+        if ($urandom % 2 == 0 && threshold_choices.size() != 0)
+          next_threshold = threshold_choices[$urandom%threshold_choices.size()];
+        else if (timer_choices.size() != 0)
+          next_timer = timer_choices[$urandom%timer_choices.size()];
+        last_access = cycle;
+      end
+    end
+
+    // Which of a clear and a timer expiry in one cycle wins is not specified, so keep them apart
+    if (in.clear_log && model.timer_due() == cycle) begin
+      in.clear_log = 1'b0;
+      in.clear_drops = 1'b0;
+    end
+    if (in.pop || in.clear_log || in.clear_drops) last_access = cycle;
+    return in;
+  endfunction
+
+  // Drive one cycle just after the edge and check it before the next
+  task automatic run_cycle(bit in_reset = 1'b0, bit quiet = 1'b0);
+    log_outputs_t expected;
+    @(posedge clk);
+    #1;
+    rst_n = !in_reset;
+    if (in_reset || quiet) begin
+      drive = '0;
+      drive.threshold = next_threshold;
+      drive.timer = next_timer;
+    end else begin
+      drive = next_inputs();
+    end
+    #3;
+    if (in_reset) begin
+      model.reset();
+      model.cycle++;
+    end else begin
+      expected = model.step(drive);
+      compare(expected, observed());
+    end
+    cycle++;
+  endtask
+
+  task automatic settings(int unsigned records, int unsigned pops, int unsigned clears,
+                          int unsigned drop_clears, int unsigned writes);
+    record_percent = records;
+    pop_percent = pops;
+    clear_log_percent = clears;
+    clear_drops_percent = drop_clears;
+    setting_percent = writes;
+    one_reason_percent = 0;
+    full_batch_percent = 0;
+  endtask
+
+  task automatic phase(string label, int unsigned cycles);
+    for (int i = 0; i < cycles; i++) run_cycle();
+    $display("[%0d] %s: %0d entries held, %0d checks passed, %0d failed", cycle, label,
+             model.entries.size(), passed, failed);
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    for (int i = 0; i < cycles; i++) run_cycle(1'b0, 1'b1);
+  endtask
+
+  // Strobes only, no records
+  task automatic pop_until_empty();
+    int unsigned guard = 0;
+    settings(0, 100, 0, 0, 0);
+    while ((model.entries.size() != 0 || model.in_flight() != 0) && guard < 10000) begin
+      run_cycle();
+      guard++;
+    end
+    phase("log emptied by pops, then pops on the empty log", 40);
+  endtask
+
+  task automatic directed_first_error();
+    // Let any running timer expire, so no clear meets its last cycle
+    settings(0, 0, 0, 0, 0);
+    next_threshold = '0;
+    next_timer = '0;
+    idle(30);
+
+    // Clear, then eight records at once
+    force_access(1'b0, 1'b1, 1'b0);
+    record_percent = 0;
+    full_batch_percent = 100;
+    run_cycle();
+    full_batch_percent = 0;
+    idle(8);
+
+    // Clear with records in flight, then a cycle whose first record is lane 1 of port 1
+    record_percent = 100;
+    run_cycle();
+    run_cycle();
+    force_access(1'b0, 1'b1, 1'b0);
+    record_partial('{0, 0, 0, 1, 1, 0, 1, 1});
+    idle(8);
+
+    // Records arriving in every cycle around a clear
+    record_percent = 60;
+    repeat (3) run_cycle();
+    force_access(1'b0, 1'b1, 1'b1);
+    repeat (3) run_cycle();
+    idle(8);
+    $display("[%0d] first-error cases done, %0d checks passed, %0d failed", cycle, passed, failed);
+  endtask
+
+  // One strobe cycle with no records unless the phase settings add them
+  task automatic force_access(bit pop, bit clear_log, bit clear_drops);
+    log_outputs_t expected;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    drive = next_inputs();
+    drive.pop = pop;
+    drive.clear_log = clear_log;
+    drive.clear_drops = clear_drops;
+    last_access = cycle;
+    #3;
+    expected = model.step(drive);
+    compare(expected, observed());
+    cycle++;
+  endtask
+
+  // One cycle with exactly the given lanes valid, port 0 lane 0 first
+  task automatic record_partial(bit lanes[NumLanes]);
+    log_outputs_t expected;
+    @(posedge clk);
+    #1;
+    drive = '0;
+    drive.threshold = next_threshold;
+    drive.timer = next_timer;
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int l = 0; l < 2; l++) begin
+        drive.valid[p][l] = lanes[2*p+l];
+        drive.record[p][l] = random_record(1 + $urandom % NUM_VIOL_REASONS);
+      end
+    #3;
+    expected = model.step(drive);
+    compare(expected, observed());
+    cycle++;
+  endtask
+
+  // Sequence of phases
+  initial begin
+    model = new();
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    last_access = 0;
+    next_threshold = '0;
+    next_timer = '0;
+    drive = '0;
+    rst_n = 1'b0;
+
+    // Reset
+    for (int i = 0; i < 3; i++) run_cycle(1'b1);
+    settings(0, 0, 0, 0, 0);
+    idle(4);
+
+    // Sparse records with pops, coalescing settings changing underneath
+    $display("[%0d] sparse records", cycle);
+    threshold_choices = '{0, 1, 2, 3, 5, 8};
+    timer_choices = '{0, 1, 2, 3, 7, 20};
+    settings(6, 25, 0, 0, 20);
+    phase("sparse records with pops", 3000);
+    directed_first_error();
+
+    // Fill the log in the middle of batches and keep it full
+    threshold_choices = '{0, 2000, 2047, 2048, 2049, 3000, 4095};
+    timer_choices = '{1, 2, 40, 1000};
+    settings(70, 0, 0, 0, 5);
+    one_reason_percent = 30;
+    full_batch_percent = 20;
+    phase("log filled", 700);
+    settings(90, 45, 0, 0, 5);
+    one_reason_percent = 50;
+    full_batch_percent = 50;
+    phase("full log with pops", 2000);
+    settings(90, 0, 0, 20, 5);
+    one_reason_percent = 50;
+    phase("full log with drop counter clears", 1000);
+    pop_until_empty();
+
+    // Clears racing records in the pipeline
+    threshold_choices = '{0, 1, 4, 16, 64};
+    timer_choices = '{0, 1, 3, 9, 30};
+    settings(30, 20, 8, 8, 15);
+    phase("clears racing records", 4000);
+
+    // Coalescing alone, then with pops holding the count near the threshold
+    threshold_choices = '{0, 1, 2, 10, 100, 2048, 2049, 4095};
+    timer_choices = '{0, 1, 2, 5, 50, 400};
+    settings(3, 0, 0, 0, 25);
+    phase("coalescing with few records", 5000);
+    settings(25, 40, 1, 0, 20);
+    phase("coalescing with pops", 5000);
+
+    // Full log while the timer runs out
+    threshold_choices = '{0};
+    timer_choices = '{1, 2, 3};
+    settings(95, 30, 0, 0, 30);
+    full_batch_percent = 30;
+    phase("full log with short timers", 800);
+    pop_until_empty();
+
+    // Reset with records and entries in flight, then traffic again
+    settings(60, 20, 0, 0, 10);
+    phase("before reset", 300);
+    run_cycle(1'b1);
+    run_cycle(1'b1);
+    settings(0, 0, 0, 0, 0);
+    idle(4);
+    settings(40, 20, 5, 5, 10);
+    phase("after reset", 2000);
+
+    // Every listed case must have been reached
+    foreach (model.seen[name]) begin
+      $display("%6d  %s", model.seen[name], name);
+      check(model.seen[name] != 0, $sformatf("case not reached: %s", name));
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "violation logger test failed");
+    $finish;
+  end
+
+endmodule
