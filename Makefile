@@ -20,7 +20,7 @@ VERILATOR_SIM := verilator --binary --timing --assert -j $(JOBS) \
 	--x-assign unique --x-initial unique
 SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab unit top-run mutants synth-matcher model clean
+.PHONY: all lint test elab unit top-run mutants synth-matcher synth-merger model clean
 .PRECIOUS: $(BUILD)/unit-%/sim
 
 all: lint test elab
@@ -88,6 +88,16 @@ synth-matcher:
 		WORK_HOME=$(MATCHER_WORK) synth
 	NETLIST=$(MATCHER_WORK)/results/asap7/range_matcher/base/1_2_yosys.v \
 		LIB_FILES="$(MATCHER_LIBS)" sta -exit syn/range_matcher/sta.tcl
+
+# Response merger alone at full size, with the large RAMs on register-file macros, outside CI
+MERGER_WORK = $(abspath $(BUILD))/syn/rsp_merger
+MERGER_LIBS = $(MATCHER_LIBS) $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_*x64.lib)
+
+synth-merger:
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/rsp_merger/config.mk) \
+		WORK_HOME=$(MERGER_WORK) synth
+	NETLIST=$(MERGER_WORK)/results/asap7/rsp_merger/base/1_2_yosys.v \
+		LIB_FILES="$(MERGER_LIBS)" sta -exit syn/rsp_merger/sta.tcl
 
 # Protocol models, outside CI
 MODELS := arn_order arn_pipeline
