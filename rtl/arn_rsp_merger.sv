@@ -26,6 +26,8 @@ module arn_rsp_merger
   localparam int unsigned SlotW = $clog2(NumSlots);
   localparam int unsigned WayW = (NumOrderWays > 1) ? $clog2(NumOrderWays) : 1;
   localparam int unsigned NumQueues = 3;
+  localparam int unsigned NumSources = NumQueues + 1;
+  localparam int unsigned SuccessorSource = NumQueues;
   localparam int unsigned ResponseLaneDepth = 4;
   localparam int unsigned RoomW = $clog2(SLOTS_PER_FLIT * ResponseLaneDepth + 1);
 
@@ -80,12 +82,13 @@ module arn_rsp_merger
   logic [NumQueues-1:0][1:0] pop_count;
   logic [NumQueues-1:0][1:0] queue_valid;
   logic [NumQueues-1:0][1:0][SlotW-1:0] queue_slot;
-  logic [1:0] first_queue;
+  logic [1:0] first_source;
 
   // Pick stage
   logic [1:0] budget;
   logic [1:0] pick_valid;
   logic [1:0][SlotW-1:0] pick_slot;
+  logic [1:0] successor_picked;
   logic [1:0] forward_valid;
   logic [1:0][SlotW-1:0] forward_slot;
 
@@ -281,7 +284,7 @@ module arn_rsp_merger
     queue_push_slot[0] = request_slot;
     queue_push[1] = done_eligible;
     queue_push_slot[1] = done_eligible_slot;
-    queue_push[2] = handoff_eligible;
+    queue_push[2] = handoff_eligible & ~successor_picked;
     queue_push_slot[2] = handoff_eligible_slot;
   end
 
@@ -302,30 +305,41 @@ module arn_rsp_merger
     );
   end
 
-  // Pick up to two eligible slots, rotating the first queue
+  // Pick up to two eligible slots, rotating the first source
   always_comb begin
     logic [RoomW:0] free_entries;
     free_entries = (RoomW + 1)'(room) - (RoomW + 1)'(emit_valid[0]) - (RoomW + 1)'(emit_valid[1]);
     budget = (free_entries >= (RoomW + 1)'(2)) ? 2'd2 : 2'(free_entries);
   end
 
+  // The successor of a slot in the emission stage competes for the pick in that same cycle,
+  // so one list drains at one slot per cycle. It is queued only when it is not picked.
   always_comb begin
     logic [1:0] picked;
     pick_valid = '0;
     pick_slot = '0;
     pop_count = '0;
+    successor_picked = '0;
     picked = '0;
-    for (int step = 0; step < NumQueues; step++) begin
-      int queue;
-      queue = int'(first_queue) + step;
-      if (queue >= NumQueues) begin
-        queue = queue - NumQueues;
+    for (int step = 0; step < NumSources; step++) begin
+      int source;
+      source = int'(first_source) + step;
+      if (source >= NumSources) begin
+        source = source - NumSources;
       end
       for (int entry = 0; entry < 2; entry++) begin
-        if (picked < budget && queue_valid[queue][entry] && pop_count[queue] == 2'(entry)) begin
+        if (source == SuccessorSource) begin
+          if (picked < budget && handoff_eligible[entry]) begin
+            pick_valid[picked[0]] = 1'b1;
+            pick_slot[picked[0]] = handoff_eligible_slot[entry];
+            successor_picked[entry] = 1'b1;
+            picked = picked + 1'b1;
+          end
+        end else if (picked < budget && queue_valid[source][entry]
+            && pop_count[source] == 2'(entry)) begin
           pick_valid[picked[0]] = 1'b1;
-          pick_slot[picked[0]] = queue_slot[queue][entry];
-          pop_count[queue] = pop_count[queue] + 1'b1;
+          pick_slot[picked[0]] = queue_slot[source][entry];
+          pop_count[source] = pop_count[source] + 1'b1;
           picked = picked + 1'b1;
         end
       end
@@ -334,9 +348,9 @@ module arn_rsp_merger
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      first_queue <= '0;
+      first_source <= '0;
     end else begin
-      first_queue <= (first_queue == 2'(NumQueues - 1)) ? '0 : first_queue + 1'b1;
+      first_source <= first_source + 1'b1;
     end
   end
 

@@ -833,6 +833,67 @@ module rsp_merger_env
     end_test("faults on idle keys of a full set");
   endtask
 
+  // Fault without data flits, so that its response takes one header slot only
+  function automatic alloc_item make_header_fault(order_key key);
+    alloc_item item;
+    item = make_fault(key, 1'b1);
+    item.opcode = OP_WRITE;
+    item.status = ST_FAULT;
+    item.reason = RSN_PERMISSION;
+    item.dcount = '0;
+    return item;
+  endfunction
+
+  // One key with its responses ready drains at one response per cycle
+  task automatic test_single_key_drain();
+    int wanted = 24;
+    begin_test("single key drains at one per cycle");
+    for (int round = 0; round < 3; round++) begin
+      order_key key;
+      alloc_item head;
+      alloc_item followers[$];
+      longint span;
+      int count;
+
+      // Hold the head on a slow tag and queue ready responses behind it
+      count = (wanted < NumTags - 1) ? wanted : NumTags - 1;
+      if (count > NumFaultSlots) begin
+        count = NumFaultSlots;
+      end
+      key = order_key::any();
+      head = make_tag(key, 1'b1, -1, 1'b0, 2);
+      send_queue.push_back(head);
+      followers.delete();
+      for (int index = 0; index < count; index++) begin
+        if (round == 0 || (round == 2 && index % 2 == 0)) begin
+          followers.push_back(make_tag(key, 1'b1, cycle + 2, 1'b0, (round == 0) ? 2 : 3));
+        end else begin
+          followers.push_back(make_header_fault(key));
+        end
+        send_queue.push_back(followers[$]);
+      end
+      wait_sent(followers[count-1]);
+      wait_cycles(40);
+      if (head.answered) begin
+        error("slow head answered before its done");
+      end
+
+      // Release the head and time the followers at the link
+      head.done_due = cycle;
+      drain();
+      span = followers[count-1].header_cycle - followers[0].header_cycle;
+      $display("[%s]   round %0d, %0d responses on one key left over %0d cycles", Name, round,
+               count, span + 1);
+      if (span > longint'(count)) begin
+        error($sformatf("%0d ready responses of one key took %0d cycles", count, span + 1));
+      end
+      for (int index = 1; index < count; index++) begin
+        check_before(followers[index-1], followers[index], "single key order");
+      end
+    end
+    end_test("single key drains at one per cycle");
+  endtask
+
   // Random traffic
   task automatic test_random();
     order_key crowded[$];
@@ -926,6 +987,7 @@ module rsp_merger_env
     test_set_full();
     test_fault_latency();
     test_full_set_fault();
+    test_single_key_drain();
     test_random();
     finished = 1'b1;
   end
