@@ -9,9 +9,9 @@ RTL_LIST := rtl/arn_firewall.f
 CHECKER_LIST := rtl/arn_checkers.f
 LINT_WAIVERS := rtl/lint_waivers.vlt
 SMALL_PARAMS := -GNumRegions=8 -GNumTags=8 -GNumFaultSlots=8 -GNumReadLines=8 \
-	-GNumOrderSets=2 -GNumOrderWays=2 -GRxDepth=4 -GWdbDepth=4 -GDqDepth=8
+	-GNumOrderSets=2 -GNumOrderWays=2 -GNumOrderOverflow=2 -GRxDepth=4 -GWdbDepth=4 -GDqDepth=8
 SLANG_SMALL := -G NumRegions=8 -G NumTags=8 -G NumFaultSlots=8 -G NumReadLines=8 \
-	-G NumOrderSets=2 -G NumOrderWays=2 -G RxDepth=4 -G WdbDepth=4 -G DqDepth=8
+	-G NumOrderSets=2 -G NumOrderWays=2 -G NumOrderOverflow=2 -G RxDepth=4 -G WdbDepth=4 -G DqDepth=8
 
 UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 

@@ -9,6 +9,7 @@ module arn_firewall
     parameter int unsigned NumReadLines = NUM_READ_LINES,
     parameter int unsigned NumOrderSets = NUM_ORDER_SETS,
     parameter int unsigned NumOrderWays = NUM_ORDER_WAYS,
+    parameter int unsigned NumOrderOverflow = NUM_ORDER_OVERFLOW,
     parameter int unsigned RxDepth = RX_DEPTH,
     parameter int unsigned WdbDepth = WDB_DEPTH,
     parameter int unsigned DqDepth = DQ_DEPTH,
@@ -228,6 +229,7 @@ module arn_firewall
         .NumReadLines(NumReadLines),
         .NumOrderSets(NumOrderSets),
         .NumOrderWays(NumOrderWays),
+        .NumOrderOverflow(NumOrderOverflow),
         .RxDepth(RxDepth),
         .WdbDepth(WdbDepth),
         .DqDepth(DqDepth)

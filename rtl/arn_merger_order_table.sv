@@ -5,9 +5,13 @@ module arn_merger_order_table
 #(
     parameter int unsigned NumOrderSets = NUM_ORDER_SETS,
     parameter int unsigned NumOrderWays = NUM_ORDER_WAYS,
+    parameter int unsigned NumOrderOverflow = NUM_ORDER_OVERFLOW,
     parameter int unsigned SlotW = 11,
     localparam int unsigned SetW = (NumOrderSets > 1) ? $clog2(NumOrderSets) : 1,
-    localparam int unsigned WayW = (NumOrderWays > 1) ? $clog2(NumOrderWays) : 1
+    localparam int unsigned WayW = (NumOrderWays > 1) ? $clog2(NumOrderWays) : 1,
+    localparam int unsigned OverflowW = (NumOrderOverflow > 1) ? $clog2(NumOrderOverflow) : 1,
+    localparam int unsigned IndexW = (WayW > OverflowW) ? WayW : OverflowW,
+    localparam int unsigned EntryW = IndexW + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +26,7 @@ module arn_merger_order_table
     output logic [1:0] alloc_taken,
     output logic [1:0] alloc_head,
     output logic [1:0] alloc_bypass,
-    output logic [1:0][WayW-1:0] alloc_way,
+    output logic [1:0][EntryW-1:0] alloc_entry,
     output logic [1:0] link_valid,
     output logic [1:0][SlotW-1:0] link_slot,
 
@@ -31,7 +35,7 @@ module arn_merger_order_table
     input logic [1:0][SlotW-1:0] tail_slot,
     input logic [1:0][SRC_W-1:0] tail_source,
     input logic [1:0][STREAM_W-1:0] tail_stream,
-    input logic [1:0][WayW-1:0] tail_way,
+    input logic [1:0][EntryW-1:0] tail_entry,
 
     // Emitted faults that were taken without a list, keyed like the tails
     input logic [1:0] release_valid
@@ -40,24 +44,35 @@ module arn_merger_order_table
   localparam int unsigned KeyW = SRC_W + STREAM_W;
   localparam int unsigned FoldW = 8;
 
+  // Set ways
   logic [NumOrderSets-1:0][NumOrderWays-1:0] way_valid;
   logic [NumOrderSets-1:0] bypass_pending;
   logic [KeyW-1:0] way_key[NumOrderSets][NumOrderWays];
   logic [SlotW-1:0] way_tail[NumOrderSets][NumOrderWays];
+
+  // Overflow entries, searched beside the set
+  logic [NumOrderOverflow-1:0] overflow_valid;
+  logic [NumOrderOverflow-1:0][KeyW-1:0] overflow_key;
+  logic [NumOrderOverflow-1:0][SlotW-1:0] overflow_tail;
 
   logic [1:0][KeyW-1:0] key;
   logic [1:0][SetW-1:0] set;
   logic [1:0][SetW-1:0] tail_set;
   logic [1:0][NumOrderWays-1:0] match;
   logic [1:0][NumOrderWays-1:0] vacant;
+  logic [1:0][NumOrderOverflow-1:0] overflow_match;
+  logic [NumOrderOverflow-1:0] overflow_free;
+  logic [OverflowW-1:0] overflow_low;
+  logic [OverflowW-1:0] overflow_high;
+  logic [1:0] set_hit;
   logic [1:0] hit;
   logic [1:0] blocked;
   logic [1:0] listed;
-  logic [1:0][WayW-1:0] hit_way;
+  logic [1:0] opened;
+  logic [1:0][EntryW-1:0] hit_entry;
   logic [1:0][SlotW-1:0] hit_tail;
   logic [1:0] tail_leaving;
   logic [1:0] found;
-  logic opens;
   logic chain;
   logic [1:0] keep_list;
 
@@ -81,21 +96,66 @@ module arn_merger_order_table
     return way;
   endfunction
 
-  // Look up both keys
+  function automatic logic [OverflowW-1:0] first_overflow(logic [NumOrderOverflow-1:0] entries);
+    logic [OverflowW-1:0] entry;
+    entry = '0;
+    for (int index = NumOrderOverflow - 1; index >= 0; index--) begin
+      if (entries[index]) begin
+        entry = OverflowW'(index);
+      end
+    end
+    return entry;
+  endfunction
+
+  function automatic logic [OverflowW-1:0] last_overflow(logic [NumOrderOverflow-1:0] entries);
+    logic [OverflowW-1:0] entry;
+    entry = '0;
+    for (int index = 0; index < NumOrderOverflow; index++) begin
+      if (entries[index]) begin
+        entry = OverflowW'(index);
+      end
+    end
+    return entry;
+  endfunction
+
+  function automatic logic [EntryW-1:0] way_entry(logic [WayW-1:0] way);
+    return {1'b0, IndexW'(way)};
+  endfunction
+
+  function automatic logic [EntryW-1:0] overflow_entry(logic [OverflowW-1:0] index);
+    return {1'b1, IndexW'(index)};
+  endfunction
+
+  // Look up both keys in their set and in the overflow table
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
+      logic [WayW-1:0] way;
+      logic [OverflowW-1:0] index;
       key[lane] = {alloc_source[lane], alloc_stream[lane]};
       set[lane] = set_of(alloc_source[lane], alloc_stream[lane]);
       vacant[lane] = ~way_valid[set[lane]];
-      for (int way = 0; way < NumOrderWays; way++) begin
-        match[lane][way] = way_valid[set[lane]][way] && (way_key[set[lane]][way] == key[lane]);
+      for (int way_index = 0; way_index < NumOrderWays; way_index++) begin
+        match[lane][way_index] = way_valid[set[lane]][way_index]
+            && (way_key[set[lane]][way_index] == key[lane]);
       end
-      hit[lane] = |match[lane];
+      for (int entry = 0; entry < NumOrderOverflow; entry++) begin
+        overflow_match[lane][entry] = overflow_valid[entry] && (overflow_key[entry] == key[lane]);
+      end
+      set_hit[lane] = |match[lane];
+      hit[lane] = set_hit[lane] || (|overflow_match[lane]);
       blocked[lane] = bypass_pending[set[lane]];
-      hit_way[lane] = first_way(match[lane]);
-      hit_tail[lane] = way_tail[set[lane]][hit_way[lane]];
+      way = first_way(match[lane]);
+      index = first_overflow(overflow_match[lane]);
+      hit_entry[lane] = set_hit[lane] ? way_entry(way) : overflow_entry(index);
+      hit_tail[lane] = set_hit[lane] ? way_tail[set[lane]][way] : overflow_tail[index];
     end
   end
+
+  // Lane 0 opens at the lowest free overflow entry and lane 1 at the highest, so neither
+  // waits for the other's choice. They differ whenever two entries are free.
+  assign overflow_free = ~overflow_valid;
+  assign overflow_low = first_overflow(overflow_free);
+  assign overflow_high = last_overflow(overflow_free);
 
   // Forward a tail that is emitted in this cycle
   always_comb begin
@@ -114,52 +174,62 @@ module arn_merger_order_table
 
   always_comb begin
     logic [NumOrderWays-1:0] vacant_second;
+    logic overflow_room;
+    logic overflow_room_second;
     logic blocked_second;
+    logic opens_in_set;
+    logic opens_in_overflow;
 
-    found[0] = hit[0] || (!blocked[0] && (vacant[0] != '0));
-    opens = !hit[0];
-    alloc_way[0] = hit[0] ? hit_way[0] : first_way(vacant[0]);
+    overflow_room = overflow_free != '0;
+    found[0] = hit[0] || (!blocked[0] && ((vacant[0] != '0) || overflow_room));
+    alloc_entry[0] = hit[0] ? hit_entry[0] :
+        (vacant[0] != '0) ? way_entry(first_way(vacant[0])) : overflow_entry(overflow_low);
     alloc_head[0] = !hit[0] || tail_leaving[0];
     link_valid[0] = hit[0] && !tail_leaving[0];
     link_slot[0] = hit_tail[0];
 
-    // Take a fault on an idle key of a full set without a list
+    // Take a fault on an idle key of a full set without a list once the overflow is full too
     alloc_bypass[0] = alloc_valid[0] && alloc_ordered[0] && alloc_fault[0] && !hit[0]
-        && !blocked[0] && (vacant[0] == '0);
+        && !blocked[0] && (vacant[0] == '0) && !overflow_room;
 
     // Resolve lane 1, chained behind lane 0 on an equal key
+    opens_in_set = alloc_valid[0] && alloc_ordered[0] && !hit[0] && (vacant[0] != '0);
+    opens_in_overflow = alloc_valid[0] && alloc_ordered[0] && !hit[0] && (vacant[0] == '0);
     vacant_second = vacant[1];
-    blocked_second = blocked[1];
-    if (alloc_valid[0] && alloc_ordered[0] && opens && (set[0] == set[1])) begin
-      vacant_second[alloc_way[0]] = 1'b0;
+    if (opens_in_set && (set[0] == set[1])) begin
+      vacant_second[alloc_entry[0][WayW-1:0]] = 1'b0;
     end
+    overflow_room_second = overflow_room && !(opens_in_overflow && (overflow_low == overflow_high));
+    blocked_second = blocked[1];
     if (alloc_bypass[0] && (set[0] == set[1])) begin
       blocked_second = 1'b1;
     end
     alloc_bypass[1] = 1'b0;
     if (chain) begin
       found[1] = found[0];
-      alloc_way[1] = alloc_way[0];
+      alloc_entry[1] = alloc_entry[0];
       alloc_head[1] = 1'b0;
       link_valid[1] = 1'b1;
       link_slot[1] = alloc_slot[0];
     end else begin
-      found[1] = hit[1] || (!blocked_second && (vacant_second != '0));
+      found[1] = hit[1] || (!blocked_second && ((vacant_second != '0) || overflow_room_second));
       alloc_bypass[1] = alloc_valid[1] && alloc_ordered[1] && alloc_fault[1] && !hit[1]
-          && !blocked_second && (vacant_second == '0);
-      alloc_way[1] = hit[1] ? hit_way[1] : first_way(vacant_second);
+          && !blocked_second && (vacant_second == '0) && !overflow_room_second;
+      alloc_entry[1] = hit[1] ? hit_entry[1] : (vacant_second != '0) ?
+          way_entry(first_way(vacant_second)) : overflow_entry(overflow_high);
       alloc_head[1] = !hit[1] || tail_leaving[1];
       link_valid[1] = hit[1] && !tail_leaving[1];
       link_slot[1] = hit_tail[1];
     end
 
-    // Take allocations in order until one finds no way
+    // Take allocations in order until one finds no entry
     alloc_taken[0] = alloc_valid[0] && (!alloc_ordered[0] || found[0] || alloc_bypass[0]);
     alloc_taken[1] = alloc_valid[1] && (!alloc_valid[0] || alloc_taken[0])
         && (!alloc_ordered[1] || found[1] || alloc_bypass[1]);
     alloc_bypass[1] = alloc_bypass[1] && alloc_taken[1];
     for (int lane = 0; lane < 2; lane++) begin
       listed[lane] = alloc_taken[lane] && alloc_ordered[lane] && !alloc_bypass[lane];
+      opened[lane] = listed[lane] && !hit[lane] && !(lane == 1 && chain);
       if (!listed[lane]) begin
         alloc_head[lane] = alloc_taken[lane];
         link_valid[lane] = 1'b0;
@@ -180,7 +250,7 @@ module arn_merger_order_table
     end
   end
 
-  // Update ways
+  // Update entries
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       tail_set[port] = set_of(tail_source[port], tail_stream[port]);
@@ -190,15 +260,24 @@ module arn_merger_order_table
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       way_valid <= '0;
+      overflow_valid <= '0;
     end else begin
       for (int port = 0; port < 2; port++) begin
         if (tail_valid[port] && !keep_list[port]) begin
-          way_valid[tail_set[port]][tail_way[port]] <= 1'b0;
+          if (tail_entry[port][IndexW]) begin
+            overflow_valid[OverflowW'(tail_entry[port][IndexW-1:0])] <= 1'b0;
+          end else begin
+            way_valid[tail_set[port]][WayW'(tail_entry[port][IndexW-1:0])] <= 1'b0;
+          end
         end
       end
       for (int lane = 0; lane < 2; lane++) begin
-        if (listed[lane]) begin
-          way_valid[set[lane]][alloc_way[lane]] <= 1'b1;
+        if (opened[lane]) begin
+          if (alloc_entry[lane][IndexW]) begin
+            overflow_valid[OverflowW'(alloc_entry[lane][IndexW-1:0])] <= 1'b1;
+          end else begin
+            way_valid[set[lane]][WayW'(alloc_entry[lane][IndexW-1:0])] <= 1'b1;
+          end
         end
       end
     end
@@ -226,8 +305,13 @@ module arn_merger_order_table
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       if (listed[lane]) begin
-        way_key[set[lane]][alloc_way[lane]]  <= key[lane];
-        way_tail[set[lane]][alloc_way[lane]] <= alloc_slot[lane];
+        if (alloc_entry[lane][IndexW]) begin
+          overflow_key[OverflowW'(alloc_entry[lane][IndexW-1:0])]  <= key[lane];
+          overflow_tail[OverflowW'(alloc_entry[lane][IndexW-1:0])] <= alloc_slot[lane];
+        end else begin
+          way_key[set[lane]][WayW'(alloc_entry[lane][IndexW-1:0])]  <= key[lane];
+          way_tail[set[lane]][WayW'(alloc_entry[lane][IndexW-1:0])] <= alloc_slot[lane];
+        end
       end
     end
   end

@@ -10,6 +10,7 @@ package arn_pkg;
   localparam int unsigned NUM_READ_LINES = 1024;
   localparam int unsigned NUM_ORDER_SETS = 256;
   localparam int unsigned NUM_ORDER_WAYS = 8;
+  localparam int unsigned NUM_ORDER_OVERFLOW = 32;
   localparam int unsigned RX_DEPTH = 64;
   localparam int unsigned WDB_DEPTH = 64;
   localparam int unsigned DQ_DEPTH = 16;

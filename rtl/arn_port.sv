@@ -10,6 +10,7 @@ module arn_port
     parameter int unsigned NumReadLines = NUM_READ_LINES,
     parameter int unsigned NumOrderSets = NUM_ORDER_SETS,
     parameter int unsigned NumOrderWays = NUM_ORDER_WAYS,
+    parameter int unsigned NumOrderOverflow = NUM_ORDER_OVERFLOW,
     parameter int unsigned RxDepth = RX_DEPTH,
     parameter int unsigned WdbDepth = WDB_DEPTH,
     parameter int unsigned DqDepth = DQ_DEPTH,
@@ -125,7 +126,8 @@ module arn_port
       .NumFaultSlots(NumFaultSlots),
       .NumReadLines(NumReadLines),
       .NumOrderSets(NumOrderSets),
-      .NumOrderWays(NumOrderWays)
+      .NumOrderWays(NumOrderWays),
+      .NumOrderOverflow(NumOrderOverflow)
   ) rsp_merger (
       .clk(clk),
       .rst_n(rst_n),

@@ -8,6 +8,7 @@ module arn_rsp_merger
     parameter int unsigned NumReadLines = NUM_READ_LINES,
     parameter int unsigned NumOrderSets = NUM_ORDER_SETS,
     parameter int unsigned NumOrderWays = NUM_ORDER_WAYS,
+    parameter int unsigned NumOrderOverflow = NUM_ORDER_OVERFLOW,
     localparam int unsigned TagW = $clog2(NumTags),
     localparam int unsigned FaultW = $clog2(NumFaultSlots),
     localparam int unsigned LineIdxW = $clog2(NumReadLines)
@@ -25,6 +26,8 @@ module arn_rsp_merger
   localparam int unsigned NumSlots = NumTags + NumFaultSlots;
   localparam int unsigned SlotW = $clog2(NumSlots);
   localparam int unsigned WayW = (NumOrderWays > 1) ? $clog2(NumOrderWays) : 1;
+  localparam int unsigned OverflowW = (NumOrderOverflow > 1) ? $clog2(NumOrderOverflow) : 1;
+  localparam int unsigned EntryW = ((WayW > OverflowW) ? WayW : OverflowW) + 1;
   localparam int unsigned NumQueues = 3;
   localparam int unsigned NumSources = NumQueues + 1;
   localparam int unsigned SuccessorSource = NumQueues;
@@ -49,7 +52,7 @@ module arn_rsp_merger
   typedef struct packed {
     logic ordered;
     logic bypass;
-    logic [WayW-1:0] way;
+    logic [EntryW-1:0] entry;
     logic [SRC_W-1:0] source;
     logic [STREAM_W-1:0] stream;
     logic [RTAG_W-1:0] rtag;
@@ -71,7 +74,7 @@ module arn_rsp_merger
   logic [1:0] taken;
   logic [1:0] list_head;
   logic [1:0] list_bypass;
-  logic [1:0][WayW-1:0] list_way;
+  logic [1:0][EntryW-1:0] list_entry;
   logic [1:0] link_valid;
   logic [1:0][SlotW-1:0] link_slot;
   logic [1:0] remaining;
@@ -168,6 +171,7 @@ module arn_rsp_merger
   arn_merger_order_table #(
       .NumOrderSets(NumOrderSets),
       .NumOrderWays(NumOrderWays),
+      .NumOrderOverflow(NumOrderOverflow),
       .SlotW(SlotW)
   ) order_table (
       .clk(clk),
@@ -181,14 +185,14 @@ module arn_rsp_merger
       .alloc_taken(taken),
       .alloc_head(list_head),
       .alloc_bypass(list_bypass),
-      .alloc_way(list_way),
+      .alloc_entry(list_entry),
       .link_valid(link_valid),
       .link_slot(link_slot),
       .tail_valid(tail_valid),
       .tail_slot(emit_slot),
       .tail_source({emit_context[1].source, emit_context[0].source}),
       .tail_stream({emit_context[1].stream, emit_context[0].stream}),
-      .tail_way({emit_context[1].way, emit_context[0].way}),
+      .tail_entry({emit_context[1].entry, emit_context[0].entry}),
       .release_valid(release_valid)
   );
 
@@ -200,7 +204,7 @@ module arn_rsp_merger
       context_write[lane] = '{
           ordered: request[lane].ordered && !list_bypass[lane],
           bypass: list_bypass[lane],
-          way: list_way[lane],
+          entry: list_entry[lane],
           source: request[lane].source,
           stream: request[lane].stream,
           rtag: request[lane].rtag,

@@ -10,6 +10,7 @@ module rsp_merger_env
     parameter int unsigned NumReadLines = NUM_READ_LINES,
     parameter int unsigned NumOrderSets = NUM_ORDER_SETS,
     parameter int unsigned NumOrderWays = NUM_ORDER_WAYS,
+    parameter int unsigned NumOrderOverflow = NUM_ORDER_OVERFLOW,
     parameter int unsigned RandomCount = 4000
 ) (
     input  logic clk,
@@ -25,6 +26,7 @@ module rsp_merger_env
   localparam int LatencyBudget = 4;
   localparam int RetireBound = 12;
   localparam int HangLimit = 20000;
+  localparam int Capacity = NumOrderWays + NumOrderOverflow;
 
   logic rst_n;
 
@@ -50,7 +52,8 @@ module rsp_merger_env
       .NumFaultSlots(NumFaultSlots),
       .NumReadLines(NumReadLines),
       .NumOrderSets(NumOrderSets),
-      .NumOrderWays(NumOrderWays)
+      .NumOrderWays(NumOrderWays),
+      .NumOrderOverflow(NumOrderOverflow)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -117,6 +120,10 @@ module rsp_merger_env
     item.ordered = ordered;
     item.source = key.source;
     item.stream = key.stream;
+    // Skip requester tags still outstanding, because the model matches responses by rtag
+    while (model.by_rtag.exists(next_rtag)) begin
+      next_rtag = (next_rtag + 1) % (1 << RTAG_W);
+    end
     item.rtag = RTAG_W'(next_rtag);
     next_rtag = (next_rtag + 1) % (1 << RTAG_W);
     item.epoch = EPOCH_W'($urandom_range(3, 0));
@@ -650,7 +657,7 @@ module rsp_merger_env
     end_test("append while the tail leaves");
   endtask
 
-  // Every way of a set in use, one more key stalls until a way frees
+  // Every way of a set and every overflow entry in use, one more key stalls until one frees
   task automatic test_set_full();
     int set;
     alloc_item blockers[$];
@@ -660,12 +667,12 @@ module rsp_merger_env
     order_key keys[$];
     begin_test("set full stall and release");
     set = $urandom_range(NumOrderSets - 1, 0);
-    keys_in_set(set, NumOrderWays + 1, keys);
-    for (int way = 0; way < NumOrderWays; way++) begin
-      blockers.push_back(make_tag(keys[way], 1'b1, -1, 1'b0));
-      send_queue.push_back(blockers[way]);
+    keys_in_set(set, Capacity + 1, keys);
+    for (int entry = 0; entry < Capacity; entry++) begin
+      blockers.push_back(make_tag(keys[entry], 1'b1, -1, 1'b0));
+      send_queue.push_back(blockers[entry]);
     end
-    stalled = make_tag(keys[NumOrderWays], 1'b1, 0, 1'b0);
+    stalled = make_tag(keys[Capacity], 1'b1, 0, 1'b0);
     key = order_key::in_set((set + 1) % NumOrderSets, NumOrderSets);
     behind = make_fault(key, 1'b1);
     send_queue.push_back(stalled);
@@ -676,10 +683,10 @@ module rsp_merger_env
       error("allocation passed a full set");
     end
     require_seen(seen_not_ready, "ready low on a full set");
-    blockers[0].done_due = cycle;
+    blockers[Capacity-1].done_due = cycle;
     wait_cycles(40);
     if (!stalled.answered || !behind.answered) begin
-      error("stalled allocation not released after a way freed");
+      error("stalled allocation not released after an overflow entry freed");
     end
     if (!alloc.ready) begin
       error("ready still low after release");
@@ -746,7 +753,7 @@ module rsp_merger_env
 
   // Faults on idle keys of a set whose ways all wait on slow tags
   task automatic test_full_set_fault();
-    begin_test("faults on idle keys of a full set");
+    begin_test("faults on idle keys of a full set and a full overflow table");
     for (int round = 0; round < 3; round++) begin
       int set;
       order_key keys[$];
@@ -755,23 +762,23 @@ module rsp_merger_env
       alloc_item second;
       alloc_item follower;
 
-      // Fill every way of the set with a tag that never completes
+      // Fill every way of the set and the overflow table with tags that never complete
       set = $urandom_range(NumOrderSets - 1, 0);
-      keys_in_set(set, NumOrderWays + 2, keys);
+      keys_in_set(set, Capacity + 2, keys);
       blockers.delete();
-      for (int way = 0; way < NumOrderWays; way++) begin
-        blockers.push_back(make_tag(keys[way], 1'b1, -1, 1'b0));
-        send_queue.push_back(blockers[way]);
+      for (int entry = 0; entry < Capacity; entry++) begin
+        blockers.push_back(make_tag(keys[entry], 1'b1, -1, 1'b0));
+        send_queue.push_back(blockers[entry]);
       end
-      wait_sent(blockers[NumOrderWays-1]);
+      wait_sent(blockers[Capacity-1]);
       wait_cycles(8);
       $display("[%s]   round %0d, set %0d full", Name, round, set);
 
       // Send two faults on idle keys and a follower on the first key
-      first = make_fault(keys[NumOrderWays], 1'b1);
-      second = make_fault(keys[NumOrderWays+1], 1'b1);
-      follower = (round == 1) ? make_tag(keys[NumOrderWays], 1'b1, 0, 1'b0) :
-          make_fault(keys[NumOrderWays], 1'b1);
+      first = make_fault(keys[Capacity], 1'b1);
+      second = make_fault(keys[Capacity+1], 1'b1);
+      follower = (round == 1) ? make_tag(keys[Capacity], 1'b1, 0, 1'b0) :
+          make_fault(keys[Capacity], 1'b1);
       unique case (round)
         0: begin
           send_queue.push_back(first);
@@ -830,7 +837,7 @@ module rsp_merger_env
       end
     end
     require_seen(seen_bypass, "fault taken without a list");
-    end_test("faults on idle keys of a full set");
+    end_test("faults on idle keys of a full set and a full overflow table");
   endtask
 
   // Fault without data flits, so that its response takes one header slot only
@@ -843,6 +850,75 @@ module rsp_merger_env
     item.dcount = '0;
     return item;
   endfunction
+
+  // Keys past a full set go to the overflow table without a stall, and faults on them are
+  // answered at once
+  task automatic test_overflow();
+    begin_test("overflow use and release");
+    for (int round = 0; round < 3; round++) begin
+      int set;
+      int spill;
+      int faults;
+      order_key keys[$];
+      alloc_item blockers[$];
+      alloc_item quick[$];
+      alloc_item followers[$];
+
+      // Fill the set, then all but the last few overflow entries, with slow tags
+      faults = (NumOrderOverflow < 3) ? NumOrderOverflow : 3;
+      spill = NumOrderOverflow - faults;
+      set = $urandom_range(NumOrderSets - 1, 0);
+      keys_in_set(set, Capacity, keys);
+      blockers.delete();
+      for (int entry = 0; entry < NumOrderWays + spill; entry++) begin
+        blockers.push_back(make_tag(keys[entry], 1'b1, -1, 1'b0));
+        send_queue.push_back(blockers[$]);
+      end
+      wait_sent(blockers[$]);
+      wait_cycles(8);
+
+      // Send faults on the remaining keys back to back, each with a slow tag behind it
+      quick.delete();
+      followers.delete();
+      for (int index = 0; index < faults; index++) begin
+        quick.push_back(make_header_fault(keys[NumOrderWays+spill+index]));
+        quick[$].pair_next = (index % 2 == 0) && (index + 1 < faults);
+        send_queue.push_back(quick[$]);
+      end
+      for (int index = 0; index < faults; index++) begin
+        followers.push_back(make_tag(keys[NumOrderWays+spill+index], 1'b1, -1, 1'b0, 2));
+        send_queue.push_back(followers[$]);
+      end
+      wait_sent(followers[$]);
+      wait_cycles(12);
+      $display("[%s]   round %0d, set %0d with %0d keys", Name, round, set, Capacity);
+      foreach (quick[index]) begin
+        check_latency(quick[index]);
+      end
+      if (seen_hold != 0 || seen_bypass != 0) begin
+        error("set conflict stalled intake or took a fault without a list");
+      end
+      if (dut.order_table.overflow_valid != '1) begin
+        error("overflow table not full after the spilled keys");
+      end
+
+      // Release everything and check that every entry frees
+      foreach (blockers[index]) begin
+        blockers[index].done_due = cycle + $urandom_range(20, 0);
+      end
+      foreach (followers[index]) begin
+        followers[index].done_due = cycle + $urandom_range(20, 0);
+      end
+      drain();
+      foreach (quick[index]) begin
+        check_before(quick[index], followers[index], "overflow key order");
+      end
+      if (dut.order_table.overflow_valid != '0 || dut.order_table.way_valid[set] != '0) begin
+        error("order-list entries still held after the drain");
+      end
+    end
+    end_test("overflow use and release");
+  endtask
 
   // One key with its responses ready drains at one response per cycle
   task automatic test_single_key_drain();
@@ -903,7 +979,7 @@ module rsp_merger_env
     int reported;
     begin_test("random traffic");
     crowded_set = $urandom_range(NumOrderSets - 1, 0);
-    for (int index = 0; index < 12; index++) begin
+    for (int index = 0; index < Capacity + 4; index++) begin
       crowded.push_back(order_key::in_set(crowded_set, NumOrderSets));
     end
     for (int index = 0; index < 24; index++) begin
@@ -982,11 +1058,13 @@ module rsp_merger_env
     wait (start);
     $display("[%s] %0d tags, %0d fault slots, %0d lines, %0d sets x %0d ways", Name, NumTags,
              NumFaultSlots, NumReadLines, NumOrderSets, NumOrderWays);
+    $display("[%s] %0d overflow entries", Name, NumOrderOverflow);
     test_chain();
     test_tail_forward();
     test_set_full();
     test_fault_latency();
     test_full_set_fault();
+    test_overflow();
     test_single_key_drain();
     test_random();
     finished = 1'b1;

@@ -37,6 +37,7 @@ module tb_rsp_merger;
       .NumReadLines(8),
       .NumOrderSets(2),
       .NumOrderWays(2),
+      .NumOrderOverflow(2),
       .RandomCount(10000)
   ) small_size (
       .clk(clk),
