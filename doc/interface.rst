@@ -72,6 +72,9 @@ at small values.
    * - ``NumOrderWays``
      - 8
      - Ways per set, the number of keys one set can hold at once
+   * - ``NumOrderOverflow``
+     - 32
+     - Overflow entries of the per-port order-list table, shared by all sets
    * - ``RxDepth``
      - 64
      - Receive buffer entries per port, and the link credits
@@ -901,30 +904,40 @@ Order-list table
 ----------------
 
 Each port tracks its active keys in an order-list table of ``NumOrderSets``
-(256) sets of ``NumOrderWays`` (8) ways. The set of a key is
+(256) sets of ``NumOrderWays`` (8) ways, and a fully associative overflow table
+of ``NumOrderOverflow`` (32) entries shared by all sets. The set of a key is
 
 ::
 
    set = (source[7:0] ^ (source[11:8] << 4) ^ (stream << 2)) mod NumOrderSets
 
 which at 256 sets is ``source[7:0] ^ {source[11:8], 4'b0} ^ {stream, 2'b0}``.
-A way holds one exact key. It is taken when an ordered request of a key with
-no request outstanding is decided, and freed when the last outstanding
-response of that key leaves the port. Unordered requests take no way.
+A way or an overflow entry holds one exact key. Every lookup searches the
+key's set and the whole overflow table in the same cycle. An ordered request of
+a key with no request outstanding takes a free way of its set, or a free
+overflow entry when every way of the set holds another key. The entry is freed
+when the last outstanding response of that key leaves the port. Unordered
+requests take no entry.
 
-A set is full when all of its ways hold keys other than the request's own.
-A denied or malformed ordered request that finds its set full is answered
-without a list, at once, and the set is marked until that response leaves.
-While the mark is set, every later request of that set that finds no way of
-its own key waits, so a later request of the same key can never pass the
-fault. It waits for the fault's response, never for the fabric. Faults that
-queue this way in one set leave about three cycles apart.
+A set conflict has no effect while the overflow table has a free entry. This
+holds whenever fewer than ``NumOrderWays + NumOrderOverflow`` (40) ordered keys
+are live on the port, however they fold. Keys spread by the fold stay far from
+the bound: with 1,024 live keys placed at random, the overflow table holds
+about nine of them on average.
 
-A permitted ordered request that finds its set full stops the port from
-taking decided requests, in order, until a way of that set is freed. Later
-requests of every key on that port wait behind it, and the receive buffer then
-backpressures the link. This needs nine distinct keys with ordered requests
-outstanding in one set. Nothing is lost or reordered by the stall.
+The table is full for a request when its set and the overflow table hold only
+other keys. A denied or malformed ordered request that finds the table full is
+answered without a list, at once, and its set is marked until that response
+leaves. While the mark is set, every later request of that set that finds no
+entry of its own key waits, so a later request of the same key can never pass
+the fault. It waits for the fault's response, never for the fabric. Faults
+that queue this way in one set leave about three cycles apart.
+
+A permitted ordered request that finds the table full stops the port from
+taking decided requests, in order, until a way of its set or an overflow entry
+is freed. Later requests of every key on that port wait behind it, and the
+receive buffer then backpressures the link. Nothing is lost or reordered by the
+stall.
 
 AXI5 manager
 ============
@@ -1587,8 +1600,13 @@ Empty slots are skipped, so the cycles above apply to the first pair of
 headers of a flit, counting only slots that are not NOP. The second pair
 follows one cycle behind. AR or AW is valid at cycle 8 for the first two
 headers and at cycle 9 for the third and fourth, so a lone request is at
-cycle 8 in any slot. A fault with nothing earlier pending on its key is eligible at cycle 7 and
-its response header flit is valid by cycle 10.
+cycle 8 in any slot. A fault with nothing earlier pending on its key is
+eligible at cycle 7 and its response header flit is valid by cycle 10.
+
+The responses of one key leave in order, and a key whose next responses are
+complete drains at one response per cycle. The merger picks the successor of a
+response in the cycle that response is emitted, so a single stream of 64-byte
+writes is not limited by its ordering.
 
 Flow control and freedom from deadlock
 ======================================
@@ -1613,20 +1631,22 @@ answers, for these reasons:
   full, the data of older writes drains on W and frees it, and the data of
   the newest write then enters.
 
-Tags, read lines, fault slots and order-list ways are taken in decision order
-and freed when responses leave. No request holds a resource that an older
-request of its key is waiting for, and a request that waits for a way waits
-only for older keys of its set, which complete by the argument above.
+Tags, read lines, fault slots and order-list entries are taken in decision
+order and freed when responses leave. No request holds a resource that an older
+request of its key is waiting for, and a request that waits for an entry waits
+only for older keys of its set and of the overflow table, which complete by the
+argument above.
 
 The port stops taking requests, in decision order, when the next decided
 request needs a tag, read lines, a fault slot or an order-list way and none is
 free. The receive buffer then fills and the link is held off through
 ``rx_ready`` and the credits. Reaching this takes ``NumTags`` permitted
 requests, ``NumReadLines`` read lines or ``NumFaultSlots`` waiting faults
-outstanding on one port, or nine active keys in one order-list set. Only in
-these cases can a fault wait for a fabric response that its own key does not
-require. Fairness between tenants of one link under such overload is not
-provided.
+outstanding on one port, or a full order-list table, which needs at least 40
+live ordered keys with nine or more of them in one set (see `Order-list
+table`_). Only in these cases can a fault wait for a fabric response that its
+own key does not require. Fairness between tenants of one link under such
+overload is not provided.
 
 Protocol model findings
 =======================
@@ -1637,7 +1657,9 @@ model covers decisions, fabric responses in any order, local faults, order
 lists, commits and commit-done. The pipeline model follows the tracker and
 merger cycle by cycle with their tables and the stated bypasses. Both pass at
 their sizes (two sources on one stream folded onto one set with one way, two
-tags, one fault slot, two lines, four epochs).
+tags, one fault slot, two lines, four epochs). With one set, the overflow table
+of the order-list table is the same as further ways of that set, so it is not
+modelled on its own.
 
 The models found two faults in the plan as first written:
 
@@ -1646,7 +1668,8 @@ The models found two faults in the plan as first written:
   fault whose key has no list in a full set is answered without a list, and
   later requests of that set that find no way of their own key wait for that
   fault's response, not for the fabric (see `Order-list table`_). A permitted
-  request that finds its set full still stops intake.
+  request that finds its set full still stops intake. The overflow table
+  later moved both cases out to a full set and a full overflow table.
 * When a list's last slot is emitted in the cycle after a later request of the
   same key has looked up its way, and before that request appends, the list
   was freed under the request, which then never became head. The merger avoids
@@ -1656,7 +1679,9 @@ The models found two faults in the plan as first written:
 The models also fixed these rules, which the tests rely on:
 
 * A successor becomes head at the end of the cycle its predecessor is
-  emitted, so one list emits at most one slot per cycle.
+  emitted, so one list emits at most one slot per cycle. The merger picks a
+  complete successor in that same cycle, so a list whose responses are
+  complete emits one slot in every cycle.
 * When both lanes of one cycle carry the same new key, lane 1 joins the list
   that lane 0 creates.
 * A tag is freed when its response header leaves, and each read line when its

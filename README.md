@@ -42,6 +42,7 @@ make lint test elab mutants
 | `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net. |
 | `make mutants` | Applies each of the 30 one-line faults of `dv/mutants/mutants.tsv` to a copy and runs the test named for it. A fault must be caught, proved equivalent by eqy (`dv/mutants/equivalent.tsv`) or waived with a reason (`dv/mutants/waivers.tsv`, at most two). |
 | `make synth-matcher` | Synthesizes the range matcher alone at full size with the OpenROAD flow and reports slow-corner timing with OpenSTA (not run in CI). |
+| `make synth-merger` | The same for the response merger, with its large RAMs mapped onto the ASAP7 register-file macros (not run in CI). |
 | `make model` | The Murphi models of response ordering and commit under `dv/model/` (needs the `rumur` package, not run in CI). |
 
 ## Measured results
@@ -67,8 +68,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - Only the range matcher has been synthesized, and only up to post-synthesis timing without placement. `make synth` and `make pnr` for the whole block, and the gate-level check of the netlist, are not set up.
 - The ASAP7 macro mapping in `arn_ram_1r1w` (define `ARN_ASAP7_MACROS`) has not been through any flow. The receive buffer and write data buffer rely on the RAM read data holding between reads, which the macros must also do.
 - The order-list table of each port is held in 61,440 flops (256 sets of 8 ways). Its allocation-cycle path (set fold, set select, key compare, way pick, tail compare) has not been timed and is a timing risk at 480 MHz.
-- An ordered stream can emit at most one response every two cycles.
-- When nine distinct source and stream keys with outstanding ordered requests fold to one order-list set, a permitted request of a further key stops the port from taking decisions until a way frees, so one tenant can slow the others on its link. Faults on idle keys of a full set are answered without a list, but one at a time about three cycles apart, so a third queued fault can take more than 14 cycles.
+- When the set of a key and all 32 overflow entries of the order-list table hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port from taking decisions until an entry frees. Faults on idle keys of such a set are answered without a list, one at a time about three cycles apart, so a third queued fault can take more than 14 cycles.
 - Coverage and the SymbiYosys proofs at 8 regions and 8 tags are not set up. The port invariants (one owner per tag, fault slot and read line, AXI only for permitted requests, no response without a request, responses in order per source and stream) run as assertions in simulation only.
 - The top-level test of tracker collisions times the RLAST and B pair from the specification's stage budget, so it cannot see that the two headers were being decided in exactly that cycle. The tracker unit testbench forces the case directly.
 - The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
