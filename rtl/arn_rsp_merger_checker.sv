@@ -7,6 +7,7 @@ module arn_rsp_merger_checker
     parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS,
     localparam int unsigned TagW = $clog2(NumTags),
     parameter int unsigned RoomW = 5,
+    parameter int unsigned NumOrderOverflow = NUM_ORDER_OVERFLOW,
     localparam int unsigned SlotW = $clog2(NumTags + NumFaultSlots)
 ) (
     input logic clk,
@@ -30,6 +31,9 @@ module arn_rsp_merger_checker
     input logic [1:0] list_head,
     input logic [1:0] list_bypass,
     input logic [1:0] release_valid,
+    input logic [NumOrderOverflow-1:0] overflow_valid,
+    input logic [1:0] successor_picked,
+    input logic [1:0] handoff_eligible,
     input logic [1:0][SlotW-1:0] emit_slot,
     input logic [1:0] pick_valid,
     input logic [1:0] emit_valid,
@@ -61,6 +65,15 @@ module arn_rsp_merger_checker
 
     assert property (@(posedge clk) disable iff (!rst_n) list_bypass[lane] |-> list_head[lane])
     else $error("arn_rsp_merger: unlisted fault not eligible at once");
+
+    // Lane 1 can find the last free entry taken by lane 0 in the same cycle
+    assert property (@(posedge clk) disable iff (!rst_n)
+        list_bypass[lane] |-> ($countones(~overflow_valid) <= lane))
+    else $error("arn_rsp_merger: fault taken without a list while an overflow entry was free");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        successor_picked[lane] |-> handoff_eligible[lane])
+    else $error("arn_rsp_merger: successor picked without being eligible");
 
     assert property (@(posedge clk) disable iff (!rst_n)
         release_valid[lane] |-> (emit_slot[lane] >= SlotW'(NumTags)))
@@ -114,7 +127,8 @@ endmodule
 bind arn_rsp_merger arn_rsp_merger_checker #(
     .NumTags(NumTags),
     .NumFaultSlots(NumFaultSlots),
-    .RoomW(RoomW)
+    .RoomW(RoomW),
+    .NumOrderOverflow(NumOrderOverflow)
 ) checker_inst (
     .clk(clk),
     .rst_n(rst_n),
@@ -137,6 +151,9 @@ bind arn_rsp_merger arn_rsp_merger_checker #(
     .list_head(list_head),
     .list_bypass(list_bypass),
     .release_valid(release_valid),
+    .overflow_valid(order_table.overflow_valid),
+    .successor_picked(successor_picked),
+    .handoff_eligible(handoff_eligible),
     .emit_slot(emit_slot),
     .pick_valid(pick_valid),
     .emit_valid(emit_valid),
