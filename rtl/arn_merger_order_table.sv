@@ -50,6 +50,14 @@ module arn_merger_order_table
   logic [KeyW-1:0] way_key[NumOrderSets][NumOrderWays];
   logic [SlotW-1:0] way_tail[NumOrderSets][NumOrderWays];
 
+  // Set writes decided in the previous cycle, applied one cycle late
+  logic [1:0] update_listed;
+  logic [1:0] update_opened;
+  logic [1:0][SetW-1:0] update_set;
+  logic [1:0][WayW-1:0] update_way;
+  logic [1:0][KeyW-1:0] update_key;
+  logic [1:0][SlotW-1:0] update_slot;
+
   // Overflow entries, searched beside the set
   logic [NumOrderOverflow-1:0] overflow_valid;
   logic [NumOrderOverflow-1:0][KeyW-1:0] overflow_key;
@@ -58,6 +66,9 @@ module arn_merger_order_table
   logic [1:0][KeyW-1:0] key;
   logic [1:0][SetW-1:0] set;
   logic [1:0][SetW-1:0] tail_set;
+  logic [1:0][NumOrderWays-1:0] row_valid;
+  logic [1:0][NumOrderWays-1:0][KeyW-1:0] row_key;
+  logic [1:0][NumOrderWays-1:0][SlotW-1:0] row_tail;
   logic [1:0][NumOrderWays-1:0] match;
   logic [1:0][NumOrderWays-1:0] vacant;
   logic [1:0][NumOrderOverflow-1:0] overflow_match;
@@ -96,6 +107,17 @@ module arn_merger_order_table
     return way;
   endfunction
 
+  function automatic logic [WayW-1:0] last_way(logic [NumOrderWays-1:0] ways);
+    logic [WayW-1:0] way;
+    way = '0;
+    for (int index = 0; index < NumOrderWays; index++) begin
+      if (ways[index]) begin
+        way = WayW'(index);
+      end
+    end
+    return way;
+  endfunction
+
   function automatic logic [OverflowW-1:0] first_overflow(logic [NumOrderOverflow-1:0] entries);
     logic [OverflowW-1:0] entry;
     entry = '0;
@@ -126,17 +148,35 @@ module arn_merger_order_table
     return {1'b1, IndexW'(index)};
   endfunction
 
+  // Read both sets, with the writes of the previous cycle laid over them
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      key[lane] = {alloc_source[lane], alloc_stream[lane]};
+      set[lane] = set_of(alloc_source[lane], alloc_stream[lane]);
+      row_valid[lane] = way_valid[set[lane]];
+      for (int way_index = 0; way_index < NumOrderWays; way_index++) begin
+        row_key[lane][way_index]  = way_key[set[lane]][way_index];
+        row_tail[lane][way_index] = way_tail[set[lane]][way_index];
+      end
+      for (int earlier = 0; earlier < 2; earlier++) begin
+        if (update_listed[earlier] && (update_set[earlier] == set[lane])) begin
+          row_valid[lane][update_way[earlier]] = 1'b1;
+          row_key[lane][update_way[earlier]] = update_key[earlier];
+          row_tail[lane][update_way[earlier]] = update_slot[earlier];
+        end
+      end
+    end
+  end
+
   // Look up both keys in their set and in the overflow table
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       logic [WayW-1:0] way;
       logic [OverflowW-1:0] index;
-      key[lane] = {alloc_source[lane], alloc_stream[lane]};
-      set[lane] = set_of(alloc_source[lane], alloc_stream[lane]);
-      vacant[lane] = ~way_valid[set[lane]];
+      vacant[lane] = ~row_valid[lane];
       for (int way_index = 0; way_index < NumOrderWays; way_index++) begin
-        match[lane][way_index] = way_valid[set[lane]][way_index]
-            && (way_key[set[lane]][way_index] == key[lane]);
+        match[lane][way_index] = row_valid[lane][way_index]
+            && (row_key[lane][way_index] == key[lane]);
       end
       for (int entry = 0; entry < NumOrderOverflow; entry++) begin
         overflow_match[lane][entry] = overflow_valid[entry] && (overflow_key[entry] == key[lane]);
@@ -147,12 +187,12 @@ module arn_merger_order_table
       way = first_way(match[lane]);
       index = first_overflow(overflow_match[lane]);
       hit_entry[lane] = set_hit[lane] ? way_entry(way) : overflow_entry(index);
-      hit_tail[lane] = set_hit[lane] ? way_tail[set[lane]][way] : overflow_tail[index];
+      hit_tail[lane] = set_hit[lane] ? row_tail[lane][way] : overflow_tail[index];
     end
   end
 
-  // Lane 0 opens at the lowest free overflow entry and lane 1 at the highest, so neither
-  // waits for the other's choice. They differ whenever two entries are free.
+  // Lane 0 opens at the lowest free way or overflow entry and lane 1 at the highest, so
+  // neither waits for the other's choice. They differ whenever two are free.
   assign overflow_free = ~overflow_valid;
   assign overflow_low = first_overflow(overflow_free);
   assign overflow_high = last_overflow(overflow_free);
@@ -173,7 +213,7 @@ module arn_merger_order_table
   assign chain = alloc_valid[0] && alloc_ordered[0] && alloc_ordered[1] && (key[0] == key[1]);
 
   always_comb begin
-    logic [NumOrderWays-1:0] vacant_second;
+    logic set_room_second;
     logic overflow_room;
     logic overflow_room_second;
     logic blocked_second;
@@ -195,10 +235,8 @@ module arn_merger_order_table
     // Resolve lane 1, chained behind lane 0 on an equal key
     opens_in_set = alloc_valid[0] && alloc_ordered[0] && !hit[0] && (vacant[0] != '0);
     opens_in_overflow = alloc_valid[0] && alloc_ordered[0] && !hit[0] && (vacant[0] == '0);
-    vacant_second = vacant[1];
-    if (opens_in_set && (set[0] == set[1])) begin
-      vacant_second[alloc_entry[0][WayW-1:0]] = 1'b0;
-    end
+    set_room_second = (vacant[1] != '0) && !(opens_in_set && (set[0] == set[1])
+        && (first_way(vacant[0]) == last_way(vacant[1])));
     overflow_room_second = overflow_room && !(opens_in_overflow && (overflow_low == overflow_high));
     blocked_second = blocked[1];
     if (alloc_bypass[0] && (set[0] == set[1])) begin
@@ -212,11 +250,11 @@ module arn_merger_order_table
       link_valid[1] = 1'b1;
       link_slot[1] = alloc_slot[0];
     end else begin
-      found[1] = hit[1] || (!blocked_second && ((vacant_second != '0) || overflow_room_second));
+      found[1] = hit[1] || (!blocked_second && (set_room_second || overflow_room_second));
       alloc_bypass[1] = alloc_valid[1] && alloc_ordered[1] && alloc_fault[1] && !hit[1]
-          && !blocked_second && (vacant_second == '0) && !overflow_room_second;
-      alloc_entry[1] = hit[1] ? hit_entry[1] : (vacant_second != '0) ?
-          way_entry(first_way(vacant_second)) : overflow_entry(overflow_high);
+          && !blocked_second && !set_room_second && !overflow_room_second;
+      alloc_entry[1] = hit[1] ? hit_entry[1] : set_room_second ?
+          way_entry(last_way(vacant[1])) : overflow_entry(overflow_high);
       alloc_head[1] = !hit[1] || tail_leaving[1];
       link_valid[1] = hit[1] && !tail_leaving[1];
       link_slot[1] = hit_tail[1];
@@ -257,6 +295,29 @@ module arn_merger_order_table
     end
   end
 
+  // Register set writes. The lookup sees them through the overlay until they land, and a list
+  // opened or appended in one cycle cannot have its tail emitted in the next.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      update_listed <= '0;
+      update_opened <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        update_listed[lane] <= listed[lane] && !alloc_entry[lane][IndexW];
+        update_opened[lane] <= opened[lane] && !alloc_entry[lane][IndexW];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      update_set[lane] <= set[lane];
+      update_way[lane] <= WayW'(alloc_entry[lane][IndexW-1:0]);
+      update_key[lane] <= key[lane];
+      update_slot[lane] <= alloc_slot[lane];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       way_valid <= '0;
@@ -272,12 +333,11 @@ module arn_merger_order_table
         end
       end
       for (int lane = 0; lane < 2; lane++) begin
-        if (opened[lane]) begin
-          if (alloc_entry[lane][IndexW]) begin
-            overflow_valid[OverflowW'(alloc_entry[lane][IndexW-1:0])] <= 1'b1;
-          end else begin
-            way_valid[set[lane]][WayW'(alloc_entry[lane][IndexW-1:0])] <= 1'b1;
-          end
+        if (opened[lane] && alloc_entry[lane][IndexW]) begin
+          overflow_valid[OverflowW'(alloc_entry[lane][IndexW-1:0])] <= 1'b1;
+        end
+        if (update_opened[lane]) begin
+          way_valid[update_set[lane]][update_way[lane]] <= 1'b1;
         end
       end
     end
@@ -304,14 +364,13 @@ module arn_merger_order_table
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
-      if (listed[lane]) begin
-        if (alloc_entry[lane][IndexW]) begin
-          overflow_key[OverflowW'(alloc_entry[lane][IndexW-1:0])]  <= key[lane];
-          overflow_tail[OverflowW'(alloc_entry[lane][IndexW-1:0])] <= alloc_slot[lane];
-        end else begin
-          way_key[set[lane]][WayW'(alloc_entry[lane][IndexW-1:0])]  <= key[lane];
-          way_tail[set[lane]][WayW'(alloc_entry[lane][IndexW-1:0])] <= alloc_slot[lane];
-        end
+      if (listed[lane] && alloc_entry[lane][IndexW]) begin
+        overflow_key[OverflowW'(alloc_entry[lane][IndexW-1:0])]  <= key[lane];
+        overflow_tail[OverflowW'(alloc_entry[lane][IndexW-1:0])] <= alloc_slot[lane];
+      end
+      if (update_listed[lane]) begin
+        way_key[update_set[lane]][update_way[lane]]  <= update_key[lane];
+        way_tail[update_set[lane]][update_way[lane]] <= update_slot[lane];
       end
     end
   end

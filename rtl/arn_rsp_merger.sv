@@ -135,26 +135,41 @@ module arn_rsp_merger
     end
   end
 
-  assign request_valid = (held_valid != '0) ? held_valid : alloc.valid;
-  assign request = (held_valid != '0) ? held : incoming;
+  // The held pair is loaded whenever nothing is held, so its enable comes from a flop and not
+  // from the order-list lookup. A pair whose lane 0 was taken presents lane 1 alone.
+  always_comb begin
+    unique case (held_valid)
+      2'b00: begin
+        request_valid = alloc.valid;
+        request = incoming;
+      end
+      2'b10: begin
+        request_valid = 2'b01;
+        request = {held[1], held[1]};
+      end
+      default: begin
+        request_valid = held_valid;
+        request = held;
+      end
+    endcase
+  end
+
   assign alloc.ready = rst_n && (held_valid == '0);
   assign remaining = request_valid & ~taken;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_valid <= '0;
-    end else if (remaining == 2'b10) begin
-      held_valid <= 2'b01;
+    end else if (held_valid == 2'b10) begin
+      held_valid <= {remaining[0], 1'b0};
     end else begin
       held_valid <= remaining;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (remaining == 2'b10) begin
-      held[0] <= request[1];
-    end else begin
-      held <= request;
+    if (held_valid == '0) begin
+      held <= incoming;
     end
   end
 
