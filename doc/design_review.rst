@@ -121,3 +121,40 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - AW is held until every data flit of the write is inside the block.
      - Top-level tests ``aw_waits_data`` and ``aw_before_w_fabric``, and the
        ``axi_bridge`` unit testbench
+   * - 13
+     - One peer streams 64-byte writes on a single key at about 0.65 per
+       cycle. The merger queued the successor of each emitted response before
+       picking it, so the key drained at one response every two cycles and the
+       port fell short of 97% of offered load.
+     - Medium (throughput target)
+     - The successor of a response in the emission stage competes for the
+       pick in that same cycle, so a key whose responses are complete drains
+       at one per cycle.
+     - Top-level tests ``throughput_one_stream`` and
+       ``throughput_one_stream_writes``, and the single-key drain test of the
+       ``rsp_merger`` unit testbench
+   * - 14
+     - Nine keys with slow ordered requests fold to one order-list set. A
+       permitted request of a tenth key stopped the port for about one fabric
+       round trip, which one requester could cause on purpose to slow every
+       other tenant of its link. Faults queued on the full set left about
+       three cycles apart, so a third one missed the 14-cycle target.
+     - High (isolation between tenants)
+     - A 32-entry fully associative overflow table is searched beside the set.
+       A set conflict has no effect until the set and the overflow table are
+       both full, which needs at least 40 live ordered keys.
+     - Top-level tests ``set_conflict_isolation``, ``full_set_fault_latency``,
+       ``full_set_fault`` and ``full_set_permitted``, and the overflow and
+       full-set tests of the ``rsp_merger`` unit testbench
+   * - 15
+     - The order-list table holds 61,440 flops per port, and its allocation
+       path (set fold, 256-way set select, key compare, way pick, tail
+       compare, taken) ran unregistered into the write enables of every way
+       and into the intake hold registers. It had never been timed.
+     - Medium (timing at 480 MHz)
+     - Set writes are registered and land one cycle later, and the lookup
+       reads them through an overlay until then. The hold registers load from
+       a flop enable, and lane 1 picks its way without waiting for lane 0.
+       Zero-load latencies are unchanged.
+     - ``make synth-merger`` (see the README), top-level tests ``latency`` and
+       ``throughput_key_space``, and the ``rsp_merger`` unit testbench

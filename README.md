@@ -67,7 +67,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The violation-flood target and the corner case of a full log with the coalescing timer expiring in the same cycle cannot be tested until the logger exists.
 - Only the range matcher has been synthesized, and only up to post-synthesis timing without placement. `make synth` and `make pnr` for the whole block, and the gate-level check of the netlist, are not set up.
 - The ASAP7 macro mapping in `arn_ram_1r1w` (define `ARN_ASAP7_MACROS`) has not been through any flow. The receive buffer and write data buffer rely on the RAM read data holding between reads, which the macros must also do.
-- The order-list table of each port is held in 61,440 flops (256 sets of 8 ways). Its allocation-cycle path (set fold, set select, key compare, way pick, tail compare) has not been timed and is a timing risk at 480 MHz.
+- The order-list table of each port is held in 61,440 flops (256 sets of 8 ways) and 32 overflow entries. Keys and tails stay in flops, because a RAM read would need the set a cycle before the allocation reaches the merger, which the tracker does not provide.
 - When the set of a key and all 32 overflow entries of the order-list table hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port from taking decisions until an entry frees. Faults on idle keys of such a set are answered without a list, one at a time about three cycles apart, so a third queued fault can take more than 14 cycles.
 - Coverage and the SymbiYosys proofs at 8 regions and 8 tags are not set up. The port invariants (one owner per tag, fault slot and read line, AXI only for permitted requests, no response without a request, responses in order per source and stream) run as assertions in simulation only.
 - The top-level test of tracker collisions times the RLAST and B pair from the specification's stage budget, so it cannot see that the two headers were being decided in exactly that cycle. The tracker unit testbench forces the case directly.
