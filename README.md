@@ -66,6 +66,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The throughput test offers flits at 0.81 per cycle and never saw a port hold the source back, so it shows no margin above that load. Atomics in it use their legal sizes of 1 to 32 bytes, not 64 to 256.
 - The violation-flood target and the corner case of a full log with the coalescing timer expiring in the same cycle cannot be tested until the logger exists.
 - Only the range matcher has been synthesized, and only up to post-synthesis timing without placement. `make synth` and `make pnr` for the whole block, and the gate-level check of the netlist, are not set up.
+- `make synth-merger` is set up, but no run has finished yet, because ABC mapping of the flattened merger took more than an hour on a shared machine. The allocation path of the order-list table is therefore still untimed. Its set writes and hold registers are off that path, but it still drives the successor pointer write (next RAM address and linked flag), the head bits of the slot state and the push of eligible allocations in the same cycle.
 - The ASAP7 macro mapping in `arn_ram_1r1w` (define `ARN_ASAP7_MACROS`) has not been through any flow. The receive buffer and write data buffer rely on the RAM read data holding between reads, which the macros must also do.
 - The order-list table of each port is held in 61,440 flops (256 sets of 8 ways) and 32 overflow entries. Keys and tails stay in flops, because a RAM read would need the set a cycle before the allocation reaches the merger, which the tracker does not provide.
 - When the set of a key and all 32 overflow entries of the order-list table hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port from taking decisions until an entry frees. Faults on idle keys of such a set are answered without a list, one at a time about three cycles apart, so a third queued fault can take more than 14 cycles.
