@@ -9,9 +9,9 @@ RTL_LIST := rtl/arn_firewall.f
 CHECKER_LIST := rtl/arn_checkers.f
 LINT_WAIVERS := rtl/lint_waivers.vlt
 SMALL_PARAMS := -GNumRegions=8 -GNumTags=8 -GNumFaultSlots=8 -GNumReadLines=8 \
-	-GNumOrderSets=2 -GNumOrderWays=2 -GRxDepth=4 -GWdbDepth=4 -GDqDepth=8
+	-GNumOrderSets=2 -GNumOrderWays=2 -GNumOrderOverflow=2 -GRxDepth=4 -GWdbDepth=4 -GDqDepth=8
 SLANG_SMALL := -G NumRegions=8 -G NumTags=8 -G NumFaultSlots=8 -G NumReadLines=8 \
-	-G NumOrderSets=2 -G NumOrderWays=2 -G RxDepth=4 -G WdbDepth=4 -G DqDepth=8
+	-G NumOrderSets=2 -G NumOrderWays=2 -G NumOrderOverflow=2 -G RxDepth=4 -G WdbDepth=4 -G DqDepth=8
 
 UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 
@@ -20,7 +20,7 @@ VERILATOR_SIM := verilator --binary --timing --assert -j $(JOBS) \
 	--x-assign unique --x-initial unique
 SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab unit top-run mutants synth synth-matcher top-macros model clean
+.PHONY: all lint test elab unit top-run mutants synth synth-matcher synth-merger top-macros model clean
 .PRECIOUS: $(BUILD)/unit-%/sim
 
 all: lint test elab
@@ -107,10 +107,13 @@ SYN_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/*RVT_SS*.lib*) \
 SYN_TOP_port := arn_port_syn
 SYN_TOP_shared := arn_shared_syn
 SYN_TOP_range_matcher := arn_range_matcher_syn
+SYN_TOP_rsp_merger := arn_rsp_merger_syn
 
 synth: $(addprefix synth-,$(SYN_UNITS))
 
 synth-matcher: synth-range_matcher
+
+synth-merger: synth-rsp_merger
 
 synth-%:
 	@echo "== synth $*"

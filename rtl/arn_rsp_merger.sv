@@ -8,6 +8,7 @@ module arn_rsp_merger
     parameter int unsigned NumReadLines = NUM_READ_LINES,
     parameter int unsigned NumOrderSets = NUM_ORDER_SETS,
     parameter int unsigned NumOrderWays = NUM_ORDER_WAYS,
+    parameter int unsigned NumOrderOverflow = NUM_ORDER_OVERFLOW,
     localparam int unsigned TagW = $clog2(NumTags),
     localparam int unsigned FaultW = $clog2(NumFaultSlots),
     localparam int unsigned LineIdxW = $clog2(NumReadLines)
@@ -25,7 +26,11 @@ module arn_rsp_merger
   localparam int unsigned NumSlots = NumTags + NumFaultSlots;
   localparam int unsigned SlotW = $clog2(NumSlots);
   localparam int unsigned WayW = (NumOrderWays > 1) ? $clog2(NumOrderWays) : 1;
+  localparam int unsigned OverflowW = (NumOrderOverflow > 1) ? $clog2(NumOrderOverflow) : 1;
+  localparam int unsigned EntryW = ((WayW > OverflowW) ? WayW : OverflowW) + 1;
   localparam int unsigned NumQueues = 3;
+  localparam int unsigned NumSources = NumQueues + 1;
+  localparam int unsigned SuccessorSource = NumQueues;
   localparam int unsigned ResponseLaneDepth = 4;
   localparam int unsigned RoomW = $clog2(SLOTS_PER_FLIT * ResponseLaneDepth + 1);
 
@@ -47,7 +52,7 @@ module arn_rsp_merger
   typedef struct packed {
     logic ordered;
     logic bypass;
-    logic [WayW-1:0] way;
+    logic [EntryW-1:0] entry;
     logic [SRC_W-1:0] source;
     logic [STREAM_W-1:0] stream;
     logic [RTAG_W-1:0] rtag;
@@ -69,7 +74,7 @@ module arn_rsp_merger
   logic [1:0] taken;
   logic [1:0] list_head;
   logic [1:0] list_bypass;
-  logic [1:0][WayW-1:0] list_way;
+  logic [1:0][EntryW-1:0] list_entry;
   logic [1:0] link_valid;
   logic [1:0][SlotW-1:0] link_slot;
   logic [1:0] remaining;
@@ -80,12 +85,13 @@ module arn_rsp_merger
   logic [NumQueues-1:0][1:0] pop_count;
   logic [NumQueues-1:0][1:0] queue_valid;
   logic [NumQueues-1:0][1:0][SlotW-1:0] queue_slot;
-  logic [1:0] first_queue;
+  logic [1:0] first_source;
 
   // Pick stage
   logic [1:0] budget;
   logic [1:0] pick_valid;
   logic [1:0][SlotW-1:0] pick_slot;
+  logic [1:0] successor_picked;
   logic [1:0] forward_valid;
   logic [1:0][SlotW-1:0] forward_slot;
 
@@ -129,26 +135,41 @@ module arn_rsp_merger
     end
   end
 
-  assign request_valid = (held_valid != '0) ? held_valid : alloc.valid;
-  assign request = (held_valid != '0) ? held : incoming;
+  // The held pair is loaded whenever nothing is held, so its enable comes from a flop and not
+  // from the order-list lookup. A pair whose lane 0 was taken presents lane 1 alone.
+  always_comb begin
+    unique case (held_valid)
+      2'b00: begin
+        request_valid = alloc.valid;
+        request = incoming;
+      end
+      2'b10: begin
+        request_valid = 2'b01;
+        request = {held[1], held[1]};
+      end
+      default: begin
+        request_valid = held_valid;
+        request = held;
+      end
+    endcase
+  end
+
   assign alloc.ready = rst_n && (held_valid == '0);
   assign remaining = request_valid & ~taken;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_valid <= '0;
-    end else if (remaining == 2'b10) begin
-      held_valid <= 2'b01;
+    end else if (held_valid == 2'b10) begin
+      held_valid <= {remaining[0], 1'b0};
     end else begin
       held_valid <= remaining;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (remaining == 2'b10) begin
-      held[0] <= request[1];
-    end else begin
-      held <= request;
+    if (held_valid == '0) begin
+      held <= incoming;
     end
   end
 
@@ -165,6 +186,7 @@ module arn_rsp_merger
   arn_merger_order_table #(
       .NumOrderSets(NumOrderSets),
       .NumOrderWays(NumOrderWays),
+      .NumOrderOverflow(NumOrderOverflow),
       .SlotW(SlotW)
   ) order_table (
       .clk(clk),
@@ -178,14 +200,14 @@ module arn_rsp_merger
       .alloc_taken(taken),
       .alloc_head(list_head),
       .alloc_bypass(list_bypass),
-      .alloc_way(list_way),
+      .alloc_entry(list_entry),
       .link_valid(link_valid),
       .link_slot(link_slot),
       .tail_valid(tail_valid),
       .tail_slot(emit_slot),
       .tail_source({emit_context[1].source, emit_context[0].source}),
       .tail_stream({emit_context[1].stream, emit_context[0].stream}),
-      .tail_way({emit_context[1].way, emit_context[0].way}),
+      .tail_entry({emit_context[1].entry, emit_context[0].entry}),
       .release_valid(release_valid)
   );
 
@@ -197,7 +219,7 @@ module arn_rsp_merger
       context_write[lane] = '{
           ordered: request[lane].ordered && !list_bypass[lane],
           bypass: list_bypass[lane],
-          way: list_way[lane],
+          entry: list_entry[lane],
           source: request[lane].source,
           stream: request[lane].stream,
           rtag: request[lane].rtag,
@@ -282,7 +304,7 @@ module arn_rsp_merger
     queue_push_slot[0] = request_slot;
     queue_push[1] = done_eligible;
     queue_push_slot[1] = done_eligible_slot;
-    queue_push[2] = handoff_eligible;
+    queue_push[2] = handoff_eligible & ~successor_picked;
     queue_push_slot[2] = handoff_eligible_slot;
   end
 
@@ -303,30 +325,41 @@ module arn_rsp_merger
     );
   end
 
-  // Pick up to two eligible slots, rotating the first queue
+  // Pick up to two eligible slots, rotating the first source
   always_comb begin
     logic [RoomW:0] free_entries;
     free_entries = (RoomW + 1)'(room) - (RoomW + 1)'(emit_valid[0]) - (RoomW + 1)'(emit_valid[1]);
     budget = (free_entries >= (RoomW + 1)'(2)) ? 2'd2 : 2'(free_entries);
   end
 
+  // The successor of a slot in the emission stage competes for the pick in that same cycle,
+  // so one list drains at one slot per cycle. It is queued only when it is not picked.
   always_comb begin
     logic [1:0] picked;
     pick_valid = '0;
     pick_slot = '0;
     pop_count = '0;
+    successor_picked = '0;
     picked = '0;
-    for (int step = 0; step < NumQueues; step++) begin
-      int queue;
-      queue = int'(first_queue) + step;
-      if (queue >= NumQueues) begin
-        queue = queue - NumQueues;
+    for (int step = 0; step < NumSources; step++) begin
+      int source;
+      source = int'(first_source) + step;
+      if (source >= NumSources) begin
+        source = source - NumSources;
       end
       for (int entry = 0; entry < 2; entry++) begin
-        if (picked < budget && queue_valid[queue][entry] && pop_count[queue] == 2'(entry)) begin
+        if (source == SuccessorSource) begin
+          if (picked < budget && handoff_eligible[entry]) begin
+            pick_valid[picked[0]] = 1'b1;
+            pick_slot[picked[0]] = handoff_eligible_slot[entry];
+            successor_picked[entry] = 1'b1;
+            picked = picked + 1'b1;
+          end
+        end else if (picked < budget && queue_valid[source][entry]
+            && pop_count[source] == 2'(entry)) begin
           pick_valid[picked[0]] = 1'b1;
-          pick_slot[picked[0]] = queue_slot[queue][entry];
-          pop_count[queue] = pop_count[queue] + 1'b1;
+          pick_slot[picked[0]] = queue_slot[source][entry];
+          pop_count[source] = pop_count[source] + 1'b1;
           picked = picked + 1'b1;
         end
       end
@@ -335,9 +368,9 @@ module arn_rsp_merger
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      first_queue <= '0;
+      first_source <= '0;
     end else begin
-      first_queue <= (first_queue == 2'(NumQueues - 1)) ? '0 : first_queue + 1'b1;
+      first_source <= first_source + 1'b1;
     end
   end
 

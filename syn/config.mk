@@ -23,10 +23,15 @@ else ifeq ($(SYN_UNIT),shared)
 export DESIGN_NAME = arn_shared_syn
 export SYNTH_HIERARCHICAL = 1
 export ABC_AREA = 1
+else ifeq ($(SYN_UNIT),rsp_merger)
+export DESIGN_NAME = arn_rsp_merger_syn
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MEMORY_MAX_BITS = 131072
+export ABC_AREA = 1
 else ifeq ($(SYN_UNIT),range_matcher)
 export DESIGN_NAME = arn_range_matcher_syn
 else
-$(error SYN_UNIT must be port, shared or range_matcher)
+$(error SYN_UNIT must be port, shared, rsp_merger or range_matcher)
 endif
 
 export DESIGN_NICKNAME = $(SYN_UNIT)

@@ -41,7 +41,7 @@ make lint test elab mutants
 | `make test` | Every unit testbench under `dv/unit/` and every top-level test listed in `dv/tb/tests.txt`, with assertions on and random initial state. |
 | `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net. |
 | `make mutants` | Applies each of the 30 one-line faults of `dv/mutants/mutants.tsv` to a copy and runs the test named for it. A fault must be caught, proved equivalent by eqy (`dv/mutants/equivalent.tsv`) or waived with a reason (`dv/mutants/waivers.tsv`, at most two). |
-| `make synth` | Synthesizes the port, the shared units and the range matcher one at a time at full size with the OpenROAD flow on ASAP7, with `ARN_ASAP7_MACROS` defined, and reports slow-corner setup timing with OpenSTA (not run in CI). `make synth-port`, `make synth-shared` and `make synth-range_matcher` run one unit, and `make synth-matcher` is kept as a name for the last one. |
+| `make synth` | Synthesizes the port, the shared units and the range matcher one at a time at full size with the OpenROAD flow on ASAP7, with `ARN_ASAP7_MACROS` defined, and reports slow-corner setup timing with OpenSTA (not run in CI). `make synth-port`, `make synth-shared` and `make synth-range_matcher` run one unit, `make synth-matcher` is kept as a name for the last one, and `make synth-merger` runs the response merger alone. |
 | `make top-macros` | Builds the top-level testbench with `ARN_ASAP7_MACROS` defined and the register file models of `dv/macros/`, then runs the tests smoke (seed 1), random (seed 4) and latency (seed 20) on it. The build took 13 minutes with `JOBS=2` on a loaded machine, and the three tests take under 15 s (not run in CI). |
 | `make model` | The Murphi models of response ordering and commit under `dv/model/` (needs the `rumur` package, not run in CI). |
 
@@ -84,9 +84,9 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits except the order-list table maps onto `fakeregfile_128x64` and `fakeregfile_64x64` through synthesis. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the top-level runs they occur only in the packed arrays (slot successor, event queues, read-line sets), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
 - A port needs 323 register files and the block 1,292, of which the read data buffer and the slot context take 256 per port. No layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
-- The order-list table of each port is held in 61,696 flops (256 sets of 8 ways). The flow refuses it as an unmapped array of more than 4,096 bits, and it cannot move to a register file while a whole set is read in the allocation cycle. Its allocation-cycle path (set fold, set select, key compare, way pick, tail compare) has not been timed and is a timing risk at 480 MHz.
-- An ordered stream can emit at most one response every two cycles.
-- When nine distinct source and stream keys with outstanding ordered requests fold to one order-list set, a permitted request of a further key stops the port from taking decisions until a way frees, so one tenant can slow the others on its link. Faults on idle keys of a full set are answered without a list, but one at a time about three cycles apart, so a third queued fault can take more than 14 cycles.
+- `make synth-merger` is set up, but no run has finished yet, because ABC mapping of the flattened merger took more than an hour on a shared machine. The allocation path of the order-list table is therefore still untimed. Its set writes and hold registers are off that path, but it still drives the successor pointer write (next RAM address and linked flag), the head bits of the slot state and the push of eligible allocations in the same cycle.
+- The order-list table of each port is held in 61,440 flops (256 sets of 8 ways) and 32 overflow entries. Keys and tails stay in flops, because a RAM read would need the set a cycle before the allocation reaches the merger, which the tracker does not provide.
+- When the set of a key and all 32 overflow entries of the order-list table hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port from taking decisions until an entry frees. Faults on idle keys of such a set are answered without a list, one at a time about three cycles apart, so a third queued fault can take more than 14 cycles.
 - Coverage and the SymbiYosys proofs at 8 regions and 8 tags are not set up. The port invariants (one owner per tag, fault slot and read line, AXI only for permitted requests, no response without a request, responses in order per source and stream) run as assertions in simulation only.
 - The top-level test of tracker collisions times the RLAST and B pair from the specification's stage budget, so it cannot see that the two headers were being decided in exactly that cycle. The tracker unit testbench forces the case directly.
 - The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
