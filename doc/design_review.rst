@@ -6,7 +6,9 @@ The architecture plan was read against concrete cases, worked step by step:
 operations that meet on the same state, full queues, and errors and commits in
 mid-operation. The table records each fault that such a case showed, its
 severity, and the fix it got, which the interface specification now carries.
-The last column names the test that shows the fix holds. Top-level tests are
+Cases 13 to 16 came from a code review of the response path, and cases 17 to
+20 were worked through when the violation logger was specified. The last
+column names the test that shows the fix holds. Top-level tests are
 listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
 
 .. list-table::
@@ -156,5 +158,52 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        reads them through an overlay until then. The hold registers load from
        a flop enable, and lane 1 picks its way without waiting for lane 0.
        Zero-load latencies are unchanged.
-     - ``make synth-merger`` (see the README), top-level tests ``latency`` and
+     - ``make synth-merger``, which has not yet run to completion (see the
+       README known issues), top-level tests ``latency`` and
        ``throughput_key_space``, and the ``rsp_merger`` unit testbench
+   * - 16
+     - The merger's slot RAM kept four copies of every entry (two write lanes
+       times two read ports), about 650 kbit of context per port and more
+       than the read data buffers of the whole block.
+     - Low (area)
+     - The tracker hands out the two slots of one cycle, tags or fault slots,
+       with opposite parity, so the context RAM is split into an even and an
+       odd bank of half the depth with one copy per read port.
+     - ``rsp_merger`` unit testbench (parity pairs, tag and fault slot in one
+       cycle), ``req_tracker`` unit test ``slot_parity``, and the slot RAM
+       checker in every top-level test
+   * - 17
+     - Eight violations of one reason arrive in the cycle after the log
+       fills. A drop counter that adds one per cycle would count one of them.
+     - High (exact drop counts)
+     - Each reason's counter adds the number of its records that did not fit
+       in that cycle, 0 to 8, and saturates.
+     - Top-level test ``log_flood`` (four ports at eight records per cycle)
+       and the ``viol_logger`` unit testbench
+   * - 18
+     - The log has one free entry, a LOG_POP completes, and a batch of eight
+       records reaches the logger in the same cycle. If the pop's entry were
+       counted free at once, records already placed in the pipeline could
+       overwrite an unread entry.
+     - High (log entry lost)
+     - Fullness counts every record in flight, and a pop frees its entry for
+       records from the next cycle on, so that batch does not see it.
+     - Top-level test ``log_drain`` and the ``viol_logger`` unit testbench
+   * - 19
+     - LOG_CLEAR is written while a batch is between the fit decision and the
+       bank write. The batch would then enter the emptied log with the old
+       write pointer.
+     - Medium (wrong log contents)
+     - A clear discards every record at the port boundary in its cycle or
+       earlier that is not yet added, and keeps their drops counted.
+     - Top-level test ``log_drain`` and the ``viol_logger`` unit testbench
+   * - 20
+     - The first entry is written into an empty log and software reads
+       LOG_ENTRY at once. A register file returns the old word when one
+       address is read and written in one cycle, so the read would show stale
+       data.
+     - Medium (wrong log contents)
+     - An entry is counted in LOG_COUNT one cycle after its bank write, and
+       the banks of the oldest and the next entry are read in every cycle.
+     - Top-level tests ``log_first_error`` and ``log_drain``, and the
+       ``viol_logger`` unit testbench
