@@ -90,8 +90,7 @@ The violation log holds 2,048 entries and is not a module parameter.
 Storage
 -------
 
-The arrays of each port are listed below at the default sizes, as they stood
-before the slot context was banked by parity (see Slot context below). When you
+The arrays of each port are listed below at the default sizes. When you
 define ``ARN_ASAP7_MACROS``, every array of more than 4,096 bits is placed in
 ASAP7 register files (``fakeregfile_128x64`` or ``fakeregfile_64x64``, one
 write and one read port, 64 bits wide), and every smaller array is built from
@@ -124,9 +123,9 @@ two per word, and written through the register file bit mask.
      - 1,048,576
    * - Slot context
      - ``arn_merger_slot_ram``
-     - 2,048 x 79, four copies
-     - 128 x 128x64
-     - 647,168
+     - 2 parity banks of 1,024 x 79, two copies each
+     - 64 x 128x64
+     - 323,584
    * - Slot successor
      - ``arn_merger_slot_ram``
      - 2,048 x 11, four copies
@@ -137,11 +136,16 @@ two per word, and written through the register file bit mask.
      - 2 x 1,024 x 11, 2 x 512 x 11, 2 x 1,024 x 11
      - 10 x 128x64
      - 56,320
-   * - Fault-slot and read-line free lists
+   * - Read-line free list
      - ``arn_tracker_free_list``
-     - 4 x 512 x 10
-     - 4 x 128x64
-     - 20,480
+     - 2 x 512 x 10
+     - 2 x 128x64
+     - 10,240
+   * - Fault-slot free lists
+     - ``arn_tracker_free_list``
+     - 4 x 256 x 9
+     - flops
+     - 9,216
    * - Read-line sets
      - ``arn_tracker_tag_state``
      - 2 x 512 x 30
@@ -164,19 +168,21 @@ two per word, and written through the register file bit mask.
      - 6,144
    * - Order-list table
      - ``arn_merger_order_table``
-     - 256 x 8 x 29, with valid and mark bits
+     - 256 x 8 x 29 and 32 overflow entries, with valid and mark bits
      - flops
-     - 61,696
+     - 62,656 (61,696 in the sets and 32 x 30 in the overflow table)
 
-A port uses 323 register files (33 of 64x64 and 290 of 128x64), so the block
-uses 1,292.
+A port uses 257 register files (33 of 64x64 and 224 of 128x64), counted by a
+Yosys elaboration of ``arn_port_syn`` with ``ARN_ASAP7_MACROS`` defined
+(``read_slang --keep-hierarchy``, ``hierarchy``, ``stat``). Before the slot
+context was banked by parity it used 323.
 
 The shared violation log, 8 banks of 256 x 128 bits, takes 32 more register
-files of 128x64.
+files of 128x64, so the block uses 1,060.
 
 No layout has been run. The read data buffer and the slot context are the
 structures that a full-size layout is least likely to hold, because together
-they need 256 register files per port and 1,024 in the block. With the 2 um
+they need 192 register files per port and 768 in the block. With the 2 um
 placement halo the register files of one port cover about 0.15 mm2. The
 order-list table is the largest flop array, and all of one set is read in the
 cycle that a request is allocated.
