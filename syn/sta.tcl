@@ -15,6 +15,6 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -uniqu
 report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 -format end \
   > $::env(REPORT_DIR)/endpoints.txt
 report_checks -path_delay max -fields {fanout cap slew} -digits 1
-report_wns
+report_worst_slack -max -digits 1
 report_tns
 puts "failing endpoints: [llength [sta::find_timing_paths -path_delay max -group_path_count 100000 -slack_max 0]]"

@@ -37,7 +37,7 @@ def read_stat(path):
 
 def read_slack(path):
     text = open(path).read()
-    wns = re.search(r"^wns\s+(?:max\s+)?(-?[\d.]+)", text, flags=re.M)
+    wns = re.search(r"^worst slack\s+(?:max\s+)?(-?[\d.]+)", text, flags=re.M)
     tns = re.search(r"^tns\s+(?:max\s+)?(-?[\d.]+)", text, flags=re.M)
     failing = re.search(r"^failing endpoints: (\d+)", text, flags=re.M)
     return [match.group(1) if match else "?" for match in (wns, tns, failing)]
@@ -66,6 +66,10 @@ def main():
     for name, count, module_flops, module_area in sorted(modules):
         short = name.split("$")[-1].lstrip("\\")
         print(f"  {short:64s} {count:8d} {module_flops:8d} {module_area:12.1f}")
+
+    # Fail when a figure could not be read
+    if "?" in (wns, tns, failing) or total is None or area is None:
+        sys.exit("summary: a figure is missing from the synthesis or timing report")
 
 
 if __name__ == "__main__":
