@@ -81,7 +81,7 @@ Every input and output is constrained at 20% of the 2,083 ps period. The reset i
 Each line is a feature not built, a target not yet measured, or a weakness found so far.
 
 - Only the range matcher and the shared units have a measured slack. `make synth` for the port and `make synth-merger` are set up, but no run has finished: ABC ran for more than 30 minutes on the order-list table alone, and the whole merger did not finish mapping in over an hour, on a machine shared with other jobs. The allocation path of the order-list table, and the new path from the next-pointer read through the pick to the RAM read address, are therefore untimed. `make pnr` and the gate-level check of the netlist are not set up.
-- With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits except the order-list table maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the top-level runs they occur only in the packed arrays (slot successor, event queues, read-line sets), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write.
+- With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits except the order-list table maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the runs of `make top-macros` they occur in the packed arrays (slot successor, event queues, read-line sets), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write. They also occur in the log banks, where the logger reads the entry again in the next cycle before it counts it, so the value returned in the collision cycle is never used.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
 - A port needs 257 register files and the block 1,060, of which the read data buffer and the slot context take 192 per port. No layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
 - The order-list table of each port is held in flops (61,696 in the sets and 960 in the overflow table). Keys and tails stay in flops, because a RAM read would need the set a cycle before the allocation reaches the merger, which the tracker does not provide. The flow refuses the array as an unmapped memory unless `SYNTH_MEMORY_MAX_BITS` is raised.
