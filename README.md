@@ -95,3 +95,4 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
 - The Murphi models were not rerun after the overflow table was added. With one set the overflow table acts as more ways, which the models already allow (see the protocol model notes in `dv/model`).
 - Mutant M24 (reset value of the second delayed priority copy) survives and is waived in `dv/mutants/waivers.tsv`, because the value is overwritten before any request can read it.
+- Mutant M43 (one more read-line index copied into the allocation record) survives and is waived in `dv/mutants/waivers.tsv`, because the response flit packer reads only as many line entries as the data count. The two waivers are the most the mutant rules allow.
