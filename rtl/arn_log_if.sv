@@ -13,7 +13,8 @@ interface arn_log_if
   logic [LOG_COUNT_W-1:0] threshold;
   logic [COAL_TIMER_W-1:0] timer;
 
-  // Log state as software reads it
+  // Log state as software reads it. The logger drives oldest to zero while the log is empty
+  // and first to zero while first_valid is low, so the registers pass both on unchanged.
   logic [LOG_COUNT_W-1:0] count;
   log_entry_t oldest;
   logic first_valid;

@@ -106,8 +106,6 @@ module arn_regs
   logic [APB_DATA_W-1:0] local_value;
   logic [APB_DATA_W-1:0] local_rdata;
   logic table_selected;
-  log_entry_t oldest_entry;
-  log_entry_t first_entry;
 
   logic [LOG_COUNT_W-1:0] coal_threshold;
   logic [COAL_TIMER_W-1:0] coal_timer;
@@ -143,10 +141,6 @@ module arn_regs
   assign log.clear_drops = write_access && word_addr == LogClearAddr && apb.pwdata[ClearDropsBit];
   assign stats.clear = write_access && word_addr == StatsClearAddr && apb.pwdata[StatsClearBit];
 
-  // Hide the stale entries
-  assign oldest_entry = log.count != '0 ? log.oldest : '0;
-  assign first_entry = log.first_valid ? log.first : '0;
-
   // Lay out the local words
 
   // Words that are not filled in below, write-only registers included, read as zero.
@@ -159,8 +153,8 @@ module arn_regs
 
     local_words[local_index(LogCountAddr)] = APB_DATA_W'(log.count);
     for (int k = 0; k < EntryWords; k++) begin
-      local_words[local_index(LogEntryAddr)+k]   = oldest_entry[APB_DATA_W*k+:APB_DATA_W];
-      local_words[local_index(FirstEntryAddr)+k] = first_entry[APB_DATA_W*k+:APB_DATA_W];
+      local_words[local_index(LogEntryAddr)+k]   = log.oldest[APB_DATA_W*k+:APB_DATA_W];
+      local_words[local_index(FirstEntryAddr)+k] = log.first[APB_DATA_W*k+:APB_DATA_W];
     end
     local_words[local_index(FirstStatusAddr)] = APB_DATA_W'(log.first_valid);
     local_words[local_index(CoalThresholdAddr)] = APB_DATA_W'(coal_threshold);

@@ -32,6 +32,8 @@ module arn_viol_logger_checker
     input logic [RecordCountW-1:0] add_count,
     input logic [LOG_COUNT_W-1:0] log_count,
     input log_entry_t oldest,
+    input logic first_valid,
+    input log_entry_t first,
     input logic [NUM_VIOL_REASONS-1:0][DROP_COUNT_W-1:0] drop_count,
     input logic drop_event
 );
@@ -198,6 +200,9 @@ module arn_viol_logger_checker
   assert property (@(posedge clk) disable iff (!rst_n) log_count == '0 |-> oldest == '0)
   else $error("arn_viol_logger: oldest entry not zero with the log empty");
 
+  assert property (@(posedge clk) disable iff (!rst_n) !first_valid |-> first == '0)
+  else $error("arn_viol_logger: first entry not zero without a first error");
+
 endmodule
 
 bind arn_viol_logger arn_viol_logger_checker #(
@@ -221,6 +226,8 @@ bind arn_viol_logger arn_viol_logger_checker #(
     .add_count(add_count),
     .log_count(log_count),
     .oldest(log.oldest),
+    .first_valid(log.first_valid),
+    .first(log.first),
     .drop_count(drop_count),
     .drop_event(log.drop_event)
 );
