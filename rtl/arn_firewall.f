@@ -38,6 +38,7 @@ rtl/arn_merger_event_queue.sv
 rtl/arn_merger_wide_fifo.sv
 rtl/arn_merger_slot_ram.sv
 rtl/arn_merger_slot_state.sv
+rtl/arn_merger_order_ram.sv
 rtl/arn_merger_order_table.sv
 rtl/arn_merger_flit_packer.sv
 rtl/arn_rsp_merger.sv

@@ -16,7 +16,11 @@ module arn_merger_order_table
     input logic clk,
     input logic rst_n,
 
-    // Allocations of this cycle
+    // Sets read in this cycle for the lookup in the next
+    input logic [1:0][SRC_W-1:0] read_source,
+    input logic [1:0][STREAM_W-1:0] read_stream,
+
+    // Allocations of this cycle, whose sets were read in the previous cycle
     input logic [1:0] alloc_valid,
     input logic [1:0] alloc_ordered,
     input logic [1:0] alloc_fault,
@@ -43,12 +47,13 @@ module arn_merger_order_table
 
   localparam int unsigned KeyW = SRC_W + STREAM_W;
   localparam int unsigned FoldW = 8;
+  localparam int unsigned WayDataW = KeyW + SlotW;
 
-  // Set ways
+  // Set ways, with keys and tails in the order RAM
   logic [NumOrderSets-1:0][NumOrderWays-1:0] way_valid;
   logic [NumOrderSets-1:0] bypass_pending;
-  logic [KeyW-1:0] way_key[NumOrderSets][NumOrderWays];
-  logic [SlotW-1:0] way_tail[NumOrderSets][NumOrderWays];
+  logic [1:0][SetW-1:0] read_set;
+  logic [1:0][NumOrderWays-1:0][WayDataW-1:0] way_read;
 
   // Set writes decided in the previous cycle, applied one cycle late
   logic [1:0] update_listed;
@@ -57,6 +62,14 @@ module arn_merger_order_table
   logic [1:0][WayW-1:0] update_way;
   logic [1:0][KeyW-1:0] update_key;
   logic [1:0][SlotW-1:0] update_slot;
+  logic [1:0][WayDataW-1:0] update_data;
+
+  // Set writes applied in the previous cycle, after the RAM read of the current rows
+  logic [1:0] landed_listed;
+  logic [1:0][SetW-1:0] landed_set;
+  logic [1:0][WayW-1:0] landed_way;
+  logic [1:0][KeyW-1:0] landed_key;
+  logic [1:0][SlotW-1:0] landed_slot;
 
   // Overflow entries, searched beside the set
   logic [NumOrderOverflow-1:0] overflow_valid;
@@ -148,15 +161,45 @@ module arn_merger_order_table
     return {1'b1, IndexW'(index)};
   endfunction
 
-  // Read both sets, with the writes of the previous cycle laid over them
+  // Read the sets of the next lookup and write the registered ways
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      read_set[lane] = set_of(read_source[lane], read_stream[lane]);
+      update_data[lane] = {update_key[lane], update_slot[lane]};
+    end
+  end
+
+  arn_merger_order_ram #(
+      .Width(WayDataW),
+      .NumOrderSets(NumOrderSets),
+      .NumOrderWays(NumOrderWays)
+  ) order_ram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_enable(update_listed),
+      .write_set(update_set),
+      .write_way(update_way),
+      .write_data(update_data),
+      .read_set(read_set),
+      .read_data(way_read)
+  );
+
+  // Build both rows. The RAM read of the previous cycle misses the writes that landed in it
+  // and those landing now, so both are laid over the row, older first and lane 1 last.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       key[lane] = {alloc_source[lane], alloc_stream[lane]};
       set[lane] = set_of(alloc_source[lane], alloc_stream[lane]);
       row_valid[lane] = way_valid[set[lane]];
       for (int way_index = 0; way_index < NumOrderWays; way_index++) begin
-        row_key[lane][way_index]  = way_key[set[lane]][way_index];
-        row_tail[lane][way_index] = way_tail[set[lane]][way_index];
+        {row_key[lane][way_index], row_tail[lane][way_index]} = way_read[lane][way_index];
+      end
+      for (int earlier = 0; earlier < 2; earlier++) begin
+        if (landed_listed[earlier] && (landed_set[earlier] == set[lane])) begin
+          row_valid[lane][landed_way[earlier]] = 1'b1;
+          row_key[lane][landed_way[earlier]] = landed_key[earlier];
+          row_tail[lane][landed_way[earlier]] = landed_slot[earlier];
+        end
       end
       for (int earlier = 0; earlier < 2; earlier++) begin
         if (update_listed[earlier] && (update_set[earlier] == set[lane])) begin
@@ -295,8 +338,8 @@ module arn_merger_order_table
     end
   end
 
-  // Register set writes. The lookup sees them through the overlay until they land, and a list
-  // opened or appended in one cycle cannot have its tail emitted in the next.
+  // Register set writes. The lookup sees them through the overlay until the RAM returns them,
+  // and a list opened or appended in one cycle cannot have its tail emitted in the next.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       update_listed <= '0;
@@ -316,6 +359,22 @@ module arn_merger_order_table
       update_key[lane] <= key[lane];
       update_slot[lane] <= alloc_slot[lane];
     end
+  end
+
+  // Keep the applied writes one more cycle for the overlay
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      landed_listed <= '0;
+    end else begin
+      landed_listed <= update_listed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    landed_set  <= update_set;
+    landed_way  <= update_way;
+    landed_key  <= update_key;
+    landed_slot <= update_slot;
   end
 
   always_ff @(posedge clk) begin
@@ -367,10 +426,6 @@ module arn_merger_order_table
       if (listed[lane] && alloc_entry[lane][IndexW]) begin
         overflow_key[OverflowW'(alloc_entry[lane][IndexW-1:0])]  <= key[lane];
         overflow_tail[OverflowW'(alloc_entry[lane][IndexW-1:0])] <= alloc_slot[lane];
-      end
-      if (update_listed[lane]) begin
-        way_key[update_set[lane]][update_way[lane]]  <= update_key[lane];
-        way_tail[update_set[lane]][update_way[lane]] <= update_slot[lane];
       end
     end
   end

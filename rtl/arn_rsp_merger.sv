@@ -67,8 +67,13 @@ module arn_rsp_merger
   // Allocation intake
   request_t [1:0] incoming;
   request_t [1:0] held;
+  request_t [1:0] lookup;
+  request_t [1:0] read_pair;
   request_t [1:0] request;
   logic [1:0] held_valid;
+  logic [1:0] lookup_valid;
+  logic lookup_stale;
+  logic lookup_drained;
   logic [1:0] request_valid;
   logic [1:0][SlotW-1:0] request_slot;
   logic [1:0] taken;
@@ -115,7 +120,7 @@ module arn_rsp_merger
   logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] emit_line;
   logic [RoomW-1:0] room;
 
-  // Hold allocations that found no way until one frees
+  // Incoming allocations
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       incoming[lane] = '{
@@ -135,35 +140,59 @@ module arn_rsp_merger
     end
   end
 
-  // The held pair is loaded whenever nothing is held, so its enable comes from a flop and not
-  // from the order-list lookup. A pair whose lane 0 was taken presents lane 1 alone.
+  // Read the sets of a lookup pair that has to look again, else of the held pair, else of the
+  // incoming pair. Every choice comes from flops, so the RAM address never waits on a lookup.
   always_comb begin
-    unique case (held_valid)
-      2'b00: begin
-        request_valid = alloc.valid;
-        request = incoming;
-      end
-      2'b10: begin
-        request_valid = 2'b01;
-        request = {held[1], held[1]};
-      end
-      default: begin
-        request_valid = held_valid;
-        request = held;
-      end
-    endcase
+    if (lookup_stale) begin
+      read_pair = lookup;
+    end else if (held_valid != '0) begin
+      read_pair = held;
+    end else begin
+      read_pair = incoming;
+    end
   end
 
-  assign alloc.ready = rst_n && (held_valid == '0);
+  // Look up the pair whose sets were read in the previous cycle. A stale pair decides nothing.
+  assign request = lookup;
+  assign request_valid = lookup_stale ? 2'b00 : lookup_valid;
   assign remaining = request_valid & ~taken;
+  assign lookup_drained = !lookup_stale && (remaining == '0);
+  assign alloc.ready = rst_n && (held_valid == '0);
 
+  // Load the pair read in this cycle once the lookup drains. A pair that keeps allocations
+  // reads its sets again, because its rows miss this cycle's decisions, and lane 1 alone moves
+  // to lane 0.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_valid <= '0;
+      lookup_stale <= 1'b0;
+    end else if (lookup_drained) begin
+      lookup_valid <= (held_valid != '0) ? held_valid : alloc.valid;
+      lookup_stale <= 1'b0;
+    end else if (lookup_stale) begin
+      lookup_stale <= 1'b0;
+    end else begin
+      lookup_valid <= (remaining == 2'b10) ? 2'b01 : remaining;
+      lookup_stale <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_drained) begin
+      lookup <= read_pair;
+    end else if (!lookup_stale && (remaining == 2'b10)) begin
+      lookup[0] <= lookup[1];
+    end
+  end
+
+  // Hold an incoming pair while the lookup keeps its own
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_valid <= '0;
-    end else if (held_valid == 2'b10) begin
-      held_valid <= {remaining[0], 1'b0};
-    end else begin
-      held_valid <= remaining;
+    end else if (lookup_drained) begin
+      held_valid <= '0;
+    end else if (held_valid == '0) begin
+      held_valid <= alloc.valid;
     end
   end
 
@@ -191,6 +220,8 @@ module arn_rsp_merger
   ) order_table (
       .clk(clk),
       .rst_n(rst_n),
+      .read_source({read_pair[1].source, read_pair[0].source}),
+      .read_stream({read_pair[1].stream, read_pair[0].stream}),
       .alloc_valid(request_valid),
       .alloc_ordered({request[1].ordered, request[0].ordered}),
       .alloc_fault({request[1].fault, request[0].fault}),

@@ -8,7 +8,9 @@ module arn_rsp_merger_checker
     localparam int unsigned TagW = $clog2(NumTags),
     parameter int unsigned RoomW = 5,
     parameter int unsigned NumOrderOverflow = NUM_ORDER_OVERFLOW,
-    localparam int unsigned SlotW = $clog2(NumTags + NumFaultSlots)
+    parameter int unsigned NumOrderSets = NUM_ORDER_SETS,
+    localparam int unsigned SlotW = $clog2(NumTags + NumFaultSlots),
+    localparam int unsigned SetW = (NumOrderSets > 1) ? $clog2(NumOrderSets) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,6 +26,11 @@ module arn_rsp_merger_checker
     input logic retire_line_valid,
     input logic [1:0] uncount_valid,
     input logic [1:0] held_valid,
+    input logic [1:0] lookup_valid,
+    input logic lookup_stale,
+    input logic lookup_drained,
+    input logic [1:0][SetW-1:0] lookup_set,
+    input logic [1:0][SetW-1:0] read_set,
     input logic [1:0] taken,
     input logic [1:0][SlotW-1:0] request_slot,
     input logic [1:0] request_fault,
@@ -56,6 +63,30 @@ module arn_rsp_merger_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) taken[1] |-> taken[0])
   else $error("arn_rsp_merger: allocation taken out of order");
+
+  // Lookup stage
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_stale |-> (taken == '0))
+  else $error("arn_rsp_merger: allocation taken on a stale order-list row");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_stale |-> (lookup_valid != '0))
+  else $error("arn_rsp_merger: empty lookup stage marked stale");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid[1] |-> lookup_valid[0])
+  else $error("arn_rsp_merger: lookup lane 1 without lane 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (held_valid != '0) |-> (lookup_valid != '0))
+  else $error("arn_rsp_merger: allocation held beside an empty lookup stage");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lookup_valid != '0 && !lookup_drained) |=> (lookup_valid != '0))
+  else $error("arn_rsp_merger: lookup stage lost allocations that were not taken");
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lookup
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (lookup_stale && lookup_valid[lane]) |-> (read_set[lane] == lookup_set[lane]))
+    else $error("arn_rsp_merger: stale lookup lane %0d did not read its own set again", lane);
+  end
 
   // Unlisted faults
   for (genvar lane = 0; lane < 2; lane++) begin : g_bypass
@@ -128,7 +159,8 @@ bind arn_rsp_merger arn_rsp_merger_checker #(
     .NumTags(NumTags),
     .NumFaultSlots(NumFaultSlots),
     .RoomW(RoomW),
-    .NumOrderOverflow(NumOrderOverflow)
+    .NumOrderOverflow(NumOrderOverflow),
+    .NumOrderSets(NumOrderSets)
 ) checker_inst (
     .clk(clk),
     .rst_n(rst_n),
@@ -144,6 +176,11 @@ bind arn_rsp_merger arn_rsp_merger_checker #(
     .retire_line_valid(retire.line_valid),
     .uncount_valid(epoch_uncount.uncount_valid),
     .held_valid(held_valid),
+    .lookup_valid(lookup_valid),
+    .lookup_stale(lookup_stale),
+    .lookup_drained(lookup_drained),
+    .lookup_set(order_table.set),
+    .read_set(order_table.read_set),
     .taken(taken),
     .request_slot(request_slot),
     .request_fault({request[1].fault, request[0].fault}),
