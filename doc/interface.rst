@@ -166,26 +166,31 @@ two per word, and written through the register file bit mask.
      - 1,024 x 6
      - flops
      - 6,144
-   * - Order-list table
+   * - Order-list keys and tails
+     - ``arn_merger_order_ram``
+     - 8 ways x 256 sets x 29, four copies each
+     - 32 x 128x64
+     - 237,568
+   * - Order-list valid, mark and lane bits, overflow table
      - ``arn_merger_order_table``
-     - 256 x 8 x 29 and 32 overflow entries, with valid and mark bits
+     - 256 x 8 valid, 256 marks, 256 x 8 lanes, 32 x 30 overflow entries
      - flops
-     - 62,656 (61,696 in the sets and 32 x 30 in the overflow table)
+     - 5,312
 
-A port uses 257 register files (33 of 64x64 and 224 of 128x64), counted by a
+A port uses 289 register files (33 of 64x64 and 256 of 128x64), counted by a
 Yosys elaboration of ``arn_port_syn`` with ``ARN_ASAP7_MACROS`` defined
-(``read_slang --keep-hierarchy``, ``hierarchy``, ``stat``). Before the slot
-context was banked by parity it used 323.
+(``read_liberty -lib`` of the two register file LIBs, ``read_slang
+--keep-hierarchy``, ``hierarchy``, ``stat``). Before the slot context was
+banked by parity it used 323, and before the order-list keys and tails moved
+out of flops it used 257.
 
 The shared violation log, 8 banks of 256 x 128 bits, takes 32 more register
-files of 128x64, so the block uses 1,060.
+files of 128x64, so the block uses 1,188.
 
 No layout has been run. The read data buffer and the slot context are the
 structures that a full-size layout is least likely to hold, because together
 they need 192 register files per port and 768 in the block. With the 2 um
-placement halo the register files of one port cover about 0.15 mm2. The
-order-list table is the largest flop array, and all of one set is read in the
-cycle that a request is allocated.
+placement halo the register files of one port cover about 0.17 mm2.
 
 Slot context
 ~~~~~~~~~~~~
@@ -1082,11 +1087,20 @@ of ``NumOrderOverflow`` (32) entries shared by all sets. The set of a key is
 
 which at 256 sets is ``source[7:0] ^ {source[11:8], 4'b0} ^ {stream, 2'b0}``.
 A way or an overflow entry holds one exact key. Every lookup searches the
-key's set and the whole overflow table in the same cycle. An ordered request of
+key's set and the whole overflow table in one cycle. An ordered request of
 a key with no request outstanding takes a free way of its set, or a free
 overflow entry when every way of the set holds another key. The entry is freed
 when the last outstanding response of that key leaves the port. Unordered
 requests take no entry.
+
+The keys and tails of the ways are held in register files, and the valid bits,
+the set marks and the overflow table in flops. The response merger registers
+each pair of allocations from the tracker into a lookup stage and reads the two
+sets in the cycle before, so a request is looked up one cycle after the merger
+accepts it. The read misses the ways written in its own cycle and those
+decided in it, so the merger lays these writes over the ways it read, and every
+lookup sees all earlier decisions. The merger accepts a new pair in every cycle while
+the lookups succeed.
 
 A set conflict has no effect while the overflow table has a free entry. This
 holds whenever fewer than ``NumOrderWays + NumOrderOverflow`` (40) ordered keys
@@ -1100,13 +1114,19 @@ answered without a list, at once, and its set is marked until that response
 leaves. While the mark is set, every later request of that set that finds no
 entry of its own key waits, so a later request of the same key can never pass
 the fault. It waits for the fault's response, never for the fabric. Faults
-that queue this way in one set leave about three cycles apart.
+that queue this way in one set leave three or four cycles apart.
 
 A permitted ordered request that finds the table full stops the port from
 taking decided requests, in order, until a way of its set or an overflow entry
 is freed. Later requests of every key on that port wait behind it, and the
 receive buffer then backpressures the link. Nothing is lost or reordered by the
 stall.
+
+A pair that waits in the lookup stage, for a free entry or behind a set mark,
+must read its sets again before it looks up once more, so it looks up every
+second cycle and a stall lasts up to one cycle longer than the wait itself.
+While a pair waits, the merger takes at most one more pair from the tracker and
+then holds the tracker off until the waiting pair is taken.
 
 AXI5 manager
 ============
@@ -1767,16 +1787,16 @@ header flit. The second pair (2 and 3) runs one cycle behind.
      - Tracker intake, tag, lines or fault slot taken, violation record
        registered at the port boundary
    * - 6
-     - Context write, order-list append, AR or AW queue write
+     - Order-list set read, AR or AW queue write
    * - 7
-     - AR or AW output register
+     - Order-list lookup and append, context write, AR or AW output register
 
 Empty slots are skipped, so the cycles above apply to the first pair of
 headers of a flit, counting only slots that are not NOP. The second pair
 follows one cycle behind. AR or AW is valid at cycle 8 for the first two
 headers and at cycle 9 for the third and fourth, so a lone request is at
 cycle 8 in any slot. A fault with nothing earlier pending on its key is
-eligible at cycle 7 and its response header flit is valid by cycle 10.
+eligible at cycle 8 and its response header flit is valid by cycle 11.
 
 The responses of one key leave in order, and a key whose next responses are
 complete drains at one response per cycle. The merger picks the successor of a

@@ -13,11 +13,8 @@ export PLATFORM = asap7
 ifeq ($(SYN_UNIT),port)
 export DESIGN_NAME = arn_port_syn
 export SYNTH_HIERARCHICAL = 1
-# The order-list table is an inferred array of 36,864 and 22,528 bits that the merger reads
-# combinationally, so it cannot sit in a register file. Let it through as flops to measure it.
-export SYNTH_MEMORY_MAX_BITS = 36864
-# Map with ABC's area script, the lighter of the two. Both ran for over 30 minutes on the
-# order-list table alone on a shared machine. The area script usually gives less slack, not more.
+# Map with ABC's area script, the lighter of the two. The area script usually gives less slack,
+# not more.
 export ABC_AREA = 1
 else ifeq ($(SYN_UNIT),shared)
 export DESIGN_NAME = arn_shared_syn
@@ -26,7 +23,6 @@ export ABC_AREA = 1
 else ifeq ($(SYN_UNIT),rsp_merger)
 export DESIGN_NAME = arn_rsp_merger_syn
 export SYNTH_HIERARCHICAL = 1
-export SYNTH_MEMORY_MAX_BITS = 131072
 export ABC_AREA = 1
 else ifeq ($(SYN_UNIT),range_matcher)
 export DESIGN_NAME = arn_range_matcher_syn

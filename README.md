@@ -46,7 +46,7 @@ make lint test elab mutants
 
 ## Synthesis
 
-The whole block is too large to synthesize in one run on a machine with 24 GB, because the two matcher lanes of one port alone are 123,113 cells and ABC spends over 30 minutes on the order-list table of one port. `make synth` therefore synthesizes units alone at full size, from one flow configuration (`syn/config.mk`) and one constraint file (`syn/constraint.sdc`) selected by `SYN_UNIT`:
+The whole block is too large to synthesize in one run on a machine with 24 GB, because the two matcher lanes of one port alone are 123,113 cells. `make synth` therefore synthesizes units alone at full size, from one flow configuration (`syn/config.mk`) and one constraint file (`syn/constraint.sdc`) selected by `SYN_UNIT`:
 
 | Unit | Top module | What it contains |
 | --- | --- | --- |
@@ -57,7 +57,7 @@ The whole block is too large to synthesize in one run on a machine with 24 GB, b
 
 The block figures are four times the port plus the shared units. The port, merger and shared units are synthesized with their hierarchy kept, so `synth_stat.txt` in the unit's report folder under `build/syn/reports` gives cells and area for each module. The flow log, the netlist and the OpenSTA reports (`paths.txt` and `endpoints.txt` under `build/syn/sta/<unit>`) stay in the build folder.
 
-Every input and output is constrained at 20% of the 2,083 ps period. The reset input is excluded from timing until placement buffers its net. Every array above 4,096 bits maps onto register files, except the order-list table. The flow refuses that array as an unmapped memory, so the port and merger runs raise `SYNTH_MEMORY_MAX_BITS` to let it through as flops. The port, merger and shared units are mapped with ABC's area script (`ABC_AREA`), which usually leaves less slack than the speed script that the range matcher uses.
+Every input and output is constrained at 20% of the 2,083 ps period. The reset input is excluded from timing until placement buffers its net. Every array above 4,096 bits maps onto register files, so every unit runs with the flow's default `SYNTH_MEMORY_MAX_BITS` of 4,096. The port, merger and shared units are mapped with ABC's area script (`ABC_AREA`), which usually leaves less slack than the speed script that the range matcher uses.
 
 ## Measured results
 
@@ -65,8 +65,8 @@ Every input and output is constrained at 20% of the 2,083 ps period. The reset i
 | --- | --- | --- | --- |
 | Flit to AR or AW valid, lone permitted request in any slot | 10 cycles | 8 cycles | `make test` (top-level test `latency`) |
 | Flit to AR or AW valid, third or fourth header behind denied ones | 10 cycles | 9 cycles | `make test` (top-level test `latency`) |
-| Flit to response valid, fault with nothing pending on its stream | 14 cycles | 10 cycles | `make test` (top-level tests `latency`, `fault_bypass`, `fault_bypass_same_set`) |
-| Flit to response valid, three faults in one flit on idle keys whose order-list set is full | 14 cycles | 10 to 11 cycles | `make test` (top-level test `full_set_fault_latency`) |
+| Flit to response valid, fault with nothing pending on its stream | 14 cycles | 11 cycles | `make test` (top-level tests `latency`, `fault_bypass`, `fault_bypass_same_set`) |
+| Flit to response valid, three faults in one flit on idle keys whose order-list set is full | 14 cycles | 11 to 12 cycles | `make test` (top-level test `full_set_fault_latency`) |
 | Throughput per port, 100,000 cycles, random mix with 20% violating, 400-cycle mean AXI latency with reordering, a commit every 5,000 cycles, 0.81 flits per cycle offered | 97% of offered load | 100% on every port | `make test` (top-level test `throughput`) |
 | The same with every request of a port on one source and one ordered stream | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_one_stream`) |
 | The same with 64-byte writes only on one ordered stream | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_one_stream_writes`) |
@@ -80,19 +80,19 @@ Every input and output is constrained at 20% of the 2,083 ps period. The reset i
 
 Each line is a feature not built, a target not yet measured, or a weakness found so far.
 
-- Only the range matcher and the shared units have a measured slack. `make synth` for the port and `make synth-merger` are set up, but no run has finished: ABC ran for more than 30 minutes on the order-list table alone, and the whole merger did not finish mapping in over an hour, on a machine shared with other jobs. The allocation path of the order-list table, and the new path from the next-pointer read through the pick to the RAM read address, are therefore untimed. `make pnr` and the gate-level check of the netlist are not set up.
-- With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits except the order-list table maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the runs of `make top-macros` they occur in the packed arrays (slot successor, event queues, read-line sets), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write. They also occur in the log banks, where the logger reads the entry again in the next cycle before it counts it, so the value returned in the collision cycle is never used.
+- Only the range matcher and the shared units have a measured slack. `make synth` for the port and `make synth-merger` are set up, but no run has finished since the order-list keys and tails moved into register files. Before that, ABC ran for more than 30 minutes on the order-list table alone, and the whole merger did not finish mapping in over an hour, on a machine shared with other jobs. The order-list lookup (from the register file read through the overlay and the way compare to the allocation decision), and the path from the next-pointer read through the pick to the RAM read address, are therefore untimed. `make pnr` and the gate-level check of the netlist are not set up.
+- With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the runs of `make top-macros` they occur in the packed arrays (slot successor, event queues, read-line sets, order-list keys and tails), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write. In the order-list copies the write can also hit the entry being read, and the merger then uses the write laid over the row instead of the value read. They also occur in the log banks, where the logger reads the entry again in the next cycle before it counts it, so the value returned in the collision cycle is never used.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
-- A port needs 257 register files and the block 1,060, of which the read data buffer and the slot context take 192 per port. No layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
-- The order-list table of each port is held in flops (61,696 in the sets and 960 in the overflow table). Keys and tails stay in flops, because a RAM read would need the set a cycle before the allocation reaches the merger, which the tracker does not provide. The flow refuses the array as an unmapped memory unless `SYNTH_MEMORY_MAX_BITS` is raised.
-- When the set of a key and all 32 overflow entries of the order-list table hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port from taking decisions until an entry frees. Faults on idle keys of such a set are answered without a list, one at a time about three cycles apart, so a third queued fault can take more than 14 cycles.
-- The top-level test `throughput_key_space` reaches at most 247 requests in flight and at most 7 active keys in one set at the 400-cycle latency, so it never fills a set and never uses the overflow table. The overflow table is exercised by `set_conflict_isolation`, `full_set_fault_latency` and the merger unit testbench.
+- A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port. No layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
+- The order-list keys and tails of each port take 32 register files, because each of the 8 ways is held in four copies (two write lanes by two read lanes) with a 2,048-bit table of the lane that last wrote each way. The valid bits, set marks and overflow table stay in flops (5,312 bits). A pair that waits for an order-list entry looks up only every second cycle, because its sets are read again before each lookup, so a stall lasts up to one cycle longer.
+- When the set of a key and all 32 overflow entries of the order-list table hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port from taking decisions until an entry frees. Faults on idle keys of such a set are answered without a list, one at a time three or four cycles apart, so a third queued fault can take more than 14 cycles.
+- The top-level test `throughput_key_space` reaches at most 242 requests in flight and at most 9 active keys in one set at the 400-cycle latency, one more than the ways of a set. The overflow table is exercised mainly by `set_conflict_isolation`, `full_set_fault_latency` and the merger unit testbench.
 - In the flood test port 0 takes 0.643 flits per cycle although a flit is offered in every cycle, which gives 1.43 violation records per cycle rather than two. The flood mix carries about 1.8 flits per four headers. A header flit with four headers holds the head of the receive buffer for two cycles, one per pair, and its data flits follow only after it, so one group takes about 2.8 cycles (1.8 / 2.8 = 0.643). The logger never holds a port back. Intake of flits with four headers and data therefore stays below one flit per cycle.
 - The drop counters saturate at 2^32 - 1. That is modelled in both logger testbenches but never reached in simulation, because it needs 2^29 cycles of eight drops.
 - Statistics wrap at 32 bits. The top level is never run to the wrap, which the `stats` unit testbench checks with 6-bit counters.
 - Coverage and the SymbiYosys proofs at 8 regions and 8 tags are not set up. The port invariants (one owner per tag, fault slot and read line, AXI only for permitted requests, no response without a request, responses in order per source and stream) run as assertions in simulation only.
 - The top-level test of tracker collisions times the RLAST and B pair from the specification's stage budget, so it cannot see that the two headers were being decided in exactly that cycle. The tracker unit testbench forces the case directly.
 - The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
-- The Murphi models were rerun after the merger change and pass (`make model`), but they were not extended for the overflow table or the same-cycle successor pick. With one set the overflow table acts as more ways, which the models already allow (see the protocol model notes in `dv/model`).
+- The Murphi models were rerun after the merger change and pass (`make model`), but they were not extended for the overflow table or the same-cycle successor pick. With one set the overflow table acts as more ways, which the models already allow (see the protocol model notes in `dv/model`). They have not been rerun since the order-list lookup moved one cycle after the set read, and they do not model the lookup stage.
 - Mutant M24 (reset value of the second delayed priority copy) survives and is waived in `dv/mutants/waivers.tsv`, because the value is overwritten before any request can read it.
 - Mutant M43 (one more read-line index copied into the allocation record) survives and is waived in `dv/mutants/waivers.tsv`, because the response flit packer reads only as many line entries as the data count. The two waivers are the most the mutant rules allow.
