@@ -34,7 +34,7 @@ module arn_merger_order_table_checker
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       if (listed[lane] && !alloc_entry[lane][EntryW-1]) begin
-        shadow_key[set[lane]][WayW'(alloc_entry[lane])] <= key[lane];
+        shadow_key[set[lane]][WayW'(alloc_entry[lane])]  <= key[lane];
         shadow_tail[set[lane]][WayW'(alloc_entry[lane])] <= alloc_slot[lane];
       end
     end
@@ -52,16 +52,14 @@ module arn_merger_order_table_checker
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     // A lookup uses the rows read for its own set in the previous cycle
     assert property (@(posedge clk) disable iff (!rst_n)
-        alloc_valid[lane] |-> (set[lane] == $past(
-        read_set[lane]
-    )))
-    else $error("arn_merger_order_table: lane %0d looked up set %0d on a row read for another set",
-                lane, set[lane]);
+        alloc_valid[lane] |-> (set[lane] == $past(read_set[lane])))
+    else $error("arn_merger_order_table: lane %0d looked up a row read for another set", lane);
 
     // Rows with the overlay match every earlier decision
     for (genvar way = 0; way < NumOrderWays; way++) begin : g_way
       assert property (@(posedge clk) disable iff (!rst_n)
-          (alloc_valid[lane] && row_valid[lane][way]) |-> (row_key[lane][way] == expected_key[lane][way]))
+          (alloc_valid[lane] && row_valid[lane][way])
+          |-> (row_key[lane][way] == expected_key[lane][way]))
       else
         $error(
             "arn_merger_order_table: lane %0d set %0d way %0d key %h, decided %h",
@@ -73,7 +71,8 @@ module arn_merger_order_table_checker
         );
 
       assert property (@(posedge clk) disable iff (!rst_n)
-          (alloc_valid[lane] && row_valid[lane][way]) |-> (row_tail[lane][way] == expected_tail[lane][way]))
+          (alloc_valid[lane] && row_valid[lane][way])
+          |-> (row_tail[lane][way] == expected_tail[lane][way]))
       else
         $error(
             "arn_merger_order_table: lane %0d set %0d way %0d tail %0d, decided %0d",

@@ -68,12 +68,14 @@ module arn_rsp_merger
   request_t [1:0] incoming;
   request_t [1:0] held;
   request_t [1:0] lookup;
+  request_t [1:0] kept;
   request_t [1:0] read_pair;
   request_t [1:0] request;
   logic [1:0] held_valid;
   logic [1:0] lookup_valid;
   logic lookup_stale;
   logic lookup_drained;
+  logic kept_shift;
   logic [1:0] request_valid;
   logic [1:0][SlotW-1:0] request_slot;
   logic [1:0] taken;
@@ -142,9 +144,10 @@ module arn_rsp_merger
 
   // Read the sets of a lookup pair that has to look again, else of the held pair, else of the
   // incoming pair. Every choice comes from flops, so the RAM address never waits on a lookup.
+  // A pair whose lane 0 was taken presents lane 1 alone.
   always_comb begin
     if (lookup_stale) begin
-      read_pair = lookup;
+      read_pair = kept_shift ? {kept[1], kept[1]} : kept;
     end else if (held_valid != '0) begin
       read_pair = held;
     end else begin
@@ -159,13 +162,13 @@ module arn_rsp_merger
   assign lookup_drained = !lookup_stale && (remaining == '0);
   assign alloc.ready = rst_n && (held_valid == '0);
 
-  // Load the pair read in this cycle once the lookup drains. A pair that keeps allocations
-  // reads its sets again, because its rows miss this cycle's decisions, and lane 1 alone moves
-  // to lane 0.
+  // Load the pair read in this cycle once the lookup drains. A pair that keeps allocations is
+  // marked stale and reads its sets again, because its rows miss this cycle's decisions.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lookup_valid <= '0;
       lookup_stale <= 1'b0;
+      kept_shift   <= 1'b0;
     end else if (lookup_drained) begin
       lookup_valid <= (held_valid != '0) ? held_valid : alloc.valid;
       lookup_stale <= 1'b0;
@@ -174,15 +177,15 @@ module arn_rsp_merger
     end else begin
       lookup_valid <= (remaining == 2'b10) ? 2'b01 : remaining;
       lookup_stale <= 1'b1;
+      kept_shift   <= (remaining == 2'b10);
     end
   end
 
+  // Load the read pair in every cycle and keep the previous one for a stale lookup, so that
+  // the wide registers take no enable from the lookup.
   always_ff @(posedge clk) begin
-    if (lookup_drained) begin
-      lookup <= read_pair;
-    end else if (!lookup_stale && (remaining == 2'b10)) begin
-      lookup[0] <= lookup[1];
-    end
+    lookup <= read_pair;
+    kept   <= lookup;
   end
 
   // Hold an incoming pair while the lookup keeps its own

@@ -29,6 +29,8 @@ module arn_rsp_merger_checker
     input logic [1:0] lookup_valid,
     input logic lookup_stale,
     input logic lookup_drained,
+    input logic kept_shift,
+    input logic [1:0] remaining,
     input logic [1:0][SetW-1:0] lookup_set,
     input logic [1:0][SetW-1:0] read_set,
     input logic [1:0] taken,
@@ -82,11 +84,27 @@ module arn_rsp_merger_checker
       (lookup_valid != '0 && !lookup_drained) |=> (lookup_valid != '0))
   else $error("arn_rsp_merger: lookup stage lost allocations that were not taken");
 
+  // A stale pair reads its own sets again and then looks up the allocations it kept
   for (genvar lane = 0; lane < 2; lane++) begin : g_lookup
     assert property (@(posedge clk) disable iff (!rst_n)
-        (lookup_stale && lookup_valid[lane]) |-> (read_set[lane] == lookup_set[lane]))
+        (lookup_stale && !kept_shift && lookup_valid[lane])
+        |-> (read_set[lane] == $past(lookup_set[lane])))
     else $error("arn_rsp_merger: stale lookup lane %0d did not read its own set again", lane);
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lookup_stale && kept_shift) |-> (read_set[0] == $past(lookup_set[1])))
+  else $error("arn_rsp_merger: stale lookup did not read the set of its lane 1 again");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ($past(rst_n) && $past(rst_n, 2) && $past(!lookup_stale && remaining[0], 2))
+      |-> (request_slot[0] == $past(request_slot[0], 2)))
+  else $error("arn_rsp_merger: allocation that was not taken left the lookup stage");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ($past(rst_n) && $past(rst_n, 2) && $past(!lookup_stale && remaining == 2'b10, 2))
+      |-> (request_slot[0] == $past(request_slot[1], 2)))
+  else $error("arn_rsp_merger: lane 1 that was not taken did not move to lane 0");
 
   // Unlisted faults
   for (genvar lane = 0; lane < 2; lane++) begin : g_bypass
@@ -179,6 +197,8 @@ bind arn_rsp_merger arn_rsp_merger_checker #(
     .lookup_valid(lookup_valid),
     .lookup_stale(lookup_stale),
     .lookup_drained(lookup_drained),
+    .kept_shift(kept_shift),
+    .remaining(remaining),
     .lookup_set(order_table.set),
     .read_set(order_table.read_set),
     .taken(taken),
