@@ -23,8 +23,15 @@ module rsp_merger_env
   localparam int unsigned TagW = $clog2(NumTags);
   localparam int unsigned FaultW = $clog2(NumFaultSlots);
   localparam int unsigned LineIdxW = $clog2(NumReadLines);
-  localparam int LatencyBudget = 4;
+  // A fault on an idle key is handed to the merger in cycle 6, looked up and appended in cycle 7,
+  // and its header flit is valid by cycle 11 in the stage budget of the interface specification,
+  // which leaves 5 cycles from allocation to header. The retirement bound is a testbench assumption, tighter than the 16
+  // cycles the specification allows for the epoch uncount.
+  localparam int LatencyBudget = 5;
   localparam int RetireBound = 12;
+  // A stall ends a few cycles after the entry it waits for frees, so ready can stay low for that
+  // long after the live keys fall to the capacity
+  localparam int StallTail = 8;
   localparam int HangLimit = 20000;
   localparam int Capacity = NumOrderWays + NumOrderOverflow;
 
@@ -102,6 +109,30 @@ module rsp_merger_env
   int late_retire;
   int worst_latency;
   int latency_checks;
+  int worst_retire;
+
+  // Lookup hazards, counted from handshake and response cycles
+  int seen_row_hazard;
+  int seen_append_hazard;
+  int seen_tail_before;
+  int seen_tail_same;
+  int seen_tail_after;
+  int seen_stall_pair;
+  int seen_lane1_held;
+  int seen_pair_run;
+  int pairs_taken;
+  int ready_low_free;
+  int blocked_offers;
+  longint set_pair_last[int];
+  longint set_pair_before[int];
+  longint append_last[int];
+  longint append_before[int];
+  longint tail_left[int];
+  longint crowded_cycle;
+  longint last_pair_cycle;
+  bit ready_before;
+  bit stall_after_pair;
+  int pair_run;
 
   function automatic void error(string message);
     errors++;
@@ -250,12 +281,69 @@ module rsp_merger_env
     error($sformatf("no free slot of the other parity for %s", item.describe()));
   endfunction
 
+  // Classify an allocation against the handshakes of the two cycles before it
+  function automatic void note_allocation(alloc_item item);
+    int key;
+    int set;
+    item.new_key = 1'b0;
+    if (!item.ordered) begin
+      return;
+    end
+    key = key_of(item.source, item.stream);
+    set = set_of(item.source, item.stream, NumOrderSets);
+    item.new_key = !model.pending.exists(key) || model.pending[key].size() == 0;
+    if (item.new_key) begin
+      if (set_pair_last.exists(set) && set_pair_last[set] == cycle - 1
+          && set_pair_before[set] == cycle - 2) begin
+        seen_row_hazard++;
+      end
+      if (tail_left.exists(key) && tail_left[key] == cycle - 1) begin
+        seen_tail_after++;
+      end
+      return;
+    end
+    if (append_last.exists(key) && append_last[key] == cycle - 1
+        && append_before[key] == cycle - 2) begin
+      seen_append_hazard++;
+    end
+    if (!append_last.exists(key)) begin
+      append_before[key] = -1;
+      append_last[key]   = cycle;
+    end else if (append_last[key] != cycle) begin
+      append_before[key] = append_last[key];
+      append_last[key]   = cycle;
+    end
+  endfunction
+
+  // Record a pair of new keys of one set
+  function automatic void note_pair(alloc_item first, alloc_item second);
+    int set;
+    if (!first.new_key || !second.new_key) begin
+      return;
+    end
+    if (key_of(first.source, first.stream) == key_of(second.source, second.stream)) begin
+      return;
+    end
+    set = set_of(first.source, first.stream, NumOrderSets);
+    if (set != set_of(second.source, second.stream, NumOrderSets)) begin
+      return;
+    end
+    set_pair_before[set] = set_pair_last.exists(set) ? set_pair_last[set] : -1;
+    set_pair_last[set]   = cycle;
+  endfunction
+
   // Allocation driver, the tracker side
   always @(negedge clk) begin
     alloc.valid = '0;
+    if (running && rst_n && !alloc.ready && send_queue.size() > 0
+        && send_queue[0].send_cycle <= cycle) begin
+      blocked_offers++;
+    end
     if (running && rst_n && alloc.ready && send_queue.size() > 0
         && send_queue[0].send_cycle <= cycle) begin
       int count;
+      alloc_item sent_items[$];
+      sent_items.delete();
       count = 1;
       // Give a pair slots of opposite parity, as the tracker does. A fault slot index has the
       // parity of its merger slot because NumTags is even.
@@ -277,6 +365,7 @@ module rsp_merger_env
       for (int lane = 0; lane < count; lane++) begin
         alloc_item item;
         item = send_queue.pop_front();
+        sent_items.push_back(item);
         alloc.valid[lane] = 1'b1;
         alloc.fault[lane] = item.fault;
         alloc.index[lane] = item.index;
@@ -294,6 +383,7 @@ module rsp_merger_env
         end
         item.alloc_cycle = cycle;
         item.sent = 1'b1;
+        note_allocation(item);
         model.add(item);
         allocated++;
         if (item.fault) begin
@@ -302,6 +392,9 @@ module rsp_merger_env
           tag_owner[item.index] = item;
           waiting.push_back(item);
         end
+      end
+      if (count == 2) begin
+        note_pair(sent_items[0], sent_items[1]);
       end
     end
   end
@@ -358,6 +451,37 @@ module rsp_merger_env
     link_tx.ready = running && ($urandom_range(99, 0) < ready_percent);
   end
 
+  // Classify the allocations that follow a list when its tail leaves
+  function automatic void note_departure(alloc_item item);
+    int key;
+    bit same;
+    bit earlier;
+    if (!item.ordered) begin
+      return;
+    end
+    key = key_of(item.source, item.stream);
+    same = 1'b0;
+    earlier = 1'b0;
+    foreach (model.pending[key][position]) begin
+      if (model.pending[key][position].alloc_cycle < cycle - 1) begin
+        return;
+      end
+      if (model.pending[key][position].alloc_cycle == cycle - 1) begin
+        earlier = 1'b1;
+      end else begin
+        same = 1'b1;
+      end
+    end
+    if (earlier) begin
+      seen_tail_before++;
+    end else begin
+      tail_left[key] = cycle;
+      if (same) begin
+        seen_tail_same++;
+      end
+    end
+  endfunction
+
   // Link and retirement monitor
   function automatic void take_header(flit_t flit);
     int count;
@@ -384,6 +508,7 @@ module rsp_merger_env
           item.answer_rank  = model.answered;
           model.data_of(item, expect_flit, expect_line);
           last_progress = cycle;
+          note_departure(item);
         end
       end
     end
@@ -409,6 +534,9 @@ module rsp_merger_env
           ));
     end else if (cycle != item.header_cycle) begin
       late_retire++;
+    end
+    if (item.answered && cycle - item.header_cycle > worst_retire) begin
+      worst_retire = int'(cycle - item.header_cycle);
     end
     if (!epoch.uncount_valid[lane] || epoch.uncount_epoch[lane] != item.epoch) begin
       error($sformatf("epoch uncount of %s wrong", item.describe()));
@@ -454,10 +582,45 @@ module rsp_merger_env
     end
   endfunction
 
+  // Check intake against the live keys and count stalls that hold a pair
+  function automatic void watch_intake();
+    if (model.live_keys > int'(Capacity)) begin
+      crowded_cycle = cycle;
+    end
+    if (!alloc.ready && cycle - crowded_cycle > StallTail) begin
+      ready_low_free++;
+      error($sformatf("ready low with %0d live ordered keys, which a set and the overflow table hold",
+                      model.live_keys));
+    end
+
+    // Mark a stall that starts right after a pair was taken, and count it when intake resumes
+    if (!alloc.ready && ready_before && last_pair_cycle == cycle - 1) begin
+      stall_after_pair = 1'b1;
+    end
+    if (alloc.ready && !ready_before && stall_after_pair) begin
+      seen_stall_pair++;
+      stall_after_pair = 1'b0;
+    end
+
+    // Count pairs taken in three cycles in a row
+    if (alloc.valid == 2'b11) begin
+      last_pair_cycle = cycle;
+      pairs_taken++;
+      pair_run++;
+    end else begin
+      pair_run = 0;
+    end
+    if (pair_run >= 3) begin
+      seen_pair_run++;
+    end
+    ready_before = alloc.ready;
+  endfunction
+
   function automatic void monitor_cycle();
     if (!alloc.ready) begin
       seen_not_ready++;
     end
+    watch_intake();
     if (dut.order_table.chain && dut.taken == 2'b11) begin
       seen_chain++;
     end
@@ -576,6 +739,28 @@ module rsp_merger_env
     late_retire = 0;
     worst_latency = 0;
     latency_checks = 0;
+    worst_retire = 0;
+    seen_row_hazard = 0;
+    seen_append_hazard = 0;
+    seen_tail_before = 0;
+    seen_tail_same = 0;
+    seen_tail_after = 0;
+    seen_stall_pair = 0;
+    seen_lane1_held = 0;
+    seen_pair_run = 0;
+    pairs_taken = 0;
+    ready_low_free = 0;
+    blocked_offers = 0;
+    set_pair_last.delete();
+    set_pair_before.delete();
+    append_last.delete();
+    append_before.delete();
+    tail_left.delete();
+    crowded_cycle = -1000;
+    last_pair_cycle = -1000;
+    ready_before = 1'b1;
+    stall_after_pair = 1'b0;
+    pair_run = 0;
     ready_percent = 100;
     wait_cycles(4);
     rst_n = 1'b1;
@@ -624,8 +809,8 @@ module rsp_merger_env
     running = 1'b0;
     if (errors == 0) begin
       passed++;
-      $display("[%s] pass %s (%0d allocations, %0d retired after their header cycle)", Name, title,
-               allocated, late_retire);
+      $display("[%s] pass %s (%0d allocations, %0d retired after their header cycle, at most %0d)",
+               Name, title, allocated, late_retire, worst_retire);
       if (latency_checks != 0) begin
         $display("[%s]   worst fault latency %0d cycles over %0d faults", Name, worst_latency,
                  latency_checks);
@@ -733,6 +918,7 @@ module rsp_merger_env
     alloc_item blockers[$];
     alloc_item stalled;
     alloc_item behind;
+    alloc_item probe;
     order_key key;
     order_key keys[$];
     begin_test("set full stall and release");
@@ -747,15 +933,19 @@ module rsp_merger_env
     behind = make_fault(key, 1'b1);
     send_queue.push_back(stalled);
     send_queue.push_back(behind);
+    // Offer one more allocation, because the merger may take a pair past the stalled one before
+    // it lowers ready
+    probe = make_fault(order_key::in_set((set + 1) % NumOrderSets, NumOrderSets), 1'b0);
+    send_queue.push_back(probe);
     wait_sent(behind);
     wait_cycles(40);
-    if (stalled.answered || behind.answered) begin
+    if (stalled.answered || behind.answered || probe.answered) begin
       error("allocation passed a full set");
     end
     require_seen(seen_not_ready, "ready low on a full set");
     blockers[Capacity-1].done_due = cycle;
     wait_cycles(40);
-    if (!stalled.answered || !behind.answered) begin
+    if (!stalled.answered || !behind.answered || !probe.answered) begin
       error("stalled allocation not released after an overflow entry freed");
     end
     if (!alloc.ready) begin
@@ -831,11 +1021,13 @@ module rsp_merger_env
       alloc_item first;
       alloc_item second;
       alloc_item follower;
+      alloc_item probes[$];
 
       // Fill every way of the set and the overflow table with tags that never complete
       set = $urandom_range(NumOrderSets - 1, 0);
       keys_in_set(set, Capacity + 2, keys);
       blockers.delete();
+      probes.delete();
       for (int entry = 0; entry < Capacity; entry++) begin
         blockers.push_back(make_tag(keys[entry], 1'b1, -1, 1'b0));
         send_queue.push_back(blockers[entry]);
@@ -860,6 +1052,13 @@ module rsp_merger_env
           send_queue.push_back(first);
           send_queue.push_back(second);
           send_queue.push_back(follower);
+          // Offer a pair behind the waiting request, which the merger may take but not answer
+          probes.push_back(make_fault(order_key::in_set((set + 1) % NumOrderSets, NumOrderSets),
+                                      1'b0));
+          probes.push_back(make_fault(order_key::any(), 1'b1));
+          pair_up(probes[0], probes[1]);
+          send_queue.push_back(probes[0]);
+          send_queue.push_back(probes[1]);
         end
         default: begin
           first.pair_next = 1'b1;
@@ -892,8 +1091,14 @@ module rsp_merger_env
         if (follower.answered || !follower.sent) begin
           error($sformatf("%s did not wait for a way", follower.describe()));
         end
+        foreach (probes[index]) begin
+          if (probes[index].answered) begin
+            error($sformatf("%s passed a permitted request waiting for a way",
+                            probes[index].describe()));
+          end
+        end
         if (alloc.ready) begin
-          error("ready high while a permitted request waits for a way");
+          error("ready high with a pair offered behind a permitted request waiting for a way");
         end
       end
 
@@ -1090,6 +1295,458 @@ module rsp_merger_env
     end_test("context pairs across the parity banks");
   endtask
 
+  // Release slow tags one at a time, a few cycles apart
+  function automatic void release_spread(alloc_item items[$], int gap);
+    int order[$];
+    shuffle_pool(order, items.size());
+    foreach (order[position]) begin
+      items[order[position]].done_due = cycle + longint'(position * gap);
+    end
+  endfunction
+
+  function automatic bit has_parity(int pool[$], int parity);
+    foreach (pool[position]) begin
+      if (pool[position] % 2 == parity) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Send two items in one cycle when their slots can have opposite parity, else one by one
+  function automatic void pair_up(alloc_item first, alloc_item second);
+    if (second.index % 2 == first.index % 2) begin
+      if (second.fault && has_parity(free_faults, 1 - first.index % 2)) begin
+        flip_parity(free_faults, second);
+      end else if (!second.fault && has_parity(free_tags, 1 - first.index % 2)) begin
+        flip_parity(free_tags, second);
+      end
+    end
+    first.pair_next = second.index % 2 != first.index % 2;
+  endfunction
+
+  // New keys of one set taken as pairs in consecutive cycles, each with a follower
+  task automatic test_row_hazard();
+    begin_test("new keys of one set in consecutive cycles");
+    for (int round = 0; round < 12; round++) begin
+      int set;
+      int prefill;
+      longint start;
+      order_key keys[$];
+      alloc_item blockers[$];
+      alloc_item heads[$];
+      alloc_item followers[$];
+
+      // Fill part of the set with slow tags
+      set = $urandom_range(NumOrderSets - 1, 0);
+      prefill = (round % 4) * int'(NumOrderWays) / 3 + round / 8;
+      keys_in_set(set, prefill + 6, keys);
+      blockers.delete();
+      for (int entry = 0; entry < prefill; entry++) begin
+        blockers.push_back(make_tag(keys[entry], 1'b1, -1, 1'b0));
+        send_queue.push_back(blockers[$]);
+      end
+      wait_cycles(prefill / 2 + 8);
+
+      // Send three pairs of new keys back to back, then one follower per key
+      start = cycle + 1;
+      heads.delete();
+      followers.delete();
+      for (int index = 0; index < 6; index++) begin
+        if (round % 3 == 2 && index == 5) begin
+          heads.push_back(make_header_fault(keys[prefill+index]));
+        end else begin
+          heads.push_back(make_tag(keys[prefill+index], 1'b1, -1, 1'b0, 2 + index % 2));
+        end
+        heads[$].send_cycle = start + index / 2;
+        if (index % 2 == 1) begin
+          pair_up(heads[index-1], heads[index]);
+        end
+      end
+      for (int index = 0; index < 6; index++) begin
+        followers.push_back(make_header_fault(keys[prefill+(index+round)%6]));
+        followers[$].send_cycle = start + 3 + index / 2;
+        if (index % 2 == 1 && round % 2 == 0) begin
+          pair_up(followers[index-1], followers[index]);
+        end
+      end
+      foreach (heads[index]) begin
+        send_queue.push_back(heads[index]);
+      end
+      foreach (followers[index]) begin
+        send_queue.push_back(followers[index]);
+      end
+      wait_cycles(30);
+
+      // Release the heads one by one, then the blockers
+      release_spread(heads, 4);
+      wait_cycles(40);
+      release_spread(blockers, 2);
+      drain();
+      foreach (followers[index]) begin
+        check_before(heads[(index+round)%6], followers[index], "follower of a new key");
+      end
+    end
+    $display("[%s]   %0d new keys after pairs of new keys of their set in the two cycles before",
+             Name, seen_row_hazard);
+    require_seen(seen_row_hazard, "new key after new-key pairs of its set in the two cycles before");
+    end_test("new keys of one set in consecutive cycles");
+  endtask
+
+  // Appends to one list in consecutive cycles, singly and in pairs
+  task automatic test_append_hazard();
+    begin_test("appends to one list in consecutive cycles");
+    for (int round = 0; round < 12; round++) begin
+      int set;
+      longint start;
+      order_key keys[$];
+      alloc_item head;
+      alloc_item neighbour;
+      alloc_item items[$];
+      alloc_item slow[$];
+
+      // Hold the list on a slow head, or let a quick head leave during the burst
+      set = $urandom_range(NumOrderSets - 1, 0);
+      keys_in_set(set, 2, keys);
+      head = (round % 4 == 3) ? make_tag(keys[0], 1'b1, cycle + 8, 1'b0, 2) :
+          make_tag(keys[0], 1'b1, -1, 1'b0, 2);
+      send_queue.push_back(head);
+      neighbour = make_tag(keys[1], 1'b1, -1, 1'b0, 2);
+      send_queue.push_back(neighbour);
+      wait_cycles(6);
+
+      // Send one or two appends in each of eight cycles, mixing the key with a neighbour
+      start = cycle + 1;
+      items.delete();
+      slow.delete();
+      for (int step = 0; step < 8; step++) begin
+        int lanes;
+        lanes = ((round + step) % 3 == 0) ? 2 : 1;
+        for (int lane = 0; lane < lanes; lane++) begin
+          order_key key;
+          alloc_item item;
+          int kind;
+          key  = (lane == 1 && round % 2 == 1) ? keys[1] : keys[0];
+          kind = $urandom_range(2, 0);
+          if (kind != 0 && free_tags.size() == 0) begin
+            kind = 0;
+          end else if (kind == 0 && free_faults.size() == 0) begin
+            kind = 1;
+          end
+          unique case (kind)
+            0: item = make_header_fault(key);
+            1: item = make_tag(key, 1'b1, cycle + $urandom_range(12, 1), 1'b1, 2);
+            default: begin
+              item = make_tag(key, 1'b1, -1, 1'b0, 3);
+              slow.push_back(item);
+            end
+          endcase
+          item.send_cycle = start + step;
+          if (lane == 1) begin
+            pair_up(items[$], item);
+          end
+          items.push_back(item);
+        end
+      end
+      foreach (items[index]) begin
+        send_queue.push_back(items[index]);
+      end
+      wait_cycles(30);
+
+      // Release the heads, then the slow appends
+      head.done_due = cycle;
+      neighbour.done_due = cycle + 3;
+      wait_cycles(10);
+      release_spread(slow, 3);
+      drain();
+      foreach (items[index]) begin
+        if (items[index].source == keys[0].source && items[index].stream == keys[0].stream) begin
+          check_before(head, items[index], "append behind the head");
+        end
+      end
+    end
+    $display("[%s]   %0d appends to a list appended in each of the two cycles before", Name,
+             seen_append_hazard);
+    require_seen(seen_append_hazard, "append to a list appended in each of the two cycles before");
+    end_test("appends to one list in consecutive cycles");
+  endtask
+
+  // New allocations of a key around the cycle its last response leaves
+  task automatic test_tail_leave();
+    begin_test("allocation around the cycle the tail leaves");
+    for (int round = 0; round < 36; round++) begin
+      int delay;
+      longint start;
+      order_key key;
+      alloc_item tail[$];
+      alloc_item slow;
+      alloc_item follower;
+
+      // Send a quick tail: a fault, two faults in one cycle or a write done at once
+      delay = round % 12;
+      key = order_key::in_set($urandom_range(NumOrderSets - 1, 0), NumOrderSets);
+      start = cycle + 2;
+      tail.delete();
+      unique case (round / 12)
+        0: tail.push_back(make_header_fault(key));
+        1: begin
+          tail.push_back(make_header_fault(key));
+          tail.push_back(make_header_fault(key));
+          pair_up(tail[0], tail[1]);
+        end
+        default: tail.push_back(make_tag(key, 1'b1, start, 1'b0, 2));
+      endcase
+      foreach (tail[index]) begin
+        tail[index].send_cycle = start;
+        send_queue.push_back(tail[index]);
+      end
+
+      // Follow it with a slow tag and a fault of the same key
+      slow = make_tag(key, 1'b1, -1, 1'b0, 2);
+      follower = make_header_fault(key);
+      slow.send_cycle = start + delay;
+      follower.send_cycle = start + delay + round % 2;
+      if (round % 2 == 0) begin
+        pair_up(slow, follower);
+      end
+      send_queue.push_back(slow);
+      send_queue.push_back(follower);
+      wait_cycles(delay + 24);
+      if (follower.answered) begin
+        error($sformatf("%s answered ahead of a slow tag of its key", follower.describe()));
+      end
+      slow.done_due = cycle;
+      drain();
+      foreach (tail[index]) begin
+        check_before(tail[index], slow, "slow tag behind the tail");
+      end
+      check_before(slow, follower, "fault behind the slow tag");
+    end
+    $display("[%s]   new allocations one cycle before, in and after the tail leaving: %0d %0d %0d",
+             Name, seen_tail_before, seen_tail_same, seen_tail_after);
+    require_seen(seen_tail_before, "allocation one cycle before its key's tail leaves");
+    require_seen(seen_tail_same, "allocation in the cycle its key's tail leaves");
+    require_seen(seen_tail_after, "allocation in the cycle after its key's tail left");
+    end_test("allocation around the cycle the tail leaves");
+  endtask
+
+  // A stall on a full table or a marked set, with a pair taken behind it, and the resumption
+  task automatic test_stall_resume();
+    begin_test("stall and resumption with a pair behind");
+    for (int round = 0; round < 12; round++) begin
+      int set;
+      int other;
+      bit marked;
+      int variant;
+      bit shared;
+      longint start;
+      longint freed_at;
+      order_key keys[$];
+      order_key stalled_key;
+      alloc_item blockers[$];
+      alloc_item unlisted;
+      alloc_item lead;
+      alloc_item stalled;
+      alloc_item first;
+      alloc_item second;
+
+      // Fill every way of the set and the overflow table with slow tags
+      marked = round % 2 == 1;
+      variant = (round / 2) % 3;
+      shared = round >= 6;
+      set = $urandom_range(NumOrderSets - 1, 0);
+      other = (set + 1) % NumOrderSets;
+      keys_in_set(set, Capacity + 3, keys);
+      blockers.delete();
+      for (int entry = 0; entry < Capacity; entry++) begin
+        blockers.push_back(make_tag(keys[entry], 1'b1, -1, 1'b0));
+        send_queue.push_back(blockers[entry]);
+      end
+      wait_sent(blockers[$]);
+      wait_cycles(8);
+
+      // Stall on a permitted new key, or on a fault that meets the mark of an unlisted fault
+      start = cycle + 1;
+      unlisted = null;
+      stalled_key = keys[Capacity];
+      if (marked) begin
+        unlisted = make_header_fault(keys[Capacity]);
+        unlisted.send_cycle = start;
+        send_queue.push_back(unlisted);
+        stalled_key = keys[Capacity+1];
+        stalled = make_header_fault(stalled_key);
+      end else begin
+        stalled = make_tag(stalled_key, 1'b1, -1, 1'b0, 2);
+      end
+      lead = null;
+      if (shared) begin
+        lead = make_header_fault(order_key::in_set(other, NumOrderSets));
+        lead.send_cycle = start;
+        pair_up(lead, stalled);
+        send_queue.push_back(lead);
+      end
+      stalled.send_cycle = start;
+      send_queue.push_back(stalled);
+
+      // Send a pair right behind it
+      unique case (variant)
+        0: begin
+          first  = make_header_fault(stalled_key);
+          second = make_header_fault(order_key::in_set(other, NumOrderSets));
+        end
+        1: begin
+          first  = make_header_fault(order_key::in_set(other, NumOrderSets));
+          second = make_tag(stalled_key, 1'b1, 0, 1'b0, 2);
+        end
+        default: begin
+          first  = make_tag(keys[Capacity+2], 1'b1, 0, 1'b0, 2);
+          second = make_header_fault(stalled_key);
+        end
+      endcase
+      pair_up(first, second);
+      first.send_cycle = start + 1;
+      second.send_cycle = start + 1;
+      send_queue.push_back(first);
+      send_queue.push_back(second);
+      wait_sent(second);
+      wait_cycles(24);
+
+      // Nothing behind a permitted allocation on a full table moves before an entry frees
+      if (!marked && (stalled.answered || first.answered || second.answered)) begin
+        error($sformatf("%s or the pair behind it answered before an entry freed",
+                        stalled.describe()));
+      end
+      if (marked && !stalled.answered) begin
+        error($sformatf("%s not answered after the unlisted fault left", stalled.describe()));
+      end
+      if (lead != null && !lead.answered) begin
+        error($sformatf("%s in lane 0 not answered beside a stalled lane 1", lead.describe()));
+      end
+
+      // Free one entry, which the oldest waiting new key takes, then complete the stalled tag
+      freed_at = cycle;
+      blockers[0].done_due = cycle;
+      wait_cycles(30);
+      if (variant == 2 && !marked && first.answered) begin
+        error($sformatf("%s took an entry already given to %s", first.describe(),
+                        stalled.describe()));
+      end
+      stalled.done_due = cycle;
+      wait_cycles(30);
+      if (!stalled.answered) begin
+        error($sformatf("%s not answered after an entry freed", stalled.describe()));
+      end
+      if (lead != null && !marked && lead.answered && stalled.answered
+          && lead.header_cycle < freed_at && stalled.header_cycle > freed_at) begin
+        seen_lane1_held++;
+      end
+
+      // Release the rest and check the order on the stalled key
+      release_spread(blockers, 2);
+      drain();
+      if (marked) begin
+        check_before(unlisted, stalled, "fault behind the mark");
+      end else if (variant == 2) begin
+        check_before(stalled, first, "new key waiting for the entry of the stalled key");
+      end
+      if (variant == 0) begin
+        check_before(stalled, first, "append behind the stalled allocation");
+      end else begin
+        check_before(stalled, second, "append behind the stalled allocation");
+      end
+    end
+    $display("[%s]   %0d stalls right after a pair was taken, %0d lane 1 allocations held alone",
+             Name, seen_stall_pair, seen_lane1_held);
+    require_seen(seen_stall_pair, "stall with a pair taken behind it, then resumption");
+    require_seen(seen_lane1_held, "lane 1 held alone after lane 0 was taken");
+    end_test("stall and resumption with a pair behind");
+  endtask
+
+  // Pick a quick allocation on a key, or nothing when no slot is free
+  function automatic alloc_item make_quick(order_key key, bit ordered);
+    alloc_item item;
+    bit fault;
+    fault = (free_tags.size() == 0) || (free_faults.size() > 0 && $urandom_range(1, 0) == 1);
+    if (fault && free_faults.size() == 0) begin
+      return null;
+    end
+    if (fault) begin
+      item = make_header_fault(key);
+      item.ordered = ordered;
+    end else begin
+      item = make_tag(key, ordered, cycle + $urandom_range(8, 1), 1'b1, 2 + $urandom_range(1, 0));
+    end
+    return item;
+  endfunction
+
+  // Intake at full rate while the live keys stay below the table capacity
+  task automatic test_throughput();
+    order_key keys[$];
+    order_key spread[$];
+    int count;
+    int offered;
+    longint started;
+    begin_test("allocation pairs at full rate below the table capacity");
+
+    // Draw one key fewer than a set and the overflow table hold, mostly in two sets
+    count = Capacity - 1;
+    keys_in_set($urandom_range(NumOrderSets - 1, 0), (count + 1) / 2, keys);
+    keys_in_set($urandom_range(NumOrderSets - 1, 0), count / 2, spread);
+    foreach (spread[index]) begin
+      bit fresh;
+      fresh = 1'b1;
+      foreach (keys[position]) begin
+        if (keys[position].source == spread[index].source
+            && keys[position].stream == spread[index].stream) begin
+          fresh = 1'b0;
+        end
+      end
+      if (fresh) begin
+        keys.push_back(spread[index]);
+      end
+    end
+
+    // Offer a pair in every cycle that two slots are free
+    started = cycle;
+    pairs_taken = 0;
+    offered = 0;
+    while (cycle - started < 4000 && cycle - last_progress < HangLimit) begin
+      while (send_queue.size() < 4) begin
+        alloc_item first;
+        alloc_item second;
+        first = make_quick(keys[$urandom_range(keys.size() - 1, 0)], $urandom_range(7, 0) != 0);
+        if (first == null) begin
+          break;
+        end
+        send_queue.push_back(first);
+        second = make_quick(keys[$urandom_range(keys.size() - 1, 0)], $urandom_range(7, 0) != 0);
+        if (second == null) begin
+          break;
+        end
+        pair_up(first, second);
+        send_queue.push_back(second);
+      end
+      offered = allocated + send_queue.size();
+      @(negedge clk);
+    end
+    drain();
+    $display("[%s]   %0d allocations offered, %0d pairs taken in %0d cycles, %0d in runs of three",
+             Name, offered, pairs_taken, cycle - started, seen_pair_run);
+    $display("[%s]   %0d cycles with an allocation offered and ready low", Name, blocked_offers);
+    if (blocked_offers != 0) begin
+      error($sformatf("ready low in %0d cycles with an allocation offered and at most %0d keys",
+                      blocked_offers, count));
+    end
+    require_seen(seen_pair_run, "allocation pairs taken in three cycles in a row");
+    // Five new keys of one set need more keys than the small table holds
+    if (count > 5) begin
+      require_seen(seen_row_hazard,
+                   "new key after new-key pairs of its set in the two cycles before");
+    end
+    require_seen(seen_append_hazard, "append to a list appended in each of the two cycles before");
+    end_test("allocation pairs at full rate below the table capacity");
+  endtask
+
   // Random traffic
   task automatic test_random();
     order_key crowded[$];
@@ -1188,6 +1845,11 @@ module rsp_merger_env
     test_parity_banks();
     test_overflow();
     test_single_key_drain();
+    test_row_hazard();
+    test_append_hazard();
+    test_tail_leave();
+    test_stall_resume();
+    test_throughput();
     test_random();
     finished = 1'b1;
   end

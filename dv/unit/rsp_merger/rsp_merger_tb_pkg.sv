@@ -75,6 +75,7 @@ package rsp_merger_tb_pkg;
     longint send_cycle;
 
     // Progress seen at the ports
+    bit new_key;
     longint alloc_cycle;
     longint header_cycle;
     int answer_rank;
@@ -106,11 +107,17 @@ package rsp_merger_tb_pkg;
     alloc_item pending[int][$];
     flit_t line_data[int];
     int answered;
+    int live_keys;
 
     function void add(alloc_item item);
       by_rtag[int'(item.rtag)] = item;
       if (item.ordered) begin
-        pending[key_of(item.source, item.stream)].push_back(item);
+        int key;
+        key = key_of(item.source, item.stream);
+        if (!pending.exists(key) || pending[key].size() == 0) begin
+          live_keys++;
+        end
+        pending[key].push_back(item);
       end
     endfunction
 
@@ -185,6 +192,9 @@ package rsp_merger_tb_pkg;
           return $sformatf("%s answered ahead of %s", item.describe(), pending[key][0].describe());
         end
         void'(pending[key].pop_front());
+        if (pending[key].size() == 0) begin
+          live_keys--;
+        end
       end
       return "";
     endfunction
