@@ -122,8 +122,8 @@ synth-%:
 	@mkdir -p $(SYN_WORK)/sta/$*
 	@echo "== timing $*"
 	DESIGN_NAME=$(SYN_TOP_$*) NETLIST=$(SYN_WORK)/results/asap7/$*/base/1_2_yosys.v \
-		LIB_FILES="$(SYN_LIBS)" REPORT_DIR=$(SYN_WORK)/sta/$* \
-		sta -exit syn/sta.tcl > $(SYN_WORK)/sta/$*/sta.log 2>&1 || (cat $(SYN_WORK)/sta/$*/sta.log; exit 1)
+		LIB_FILES="$(SYN_LIBS)" REPORT_DIR=$(SYN_WORK)/sta/$* PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+		openroad -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta/$*/sta.log 2>&1 || (cat $(SYN_WORK)/sta/$*/sta.log; exit 1)
 	@cat $(SYN_WORK)/sta/$*/sta.log
 	python3 syn/summary.py $(SYN_WORK)/reports/asap7/$*/base/synth_stat.txt $(SYN_WORK)/sta/$*/sta.log
 

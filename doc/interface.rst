@@ -1856,6 +1856,14 @@ tags, one fault slot, two lines, four epochs). With one set, the overflow table
 of the order-list table is the same as further ways of that set, so it is not
 modelled on its own.
 
+The pipeline model reads the keys and tails of a set in the cycle before the
+lookup, as the register files do, lays the writes of the two cycles in between
+over the row, and reads the sets of a waiting pair again before it looks up.
+It found no fault in that scheme. To stay within its time limit it writes
+COMMIT only while exactly one header is in flight, so at cycle level the
+commit rules are checked with at most one request in an older epoch. The
+message model writes COMMIT at any point.
+
 The models found two faults in the plan as first written:
 
 * A fault on an idle key waited behind unrelated fabric responses when every

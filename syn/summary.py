@@ -37,17 +37,18 @@ def read_stat(path):
 
 def read_slack(path):
     text = open(path).read()
+    raw = re.search(r"^unbuffered worst slack (-?[\d.]+)", text, flags=re.M)
     wns = re.search(r"^worst slack\s+(?:max\s+)?(-?[\d.]+)", text, flags=re.M)
     tns = re.search(r"^tns\s+(?:max\s+)?(-?[\d.]+)", text, flags=re.M)
     failing = re.search(r"^failing endpoints: (\d+)", text, flags=re.M)
-    return [match.group(1) if match else "?" for match in (wns, tns, failing)]
+    return [match.group(1) if match else "?" for match in (raw, wns, tns, failing)]
 
 
 def main():
     stat_path, sta_path = sys.argv[1:3]
     cells, total, area, modules = read_stat(stat_path)
     flops = sum(count for name, count in cells.items() if name.startswith(FLOP_PREFIXES))
-    wns, tns, failing = read_slack(sta_path)
+    raw, wns, tns, failing = read_slack(sta_path)
 
     # Print the unit totals
     print(f"cells            {total}")
@@ -56,7 +57,7 @@ def main():
         if name.startswith("fake"):
             print(f"macros           {count} {name}")
     print(f"area             {area} um2")
-    print(f"worst slack      {wns} ps")
+    print(f"worst slack      {raw} ps as synthesized, {wns} ps with high-fanout nets buffered")
     print(f"total slack      {tns} ps")
     print(f"failing ends     {failing}")
 
@@ -68,7 +69,7 @@ def main():
         print(f"  {short:64s} {count:8d} {module_flops:8d} {module_area:12.1f}")
 
     # Fail when a figure could not be read
-    if "?" in (wns, tns, failing) or total is None or area is None:
+    if "?" in (raw, wns, tns, failing) or total is None or area is None:
         sys.exit("summary: a figure is missing from the synthesis or timing report")
 
 

@@ -55,7 +55,9 @@ The whole block is too large to synthesize in one run on a machine with 24 GB, b
 | `range_matcher` | `arn_range_matcher_syn` | The two matcher lanes of one port |
 | `rsp_merger` | `arn_rsp_merger_syn` | The response merger of one port (`make synth-merger`) |
 
-The block figures are four times the port plus the shared units. The port, merger and shared units are synthesized with their hierarchy kept, so `synth_stat.txt` in the unit's report folder under `build/syn/reports` gives cells and area for each module. The flow log, the netlist and the OpenSTA reports (`paths.txt` and `endpoints.txt` under `build/syn/sta/<unit>`) stay in the build folder.
+The block figures are four times the port plus the shared units. The port, merger and shared units are synthesized with their hierarchy kept, so `synth_stat.txt` in the unit's report folder under `build/syn/reports` gives cells and area for each module. The flow log, the netlist and the timing reports (`paths.txt` and `endpoints.txt` under `build/syn/sta/<unit>`) stay in the build folder.
+
+Timing is reported twice, on the netlist as it leaves synthesis and after OpenROAD's `repair_design -pre_placement` has buffered its high-fanout nets, without placement or wire load (`syn/sta.tcl`). ABC buffers only inside each kept module, so a register that drives several modules reaches timing with hundreds of loads on one wire, and the first figure is then set by that slew alone. The buffered figure is the one compared with the target. Neither includes wires.
 
 Every input and output is constrained at 20% of the 2,083 ps period. The reset input is excluded from timing until placement buffers its net. Every array above 4,096 bits maps onto register files, so every unit runs with the flow's default `SYNTH_MEMORY_MAX_BITS` of 4,096. The port, merger and shared units are mapped with ABC's area script (`ABC_AREA`), which usually leaves less slack than the speed script that the range matcher uses.
 
@@ -93,6 +95,6 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - Coverage and the SymbiYosys proofs at 8 regions and 8 tags are not set up. The port invariants (one owner per tag, fault slot and read line, AXI only for permitted requests, no response without a request, responses in order per source and stream) run as assertions in simulation only.
 - The top-level test of tracker collisions times the RLAST and B pair from the specification's stage budget, so it cannot see that the two headers were being decided in exactly that cycle. The tracker unit testbench forces the case directly.
 - The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
-- The Murphi models were rerun after the merger change and pass (`make model`), but they were not extended for the overflow table or the same-cycle successor pick. With one set the overflow table acts as more ways, which the models already allow (see the protocol model notes in `dv/model`). They have not been rerun since the order-list lookup moved one cycle after the set read, and they do not model the lookup stage.
+- The Murphi models (`make model`) do not model the overflow table. With one set it acts as more ways, which the models already allow. The pipeline model includes the order-list lookup one cycle after the set read and the same-cycle successor pick, but writes COMMIT only while exactly one header is in flight, to stay within five minutes, so no older-epoch counter exceeds one there. The two-cycle wait of the region table before it sets COMMIT_DONE is modelled by neither model.
 - Mutant M24 (reset value of the second delayed priority copy) survives and is waived in `dv/mutants/waivers.tsv`, because the value is overwritten before any request can read it.
 - Mutant M43 (one more read-line index copied into the allocation record) survives and is waived in `dv/mutants/waivers.tsv`, because the response flit packer reads only as many line entries as the data count. The two waivers are the most the mutant rules allow.
