@@ -39,6 +39,9 @@ class arn_tb_flit_source;
   int unsigned num_streams = 4;
   int unsigned straddle_percent = 0;
 
+  // Source and stream pairs drawn as one key instead of the two lists above, when not empty
+  bit [SRC_W+STREAM_W-1:0] keys[$];
+
   // Pacing in hundredths of a flit per cycle, 0 for no limit
   int unsigned rate_hundredths = 0;
   int unsigned tokens;
@@ -214,7 +217,14 @@ class arn_tb_flit_source;
     longint unsigned addr;
     int unsigned length;
     opcode_e opcode;
+    bit [SRC_W+STREAM_W-1:0] key;
 
+    // Draw the key into a variable first. Verilator evaluates the right side of an
+    // assignment to a concatenation once per part, which would draw source and stream apart.
+    if (keys.size() != 0) begin
+      key = keys[$urandom%keys.size()];
+      {source, stream} = key;
+    end
     for (int attempt = 0; attempt < 16; attempt++) begin
       if (pick < read_weight + write_weight) begin
         addr = random_address(rw_alignment);

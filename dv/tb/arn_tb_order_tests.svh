@@ -30,6 +30,9 @@
       "throughput_key_space": key_space_throughput();
       "set_conflict_isolation": set_conflict_isolation();
       "full_set_fault_latency": full_set_fault_latency();
+      "order_set_pressure": order_set_pressure();
+      "order_tail_race": order_tail_race();
+      "order_full_churn": order_full_churn();
       default: found = 1'b0;
     endcase
   endtask
@@ -427,4 +430,708 @@
       end
       env.drain();
     end
+  endtask
+
+  // Key n of a set, with every source nibble and stream in use before a key repeats
+  function bit [SRC_W+STREAM_W-1:0] set_key(int unsigned set_index, int unsigned n);
+    bit [STREAM_W-1:0] stream = STREAM_W'(n);
+    bit [3:0] high = 4'(n >> STREAM_W);
+    bit [7:0] low = 8'(set_index) ^ {high, 4'b0} ^ {stream, 2'b0};
+    return {high, low, stream};
+  endfunction
+
+  function int unsigned key_set(bit [SRC_W+STREAM_W-1:0] key);
+    return order_set(key[SRC_W+STREAM_W-1:STREAM_W], key[STREAM_W-1:0], NUM_ORDER_SETS);
+  endfunction
+
+  // Live ordered keys of one set, from the scoreboard
+  function int unsigned live_in_set(int unsigned port, int unsigned set_index);
+    int unsigned count = 0;
+    bit [17:0] key;
+    if (env.sb.order_queue[port].first(key)) begin
+      do begin
+        if (key_set(key) == set_index) count++;
+      end while (env.sb.order_queue[port].next(key));
+    end
+    return count;
+  endfunction
+
+  // Set pressure: keys per port, first and second crowded set
+  localparam int unsigned PressureCycles = 20000;
+  localparam int unsigned PressureSetA = 8'h44;
+  localparam int unsigned PressureSetB = 8'h9C;
+  int unsigned pressure_keys[NUM_PORTS] = '{10, 20, 35, 28};
+  int unsigned pressure_sets[NUM_PORTS] = '{1, 2, 2, 1};
+  int unsigned peak_beyond_ways[NUM_PORTS];
+  int unsigned peak_live_keys[NUM_PORTS];
+
+  // Most keys of one set, most keys beyond the ways of their sets and most live keys
+  function void sample_pressure();
+    int unsigned per_set[int unsigned];
+    int unsigned beyond;
+    int unsigned live;
+    bit [17:0] key;
+    sample_set_keys();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      per_set.delete();
+      live = 0;
+      if (env.sb.order_queue[p].first(key)) begin
+        do begin
+          per_set[key_set(key)] = per_set.exists(key_set(key)) ? per_set[key_set(key)] + 1 : 1;
+          live++;
+        end while (env.sb.order_queue[p].next(key));
+      end
+      beyond = 0;
+      foreach (per_set[s]) if (per_set[s] > NUM_ORDER_WAYS) beyond += per_set[s] - NUM_ORDER_WAYS;
+      if (beyond > peak_beyond_ways[p]) peak_beyond_ways[p] = beyond;
+      if (live > peak_live_keys[p]) peak_live_keys[p] = live;
+    end
+  endfunction
+
+  // Random ordered traffic on the given keys of every port for a fixed time, then a drain
+  task pressure_run(bit folded, string label, output real rate[NUM_PORTS],
+                    output real latency[NUM_PORTS]);
+    longint unsigned start;
+    longint unsigned total[NUM_PORTS];
+    int unsigned count[NUM_PORTS];
+    int unsigned first_seen = env.sb.history.size();
+    bit used_keys[NUM_PORTS][bit [17:0]];
+
+    // Give each port its keys, folded onto one or two sets or one set each
+    foreach (env.sources[p]) begin
+      env.sources[p].keys.delete();
+      for (int k = 0; k < pressure_keys[p]; k++) begin
+        if (folded)
+          env.sources[p].keys.push_back(set_key((k % pressure_sets[p] == 0) ? PressureSetA :
+                                                PressureSetB, k + 64 * p));
+        else env.sources[p].keys.push_back(set_key((37 * k + 5 * p + 3) % NUM_ORDER_SETS, k));
+      end
+      env.sources[p].stop_traffic = 1'b0;
+      env.sources[p].measure = 1'b1;
+      env.sources[p].wanted_cycles = 0;
+      env.sources[p].measured_flits = 0;
+      peak_set_keys[p] = 0;
+      peak_beyond_ways[p] = 0;
+      peak_live_keys[p] = 0;
+    end
+
+    // Offer traffic and sample the live keys
+    start = env.now();
+    env.traffic(32'hFFFF_FFFF, all_ports);
+    while (env.now() < start + PressureCycles) begin
+      env.wait_cycles(16);
+      sample_pressure();
+      if ((env.now() - start) % 5000 < 16) env.report_progress(label);
+    end
+    foreach (env.sources[p]) begin
+      env.sources[p].measure = 1'b0;
+      env.sources[p].stop_traffic = 1'b1;
+    end
+    env.drain();
+
+    // Mean latency from the header flit to the response header flit, per port
+    foreach (total[p]) begin
+      total[p] = 0;
+      count[p] = 0;
+    end
+    for (int i = first_seen; i < env.sb.history.size(); i++) begin
+      arn_tb_request req = env.sb.history[i];
+      if (!req.responded || req.header_cycle >= start + PressureCycles) continue;
+      total[req.port] += req.response_valid_cycle - req.header_cycle;
+      count[req.port]++;
+      used_keys[req.port][req.key()] = 1'b1;
+    end
+    foreach (env.sources[p]) begin
+      rate[p] = (env.sources[p].wanted_cycles == 0) ? 0.0 :
+          real'(env.sources[p].measured_flits) / real'(env.sources[p].wanted_cycles);
+      latency[p] = (count[p] == 0) ? 0.0 : real'(total[p]) / count[p];
+      $display("[%0d] %s, port %0d: %0d keys (%0d seen), %0d requests, %.2f%% of offered flits accepted (%.3f flits/cycle), mean latency %.1f cycles, at most %0d live keys, %0d in one set, %0d beyond the ways of their sets",
+               env.now(), label, p, pressure_keys[p], used_keys[p].num(), count[p], 100.0 * rate[p],
+               real'(env.sources[p].measured_flits) / PressureCycles, latency[p],
+               peak_live_keys[p], peak_set_keys[p], peak_beyond_ways[p]);
+      check(count[p] != 0, $sformatf("%s, port %0d: no request answered", label, p));
+      check(used_keys[p].num() <= pressure_keys[p], $sformatf(
+            "%s, port %0d: requests on %0d keys, %0d wanted", label, p, used_keys[p].num(),
+            pressure_keys[p]));
+      check(peak_live_keys[p] < NUM_ORDER_WAYS + NUM_ORDER_OVERFLOW, $sformatf(
+            "%s, port %0d: %0d live keys, the test must stay below the bound", label, p,
+            peak_live_keys[p]));
+    end
+  endtask
+
+  // Ordered keys folded onto one or two sets against the same keys spread over many sets
+  task order_set_pressure();
+    real spread_rate[NUM_PORTS];
+    real spread_latency[NUM_PORTS];
+    real folded_rate[NUM_PORTS];
+    real folded_latency[NUM_PORTS];
+    int unsigned overflowed = 0;
+
+    order_table();
+    order_traffic();
+    foreach (env.sources[p]) begin
+      env.sources[p].unordered_percent = 0;
+      env.memories[p].latency_min = 2;
+      env.memories[p].latency_mean = 12;
+    end
+    foreach (pressure_keys[p])
+      check(pressure_keys[p] >= 10 && pressure_keys[p] < NUM_ORDER_WAYS + NUM_ORDER_OVERFLOW,
+            $sformatf("port %0d: %0d keys", p, pressure_keys[p]));
+
+    pressure_run(1'b0, "keys spread", spread_rate, spread_latency);
+    pressure_run(1'b1, "keys folded", folded_rate, folded_latency);
+
+    // Compare each port against its spread run
+    $display("margin: mean latency at most %.0f%% of the spread run plus %.0f cycles, accepted flits at most %.0f points below, at least 97%% accepted",
+             100.0 * LatencyMargin, LatencySlack, 100.0 * RateMargin);
+    foreach (env.sources[p]) begin
+      $display("port %0d: accepted %.2f%% folded, %.2f%% spread, mean latency %.1f folded, %.1f spread",
+               p, 100.0 * folded_rate[p], 100.0 * spread_rate[p], folded_latency[p],
+               spread_latency[p]);
+      check(folded_rate[p] >= 0.97, $sformatf("port %0d: folded keys accepted %.2f%% of offered flits",
+                                              p, 100.0 * folded_rate[p]));
+      check(folded_rate[p] >= spread_rate[p] - RateMargin, $sformatf(
+            "port %0d: folded keys accepted %.2f%% of offered flits, spread keys %.2f%%", p,
+            100.0 * folded_rate[p], 100.0 * spread_rate[p]));
+      check(folded_latency[p] <= spread_latency[p] * LatencyMargin + LatencySlack, $sformatf(
+            "port %0d: folded keys mean latency %.1f cycles, spread keys %.1f", p,
+            folded_latency[p], spread_latency[p]));
+      if (peak_set_keys[p] > NUM_ORDER_WAYS) overflowed++;
+    end
+
+    // The folded run must have pushed keys past the ways of a set
+    check(overflowed >= 2, $sformatf("only %0d ports had more live keys in one set than ways",
+                                     overflowed));
+  endtask
+
+  // Tail race: header pairs of one or two keys in bursts, with the gap swept so the last
+  // response of a list leaves in every cycle around the append of the next request
+  localparam int unsigned RaceBursts = 1500;
+  localparam int unsigned RaceWindowLow = 2;
+  localparam int unsigned RaceWindowHigh = 12;
+  localparam int unsigned RaceWindowHits = 10;
+
+  function arn_tb_request race_request(arn_tb_flit_source source, bit [SRC_W+STREAM_W-1:0] key,
+                                       int unsigned index, output string kind);
+    arn_tb_request req;
+    int unsigned pick = $urandom % 100;
+    bit [SRC_W-1:0] src = key[SRC_W+STREAM_W-1:STREAM_W];
+    bit [STREAM_W-1:0] stream = key[STREAM_W-1:0];
+    longint unsigned line = 64'h100000 + (index % 8192) * 64'h80;
+    if (pick < 45) begin
+      req = source.build(OP_READ, line, random_range(64, 128) & ~7, src, stream);
+      req.expected_reason = RSN_NONE;
+      kind = "permitted read";
+    end else if (pick < 80) begin
+      req = source.build(OP_READ, 64'h300000 + (index % 256) * 64'h80, 64, src, stream);
+      req.expected_reason = RSN_NO_MATCH;
+      kind = "denied read";
+    end else if (pick < 90) begin
+      req = source.build(OP_WRITE, 64'h300000 + (index % 256) * 64'h80, 64, src, stream);
+      req.expected_reason = RSN_NO_MATCH;
+      kind = "denied write";
+    end else begin
+      req = source.build(OP_WRITE, line, 64, src, stream);
+      req.expected_reason = RSN_NONE;
+      kind = "permitted write";
+    end
+    return req;
+  endfunction
+
+  task order_tail_race();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request sent[$];
+    arn_tb_request previous[bit [17:0]];
+    arn_tb_request group[$];
+    arn_tb_request req;
+    bit [SRC_W+STREAM_W-1:0] race_keys[2];
+    int unsigned kinds[string];
+    int unsigned deltas[int];
+    int unsigned flits;
+    int unsigned key_index = 0;
+    int unsigned index = 0;
+    int unsigned covered = 0;
+    int unsigned slot;
+    int delta;
+    string kind;
+
+    regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+    env.memories[0].latency_min = 0;
+    env.memories[0].latency_mean = 0;
+    race_keys[0] = set_key(8'h31, 0);
+    race_keys[1] = set_key(8'h31, 1);
+
+    // Bursts of header flits, each with two headers of one key, back to back
+    for (int burst = 0; burst < RaceBursts; burst++) begin
+      flits = random_range(1, 3);
+      for (int f = 0; f < flits; f++) begin
+        if (chance(30)) key_index ^= 1;
+        group.delete();
+        for (int h = 0; h < 2; h++) begin
+          req = race_request(source, race_keys[key_index], index++, kind);
+          kinds[kind] = kinds.exists(kind) ? kinds[kind] + 1 : 1;
+          group.push_back(req);
+          sent.push_back(req);
+        end
+        slot = $urandom % 3;
+        source.send(group, (f == 0) ? random_range(0, 24) : 0, 0, slot);
+      end
+
+      // Keep the link queue short so the gaps stay as drawn
+      while (source.queue.size() > 2) env.wait_cycles(1);
+      if (burst % 300 == 299) env.report_progress(name);
+    end
+    env.drain();
+
+    // Cycles from each header flit to the response of the request before it on its key
+    foreach (sent[i]) begin
+      if (previous.exists(sent[i].key()) && previous[sent[i].key()].responded) begin
+        delta = int'(previous[sent[i].key()].response_cycle) - int'(sent[i].header_cycle);
+        if (delta >= -4 && delta <= 20) deltas[delta] = deltas.exists(delta) ? deltas[delta] + 1 : 1;
+      end
+      previous[sent[i].key()] = sent[i];
+    end
+    foreach (kinds[k]) $display("%0d %s requests", kinds[k], k);
+    for (int d = -4; d <= 20; d++)
+      $display("previous response of the key %0d cycles after the header flit: %0d requests", d,
+               deltas.exists(d) ? deltas[d] : 0);
+    for (int d = RaceWindowLow; d <= RaceWindowHigh; d++)
+      if (deltas.exists(d) && deltas[d] >= RaceWindowHits) covered++;
+    $display("[%0d] %0d requests on %0d keys, %0d of %0d offsets in the append window hit at least %0d times",
+             env.now(), sent.size(), 2, covered, RaceWindowHigh - RaceWindowLow + 1,
+             RaceWindowHits);
+    check(covered == RaceWindowHigh - RaceWindowLow + 1, $sformatf(
+          "only %0d offsets of the append window were swept", covered));
+    foreach (sent[i])
+      check(sent[i].responded, $sformatf("%s not answered", sent[i].describe()));
+  endtask
+
+  // Full-table churn: one set holds every way and overflow entry, and new keys of that set
+  // arrive while its entries free at random
+  localparam int unsigned ChurnSet = 8'h5A;
+  localparam int unsigned ChurnFill = NUM_ORDER_WAYS + NUM_ORDER_OVERFLOW;
+  localparam int unsigned ChurnFlits = 3000;
+  localparam int unsigned FaultBudget = 14;
+  localparam int unsigned IntakeToResponse = 9;
+  localparam int unsigned QueuedFaultSpacing = 4;
+  localparam int unsigned ChurnMinStalls = 20;
+  localparam int unsigned StallDelay = 12;
+  localparam int unsigned LongStall = 50;
+  localparam int unsigned ReleaseSlack = 10;
+  localparam int unsigned ReleaseLead = 8;
+  localparam int unsigned ChurnMinFullFaults = 20;
+
+  longint unsigned intake_cycle[int unsigned];
+  longint unsigned churn_due[bit [17:0]];
+  bit watching_intake;
+
+  // Cycle in which each violation record of a port leaves the tracker, by request
+  task watch_intake(int unsigned port);
+    viol_t record;
+    bit [23:0] tag_key;
+    while (watching_intake) begin
+      @(probe_vif.cb);
+      for (int lane = 0; lane < 2; lane++) begin
+        if (!probe_vif.cb.viol_valid[port][lane]) continue;
+        record = probe_vif.cb.viol_record[port][lane];
+        tag_key = {record.source, record.rtag};
+        if (env.sb.by_tag[port].exists(tag_key))
+          intake_cycle[env.sb.by_tag[port][tag_key].seq] = env.now();
+      end
+    end
+  endtask
+
+  // A permitted read on one key, held at the subordinate for a random time
+  function arn_tb_request churn_hold(arn_tb_flit_source source, bit [SRC_W+STREAM_W-1:0] key,
+                                     int unsigned index, int unsigned low, int unsigned high);
+    arn_tb_request req = source.build(OP_READ, 64'h100000 + (index % 4096) * 64'h80, 64,
+                                      key[SRC_W+STREAM_W-1:STREAM_W], key[STREAM_W-1:0]);
+    req.expected_reason = RSN_NONE;
+    env.memories[0].extra_latency[req.hdr.addr] = random_range(low, high);
+    churn_due[key] = env.now() + env.memories[0].extra_latency[req.hdr.addr];
+    return req;
+  endfunction
+
+  // A live key of the churn set. Outside stall phases only a key whose slow read is due well
+  // later, so a request on it joins an open list and never needs a new entry.
+  function bit pick_live_key(bit [SRC_W+STREAM_W-1:0] live_keys[$], bit any,
+                             output bit [SRC_W+STREAM_W-1:0] key);
+    bit [SRC_W+STREAM_W-1:0] open_keys[$];
+    foreach (live_keys[i])
+      if (any || (churn_due.exists(live_keys[i]) && churn_due[live_keys[i]] > env.now() + 200))
+        open_keys.push_back(live_keys[i]);
+    if (open_keys.size() == 0) return 1'b0;
+    key = open_keys[$urandom%open_keys.size()];
+    return 1'b1;
+  endfunction
+
+  // Next key of the churn set with nothing outstanding
+  function bit [SRC_W+STREAM_W-1:0] idle_churn_key(ref int unsigned next_key);
+    bit [SRC_W+STREAM_W-1:0] key;
+    do begin
+      key = set_key(ChurnSet, next_key % 1024);
+      next_key++;
+    end while (env.sb.order_queue[0].exists(key));
+    return key;
+  endfunction
+
+  // First AXI request and last response of each key of the churn set, to estimate the keys
+  // holding an entry in a cycle
+  longint unsigned churn_first[bit [17:0]];
+  longint unsigned churn_last[bit [17:0]];
+
+  function void churn_intervals(arn_tb_request requests[$]);
+    churn_first.delete();
+    churn_last.delete();
+    foreach (requests[i]) begin
+      if (requests[i].axi_valid_cycle == 0 || key_set(requests[i].key()) != ChurnSet) continue;
+      if (!churn_first.exists(requests[i].key()) ||
+          requests[i].axi_valid_cycle < churn_first[requests[i].key()])
+        churn_first[requests[i].key()] = requests[i].axi_valid_cycle;
+      if (!churn_last.exists(requests[i].key()) ||
+          requests[i].response_cycle > churn_last[requests[i].key()])
+        churn_last[requests[i].key()] = requests[i].response_cycle;
+    end
+  endfunction
+
+  function int unsigned live_in_cycle(longint unsigned cycle);
+    int unsigned count = 0;
+    foreach (churn_first[k]) if (churn_first[k] <= cycle && churn_last[k] > cycle) count++;
+    return count;
+  endfunction
+
+  // Requests of port 0 around a late fault, with their set, record, AXI and response cycles
+  function void show_context(arn_tb_request late);
+    arn_tb_request req;
+    foreach (env.sb.history[h]) begin
+      req = env.sb.history[h];
+      if (req.port != 0 || req.seq + 16 < late.seq || req.seq > late.seq + 2) continue;
+      $display("  req %0d op %0d %s set 0x%02h key 0x%05h slot %0d: flit %0d, record %0d, AXI %0d, response %0d",
+               req.seq, req.hdr.opcode, (req.seq == late.seq) ? "LATE" : "    ", key_set(req.key()),
+               req.key(), req.slot, req.header_cycle,
+               intake_cycle.exists(req.seq) ? intake_cycle[req.seq] : 0, req.axi_valid_cycle,
+               req.response_valid_cycle);
+    end
+  endfunction
+
+  task order_full_churn();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request fill[$];
+    arn_tb_request holds[$];
+    arn_tb_request faults[$];
+    arn_tb_request others[$];
+    arn_tb_request permitted[$];
+    arn_tb_request group[$];
+    arn_tb_request req;
+    bit [SRC_W+STREAM_W-1:0] key;
+    bit [SRC_W+STREAM_W-1:0] live_keys[$];
+    int unsigned next_key = 0;
+    int unsigned next_line = 0;
+    int unsigned issued;
+    int unsigned waited = 0;
+    int unsigned live;
+    int unsigned stalls = 0;
+    int unsigned full_faults = 0;
+    int unsigned queued;
+    int unsigned bound;
+    int unsigned lone_checked = 0;
+    int unsigned pick;
+    int unsigned slots;
+    longint unsigned taken;
+    int unsigned held_requests = 0;
+    int unsigned contexts_shown = 0;
+    arn_tb_request last_of_key[bit [17:0]];
+    longint unsigned free_events[$];
+    longint unsigned latest_free;
+    longint unsigned worst_release_delay = 0;
+    int unsigned long_stalls = 0;
+    int unsigned link_data[longint unsigned];
+    int unsigned link_busy[];
+    int unsigned busy;
+    bit held = 1'b0;
+    longint unsigned stall_worst = 0;
+    longint unsigned delay;
+    longint unsigned flit_latency;
+    longint unsigned release_latency;
+    longint unsigned release_cycle;
+    longint unsigned frees[$];
+    bit fault_clean[$];
+    int unsigned stall_phases = 0;
+    longint unsigned worst_flit = 0;
+    longint unsigned worst_release = 0;
+    int unsigned target;
+
+    regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+    env.memories[0].latency_min = 2;
+    env.memories[0].latency_mean = 4;
+    intake_cycle.delete();
+    watching_intake = 1'b1;
+    fork
+      watch_intake(0);
+    join_none
+
+    // Fill the set and the overflow table with slow reads
+    issued = env.memories[0].ar_count;
+    for (int k = 0; k < ChurnFill; k++) begin
+      key = idle_churn_key(next_key);
+      check(key_set(key) == ChurnSet, $sformatf("churn key 0x%05h folds to another set", key));
+      fill.push_back(churn_hold(source, key, next_line++, 1500, 2500));
+      group.push_back(fill[$]);
+      if (group.size() == SLOTS_PER_FLIT) begin
+        source.send(group);
+        group.delete();
+      end
+    end
+    while (env.memories[0].ar_count < issued + ChurnFill && waited < 1000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    env.wait_cycles(20);
+    $display("[%0d] %0d keys of set 0x%02h hold a slow read, %0d on AXI, %0d live keys in the set",
+             env.now(), ChurnFill, ChurnSet, env.memories[0].ar_count - issued,
+             live_in_set(0, ChurnSet));
+    check(env.memories[0].ar_count - issued == ChurnFill, "the fill reads did not all reach AXI");
+
+    // Churn at the boundary in phases of 40 flits. Below or at the bound a new permitted key
+    // is sent only while fewer than 40 keys of the set are outstanding, so it always finds an
+    // entry and the table is full without a stall. Above it, new permitted keys stall the port
+    // until an entry frees. A phase at or below the bound starts once no stalled key is left.
+    target = ChurnFill;
+    for (int f = 0; f < ChurnFlits; f++) begin
+      if (f % 40 == 0) begin
+        pick = $urandom % 100;
+        target = (pick < 15) ? ChurnFill - 1 : (pick < 60) ? ChurnFill :
+            ChurnFill + random_range(1, 3);
+        waited = 0;
+        while (target <= ChurnFill && live_in_set(0, ChurnSet) > ChurnFill && waited < 20000) begin
+          env.wait_cycles(1);
+          waited++;
+        end
+        if (target > ChurnFill) stall_phases++;
+      end
+      group.delete();
+      live_keys.delete();
+      if (env.sb.order_queue[0].first(key)) begin
+        do begin
+          if (key_set(key) == ChurnSet) live_keys.push_back(key);
+        end while (env.sb.order_queue[0].next(key));
+      end
+      live = live_keys.size();
+      slots = random_range(1, SLOTS_PER_FLIT);
+      for (int s = 0; s < slots; s++) begin
+        pick = $urandom % 100;
+        if (live < target && pick < 50) begin
+          req = churn_hold(source, idle_churn_key(next_key), next_line++, 60, 900);
+          holds.push_back(req);
+          live++;
+        end else if (pick < 70) begin
+          key = idle_churn_key(next_key);
+          req = source.build(chance(50) ? OP_WRITE : OP_READ, 64'h300000 + (f % 64) * 64'h100,
+                             64, key[SRC_W+STREAM_W-1:STREAM_W], key[STREAM_W-1:0]);
+          req.expected_reason = RSN_NO_MATCH;
+          faults.push_back(req);
+          fault_clean.push_back(target <= ChurnFill);
+          live++;
+        end else if (pick < 85 && pick_live_key(live_keys, target > ChurnFill, key)) begin
+          if (target > ChurnFill && chance(50)) begin
+            req = source.build(OP_WRITE, 64'h300000 + (f % 64) * 64'h100, 64,
+                               key[SRC_W+STREAM_W-1:STREAM_W], key[STREAM_W-1:0]);
+            req.expected_reason = RSN_NO_MATCH;
+          end else begin
+            req = source.build(OP_READ, 64'h180000 + ((f * 4 + s) % 2048) * 64'h40, 64,
+                               key[SRC_W+STREAM_W-1:STREAM_W], key[STREAM_W-1:0]);
+            req.expected_reason = RSN_NONE;
+          end
+          others.push_back(req);
+        end else begin
+          key = set_key((ChurnSet + 1 + $urandom % 4) % NUM_ORDER_SETS, $urandom % 6);
+          if (chance(30)) begin
+            req = source.build(OP_WRITE, 64'h300000 + (f % 64) * 64'h100, 64,
+                               key[SRC_W+STREAM_W-1:STREAM_W], key[STREAM_W-1:0]);
+            req.expected_reason = RSN_NO_MATCH;
+          end else begin
+            req = source.build(OP_READ, 64'h1C0000 + ((f * 4 + s) % 2048) * 64'h40, 64,
+                               key[SRC_W+STREAM_W-1:STREAM_W], key[STREAM_W-1:0]);
+            req.expected_reason = RSN_NONE;
+          end
+          others.push_back(req);
+        end
+        group.push_back(req);
+      end
+      source.send(group, random_range(0, 12));
+
+      // Count every request of the set before choosing the next flit
+      while (!source.idle()) env.wait_cycles(1);
+      if (f % 200 == 199) begin
+        env.report_progress(name);
+        $display("[%0d] %0d live keys in set 0x%02h, target %0d, %0d new permitted keys and %0d faults on idle keys sent",
+                 env.now(), live_in_set(0, ChurnSet), ChurnSet, target, holds.size(),
+                 faults.size());
+      end
+    end
+    env.drain();
+    watching_intake = 1'b0;
+    $display("[%0d] churn drained: %0d fill reads, %0d new permitted keys, %0d faults on idle keys, %0d other requests",
+             env.now(), fill.size(), holds.size(), faults.size(), others.size());
+
+    // The port stalled while requests were taken late: a denied one at its violation record,
+    // a permitted one three cycles before its AXI request. Count each run of late requests.
+    foreach (env.sb.history[h]) begin
+      req = env.sb.history[h];
+      if (req.port != 0 || req.header_cycle < fill[0].header_cycle) continue;
+      if (intake_cycle.exists(req.seq)) taken = intake_cycle[req.seq];
+      else if (req.axi_valid_cycle != 0) taken = req.axi_valid_cycle - 3;
+      else continue;
+      delay = taken - req.header_cycle;
+      if (delay > StallDelay) begin
+        if (!held) stalls++;
+        held = 1'b1;
+        held_requests++;
+        if (delay > stall_worst) stall_worst = delay;
+      end else begin
+        held = 1'b0;
+      end
+    end
+    $display("%0d stalls: %0d requests taken more than %0d cycles after their flit, worst %0d cycles",
+             stalls, held_requests, StallDelay, stall_worst);
+    check(stalls >= ChurnMinStalls, $sformatf("only %0d stalls on a full table", stalls));
+
+    // An entry of the set frees when a request leaves before the port has taken the next
+    // request of its key, which can wait behind a stall. A long stall can only end on such a
+    // free, and the port must take the next request soon after it. The entry can free a few
+    // cycles before the response header flit is seen on the link, so a free up to 8 cycles
+    // after the request was taken also counts.
+    foreach (env.sb.history[h]) begin
+      req = env.sb.history[h];
+      if (req.port != 0 || req.hdr.unordered || key_set(req.key()) != ChurnSet) continue;
+      if (intake_cycle.exists(req.seq)) taken = intake_cycle[req.seq];
+      else if (req.axi_valid_cycle != 0) taken = req.axi_valid_cycle - 3;
+      else taken = 0;
+      if (last_of_key.exists(req.key()) &&
+          (taken == 0 || taken + 2 > last_of_key[req.key()].response_cycle))
+        free_events.push_back(last_of_key[req.key()].response_cycle);
+      last_of_key[req.key()] = req;
+    end
+    foreach (last_of_key[k]) free_events.push_back(last_of_key[k].response_cycle);
+    free_events.sort();
+    foreach (env.sb.history[h]) begin
+      req = env.sb.history[h];
+      if (req.port != 0 || req.header_cycle < fill[0].header_cycle) continue;
+      if (intake_cycle.exists(req.seq)) taken = intake_cycle[req.seq];
+      else if (req.axi_valid_cycle != 0) taken = req.axi_valid_cycle - 3;
+      else continue;
+      if (taken < req.header_cycle + LongStall) continue;
+      long_stalls++;
+      latest_free = 0;
+      foreach (free_events[e])
+        if (free_events[e] <= taken + ReleaseLead) latest_free = free_events[e];
+      if (latest_free > taken) latest_free = taken;
+      if (taken - latest_free > worst_release_delay) worst_release_delay = taken - latest_free;
+      if (taken - latest_free > ReleaseSlack && contexts_shown++ < 3) begin
+        show_context(req);
+        foreach (env.sb.history[r])
+          if (env.sb.history[r].port == 0 && key_set(env.sb.history[r].key()) == ChurnSet &&
+              env.sb.history[r].response_cycle + 40 > taken &&
+              env.sb.history[r].response_cycle < taken + 8)
+            $display("  set response: req %0d key 0x%05h op %0d flit %0d, response %0d",
+                     env.sb.history[r].seq, env.sb.history[r].key(), env.sb.history[r].hdr.opcode,
+                     env.sb.history[r].header_cycle, env.sb.history[r].response_cycle);
+      end
+      check(taken - latest_free <= ReleaseSlack, $sformatf(
+            "%s waited %0d cycles and was taken %0d cycles after the last entry of the set freed (bound %0d)",
+            req.describe(), taken - req.header_cycle, taken - latest_free, ReleaseSlack));
+    end
+    $display("%0d requests waited %0d cycles or more, each taken no later than %0d cycles after an entry of the set freed (%0d allowed)",
+             long_stalls, LongStall, worst_release_delay, ReleaseSlack);
+
+    // Free events: every response of a permitted request on a key of the set
+    foreach (fill[i]) frees.push_back(fill[i].response_cycle);
+    foreach (holds[i]) frees.push_back(holds[i].response_cycle);
+    foreach (others[i])
+      if (key_set(others[i].key()) == ChurnSet && others[i].expected_reason == RSN_NONE)
+        frees.push_back(others[i].response_cycle);
+    frees.sort();
+    foreach (fill[i]) permitted.push_back(fill[i]);
+    foreach (holds[i]) permitted.push_back(holds[i]);
+    foreach (others[i]) if (others[i].expected_reason == RSN_NONE) permitted.push_back(others[i]);
+    churn_intervals(permitted);
+
+    // Response link cycles taken by header and data flits, counted up to each cycle
+    foreach (env.sb.history[h]) begin
+      req = env.sb.history[h];
+      if (req.port != 0 || !req.responded) continue;
+      link_data[req.response_cycle] = link_data.exists(req.response_cycle) ?
+          link_data[req.response_cycle] + req.response.dcount : req.response.dcount;
+    end
+    link_busy = new[env.now() + 2];
+    foreach (link_data[c])
+      for (longint unsigned k = c; k <= c + link_data[c] && k < link_busy.size(); k++)
+        link_busy[k] = 1;
+    for (int c = 1; c < link_busy.size(); c++) link_busy[c] += link_busy[c-1];
+
+    // A fault on an idle key of the set leaves within 9 cycles of its violation record, or of
+    // the last free event before it when a stalled older key held it back. Each fault or new
+    // key of the set queued ahead adds four cycles, and each cycle the response link carried
+    // other flits adds one. Outside stall phases it is never held back, and it leaves within 14
+    // cycles of its flit when the pipeline did not delay it.
+    foreach (faults[i]) begin
+      req = faults[i];
+      if (!req.responded || !intake_cycle.exists(req.seq)) begin
+        report_error($sformatf("%s has no response or no violation record", req.describe()));
+        continue;
+      end
+      release_cycle = intake_cycle[req.seq];
+      if (!fault_clean[i])
+        for (int e = frees.size() - 1; e >= 0; e--)
+          if (frees[e] < req.response_valid_cycle) begin
+            if (frees[e] > release_cycle) release_cycle = frees[e];
+            break;
+          end
+      // Older faults of the set not yet answered, and new permitted keys of the set still in
+      // the pipeline, which can wait for such a fault
+      queued = 0;
+      for (int j = 0; j < i; j++)
+        if (faults[j].response_valid_cycle > release_cycle) queued++;
+      foreach (holds[j])
+        if (holds[j].seq < req.seq && holds[j].header_cycle + StallDelay > req.header_cycle)
+          queued++;
+      if (live_in_cycle(intake_cycle[req.seq]) >= ChurnFill) full_faults++;
+      release_latency = req.response_valid_cycle - release_cycle;
+      flit_latency = req.response_valid_cycle - req.header_cycle;
+      if (release_latency > worst_release) worst_release = release_latency;
+      busy = link_busy[req.response_cycle - 1] - link_busy[release_cycle - 1];
+      bound = IntakeToResponse + QueuedFaultSpacing * queued + busy;
+      if (release_latency > bound && contexts_shown++ < 3) show_context(req);
+      check(release_latency <= bound, $sformatf(
+            "%s, %s phase: violation record at +%0d, response at +%0d, %0d cycles after %s (bound %0d, %0d faults queued, link busy %0d cycles)",
+            req.describe(), fault_clean[i] ? "no-stall" : "stall",
+            intake_cycle[req.seq] - req.header_cycle, flit_latency, release_latency,
+            (release_cycle == intake_cycle[req.seq]) ? "its record" : "the last free event",
+            bound, queued, busy));
+
+      // Held back only by the pipeline
+      if (fault_clean[i] && intake_cycle[req.seq] <= req.header_cycle + 6) begin
+        lone_checked++;
+        if (flit_latency > worst_flit) worst_flit = flit_latency;
+        busy = link_busy[req.response_cycle - 1] - link_busy[req.header_cycle - 1];
+        bound = FaultBudget + QueuedFaultSpacing * queued + busy;
+        check(flit_latency <= bound, $sformatf(
+              "%s: response %0d cycles after its flit (bound %0d, %0d faults queued, link busy %0d cycles)",
+              req.describe(), flit_latency, bound, queued, busy));
+      end
+    end
+    $display("faults on idle keys of set 0x%02h: %0d, about %0d of them taken with %0d or more keys of the set holding an entry, worst %0d cycles from being taken to response",
+             ChurnSet, faults.size(), full_faults, ChurnFill, worst_release);
+    $display("%0d faults outside stall phases not delayed in the pipeline, worst %0d cycles from flit to response, %0d stall phases",
+             lone_checked, worst_flit, stall_phases);
+    check(full_faults >= ChurnMinFullFaults, $sformatf(
+          "only %0d faults were decided with the table full", full_faults));
+    foreach (others[i])
+      check(others[i].responded, $sformatf("%s not answered", others[i].describe()));
   endtask
