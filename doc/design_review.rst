@@ -6,8 +6,9 @@ The architecture plan was read against concrete cases, worked step by step:
 operations that meet on the same state, full queues, and errors and commits in
 mid-operation. The table records each fault that such a case showed, its
 severity, and the fix it got, which the interface specification now carries.
-Cases 13 to 16 came from a code review of the response path, and cases 17 to
-20 were worked through when the violation logger was specified. The last
+Cases 13 to 16 came from a code review of the response path, cases 17 to
+20 were worked through when the violation logger was specified, and case 21
+came from the first synthesis of a whole port. The last
 column names the test that shows the fix holds. Top-level tests are
 listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
 
@@ -158,9 +159,9 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        reads them through an overlay until then. The hold registers load from
        a flop enable, and lane 1 picks its way without waiting for lane 0.
        Zero-load latencies are unchanged.
-     - ``make synth-merger``, which has not yet run to completion (see the
-       README known issues), top-level tests ``latency`` and
-       ``throughput_key_space``, and the ``rsp_merger`` unit testbench
+     - Top-level tests ``latency`` and ``throughput_key_space``, and the
+       ``rsp_merger`` unit testbench. The table itself was later moved into
+       register files (case 21)
    * - 16
      - The merger's slot RAM kept four copies of every entry (two write lanes
        times two read ports), about 650 kbit of context per port and more
@@ -207,3 +208,20 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        the banks of the oldest and the next entry are read in every cycle.
      - Top-level tests ``log_first_error`` and ``log_drain``, and the
        ``viol_logger`` unit testbench
+   * - 21
+     - With the order-list keys and tails in flops, one port synthesized to
+       968,843 cells and 124,016 flops, and ABC spent an hour on the table
+       alone. A set lookup had to read its row in the cycle the allocation
+       arrived, so the table could not sit in a register file.
+     - Medium (area and timing at 480 MHz)
+     - The merger registers each allocation pair into a lookup stage and
+       reads both sets in the cycle before, from flops only. Keys and tails
+       sit in register files, one copy per way, write lane and read lane, with
+       a table of the lane that last wrote each way. The lookup lays the
+       writes of the two cycles in between over the row, and a pair that waits
+       reads its sets again. A fault response takes 11 cycles instead of 10.
+     - Top-level tests ``order_set_pressure``, ``order_tail_race``,
+       ``order_full_churn`` and ``latency``, the lookup hazard and intake
+       tests of the ``rsp_merger`` unit testbench, the order-table checker
+       (shadow of every decision) in every run, and the pipeline model of
+       ``make model``
