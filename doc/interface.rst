@@ -211,7 +211,9 @@ bound slot RAM checker fails on any other pair.
 The next-pointer RAM is written at the tail of an order list, and two tails
 written in one cycle can have the same parity. It keeps one bank per write
 lane, one copy per read port, and a table of the lane that last wrote each
-slot.
+slot. The table is read in the cycle after the RAM read, from the held read
+address, so a slot written in its own read cycle returns undefined data. The
+merger forwards such a write instead of using the value read.
 
 The table gives the storage of one port at the default sizes. RAM bits are
 the arrays behind ``arn_ram_1r1w``, and flops are every other register of the
@@ -1874,9 +1876,11 @@ The models found two faults in the plan as first written:
 The models also fixed these rules, which the tests rely on:
 
 * A successor becomes head at the end of the cycle its predecessor is
-  emitted, so one list emits at most one slot per cycle. The merger picks a
-  complete successor in that same cycle, so a list whose responses are
-  complete emits one slot in every cycle.
+  emitted, so one list emits at most one slot per cycle. The merger picks the
+  successor in that same cycle, so a list whose responses are complete emits
+  one slot in every cycle. Whether the successor is complete is checked one
+  cycle later, in its emission stage. One that is not is dropped there, and
+  its done event queues it later like that of any other head.
 * When both lanes of one cycle carry the same new key, lane 1 joins the list
   that lane 0 creates.
 * A tag is freed when its response header leaves, and each read line when its

@@ -82,6 +82,7 @@ module arn_merger_slot_ram #(
   end else begin : g_lane
     // Write lane that holds the newest copy of each entry
     logic [Depth-1:0] live_lane;
+    logic [1:0][AddrW-1:0] read_addr_held;
     logic [1:0] read_lane;
     logic [1:0][1:0][Width-1:0] bank_data;
 
@@ -97,15 +98,25 @@ module arn_merger_slot_ram #(
       end
     end
 
+    // Look up the lane in the cycle after the read, from the held address, so that the lookup
+    // runs beside the RAM access. A write in the read cycle has then moved the lane, so the
+    // data of an entry written in its own read cycle is undefined and must be forwarded by the
+    // user.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        read_lane <= '0;
+        read_addr_held <= '0;
       end else begin
         for (int port = 0; port < 2; port++) begin
           if (read_enable[port]) begin
-            read_lane[port] <= live_lane[read_addr[port]];
+            read_addr_held[port] <= read_addr[port];
           end
         end
+      end
+    end
+
+    always_comb begin
+      for (int port = 0; port < 2; port++) begin
+        read_lane[port] = live_lane[read_addr_held[port]];
       end
     end
 

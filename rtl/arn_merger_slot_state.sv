@@ -35,6 +35,7 @@ module arn_merger_slot_state
     input logic [1:0] emit_valid,
     input logic [1:0][SlotW-1:0] emit_slot,
     output logic [1:0] emit_linked,
+    output logic [1:0] emit_done,
     output status_e [1:0] emit_status,
     output reason_e [1:0] emit_reason,
 
@@ -150,6 +151,7 @@ module arn_merger_slot_state
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       emit_linked[port] = linked[emit_slot[port]];
+      emit_done[port] = !is_tag(emit_slot[port]) || tag_done[emit_slot[port][TagW-1:0]];
       emit_status[port] = tag_status[emit_slot[port][TagW-1:0]];
       emit_reason[port] = tag_reason[emit_slot[port][TagW-1:0]];
     end

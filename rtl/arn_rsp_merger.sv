@@ -95,18 +95,31 @@ module arn_rsp_merger
   logic [1:0] first_source;
 
   // Pick stage
+  localparam int unsigned NumPatterns = 4;
+
   logic [1:0] budget;
+  logic [NumPatterns-1:0][1:0] option_valid;
+  logic [NumPatterns-1:0][1:0] option_successor;
+  logic [NumPatterns-1:0][1:0] option_entry;
+  logic [NumPatterns-1:0][1:0][SlotW-1:0] option_slot;
+  logic [NumPatterns-1:0][NumQueues-1:0][1:0] option_pop_count;
+  logic [NumPatterns-1:0][1:0] option_successor_picked;
   logic [1:0] pick_valid;
+  logic [1:0] pick_successor;
   logic [1:0][SlotW-1:0] pick_slot;
   logic [1:0] successor_picked;
-  logic [1:0] forward_valid;
-  logic [1:0][SlotW-1:0] forward_slot;
 
   // Emission stage
+  logic [1:0] emit_pending;
+  logic [1:0] emit_successor;
+  logic [1:0] emit_done;
   logic [1:0] emit_valid;
   logic [1:0][SlotW-1:0] emit_slot;
-  logic [1:0] emit_forward_valid;
-  logic [1:0][SlotW-1:0] emit_forward_slot;
+  logic [1:0] last_link_valid;
+  logic [1:0][SlotW-1:0] last_link_slot;
+  logic [1:0][SlotW-1:0] last_link_next;
+  logic [1:0] forward_valid;
+  logic [1:0][SlotW-1:0] forward_slot;
   logic [1:0][$bits(context_t)-1:0] context_read;
   logic [1:0][SlotW-1:0] next_read;
   context_t [1:0] emit_context;
@@ -120,6 +133,11 @@ module arn_rsp_merger
   rsp_hdr_t [1:0] emit_header;
   logic [1:0][EPOCH_W-1:0] emit_epoch;
   logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] emit_line;
+  logic [1:0] push_valid;
+  rsp_hdr_t [1:0] push_header;
+  logic [1:0][SlotW-1:0] push_slot;
+  logic [1:0][EPOCH_W-1:0] push_epoch;
+  logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] push_line;
   logic [RoomW-1:0] room;
 
   // Incoming allocations
@@ -323,6 +341,7 @@ module arn_rsp_merger
       .emit_valid(emit_valid),
       .emit_slot(emit_slot),
       .emit_linked(emit_linked),
+      .emit_done(emit_done),
       .emit_status(tag_status),
       .emit_reason(tag_reason),
       .alloc_eligible(alloc_eligible),
@@ -359,44 +378,66 @@ module arn_rsp_merger
     );
   end
 
-  // Pick up to two eligible slots, rotating the first source
+  // Pick up to two eligible slots, rotating the first source. Emissions still pending hold their
+  // room even when they are dropped, so the budget waits on no RAM read.
   always_comb begin
     logic [RoomW:0] free_entries;
-    free_entries = (RoomW + 1)'(room) - (RoomW + 1)'(emit_valid[0]) - (RoomW + 1)'(emit_valid[1]);
+    free_entries = (RoomW + 1)'(room) - (RoomW + 1)'(emit_pending[0])
+        - (RoomW + 1)'(emit_pending[1]);
     budget = (free_entries >= (RoomW + 1)'(2)) ? 2'd2 : 2'(free_entries);
   end
 
   // The successor of a slot in the emission stage competes for the pick in that same cycle,
-  // so one list drains at one slot per cycle. It is queued only when it is not picked.
+  // so one list drains at one slot per cycle. Its done bit is checked in the emission stage,
+  // and it is queued only when it is done and not picked. Everything but the successors comes
+  // from flops, so the pick is worked out for every pattern of successors beside the RAM read,
+  // and the successors only choose among the results.
   always_comb begin
-    logic [1:0] picked;
-    pick_valid = '0;
-    pick_slot = '0;
-    pop_count = '0;
-    successor_picked = '0;
-    picked = '0;
-    for (int step = 0; step < NumSources; step++) begin
-      int source;
-      source = int'(first_source) + step;
-      if (source >= NumSources) begin
-        source = source - NumSources;
-      end
-      for (int entry = 0; entry < 2; entry++) begin
-        if (source == SuccessorSource) begin
-          if (picked < budget && handoff_eligible[entry]) begin
-            pick_valid[picked[0]] = 1'b1;
-            pick_slot[picked[0]] = handoff_eligible_slot[entry];
-            successor_picked[entry] = 1'b1;
+    for (int pattern = 0; pattern < NumPatterns; pattern++) begin
+      logic [1:0] picked;
+      option_valid[pattern] = '0;
+      option_successor[pattern] = '0;
+      option_entry[pattern] = '0;
+      option_slot[pattern] = '0;
+      option_pop_count[pattern] = '0;
+      option_successor_picked[pattern] = '0;
+      picked = '0;
+      for (int step = 0; step < NumSources; step++) begin
+        int source;
+        source = int'(first_source) + step;
+        if (source >= NumSources) begin
+          source = source - NumSources;
+        end
+        for (int entry = 0; entry < 2; entry++) begin
+          if (source == SuccessorSource) begin
+            if (picked < budget && pattern[entry]) begin
+              option_valid[pattern][picked[0]] = 1'b1;
+              option_successor[pattern][picked[0]] = 1'b1;
+              option_entry[pattern][picked[0]] = entry[0];
+              option_successor_picked[pattern][entry] = 1'b1;
+              picked = picked + 1'b1;
+            end
+          end else if (picked < budget && queue_valid[source][entry]
+              && option_pop_count[pattern][source] == 2'(entry)) begin
+            option_valid[pattern][picked[0]] = 1'b1;
+            option_slot[pattern][picked[0]] = queue_slot[source][entry];
+            option_pop_count[pattern][source] = option_pop_count[pattern][source] + 1'b1;
             picked = picked + 1'b1;
           end
-        end else if (picked < budget && queue_valid[source][entry]
-            && pop_count[source] == 2'(entry)) begin
-          pick_valid[picked[0]] = 1'b1;
-          pick_slot[picked[0]] = queue_slot[source][entry];
-          pop_count[source] = pop_count[source] + 1'b1;
-          picked = picked + 1'b1;
         end
       end
+    end
+  end
+
+  // Choose the result of the successors present
+  always_comb begin
+    pick_valid = option_valid[handoff_valid];
+    pick_successor = option_successor[handoff_valid];
+    pop_count = option_pop_count[handoff_valid];
+    successor_picked = option_successor_picked[handoff_valid];
+    for (int port = 0; port < 2; port++) begin
+      pick_slot[port] = pick_successor[port] ?
+          handoff_slot[option_entry[handoff_valid][port]] : option_slot[handoff_valid][port];
     end
   end
 
@@ -408,33 +449,41 @@ module arn_rsp_merger
     end
   end
 
-  // Forward a next pointer written in the pick cycle
-  always_comb begin
-    for (int port = 0; port < 2; port++) begin
-      forward_valid[port] = 1'b0;
-      forward_slot[port]  = '0;
-      for (int lane = 0; lane < 2; lane++) begin
-        if (link_valid[lane] && (link_slot[lane] == pick_slot[port])) begin
-          forward_valid[port] = 1'b1;
-          forward_slot[port]  = request_slot[lane];
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      emit_valid <= '0;
+      emit_pending <= '0;
+      emit_successor <= '0;
+      last_link_valid <= '0;
     end else begin
-      emit_valid <= pick_valid;
+      emit_pending <= pick_valid;
+      emit_successor <= pick_successor;
+      last_link_valid <= link_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     emit_slot <= pick_slot;
-    emit_forward_valid <= forward_valid;
-    emit_forward_slot <= forward_slot;
+    last_link_slot <= link_slot;
+    last_link_next <= request_slot;
   end
+
+  // Forward a next pointer written in the pick cycle, which the RAM read misses
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      forward_valid[port] = 1'b0;
+      forward_slot[port]  = '0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (last_link_valid[lane] && (last_link_slot[lane] == emit_slot[port])) begin
+          forward_valid[port] = 1'b1;
+          forward_slot[port]  = last_link_next[lane];
+        end
+      end
+    end
+  end
+
+  // Drop a successor that was picked before its done. Its head bit, set by the hand-off, lets
+  // its done queue it later.
+  assign emit_valid = emit_pending & (~emit_successor | emit_done);
 
   // Emit: free the list at its tail, pass the head on, or release an unlisted fault
   always_comb begin
@@ -444,7 +493,7 @@ module arn_rsp_merger
       ordered = emit_valid[port] && emit_context[port].ordered;
       tail_valid[port] = ordered && !emit_linked[port];
       handoff_valid[port] = ordered && emit_linked[port];
-      handoff_slot[port] = emit_forward_valid[port] ? emit_forward_slot[port] : next_read[port];
+      handoff_slot[port] = forward_valid[port] ? forward_slot[port] : next_read[port];
       release_valid[port] = emit_valid[port] && emit_context[port].bypass;
     end
   end
@@ -469,6 +518,21 @@ module arn_rsp_merger
     end
   end
 
+  // Move a response on port 1 to lane 0 when port 0 dropped its successor
+  always_comb begin
+    push_valid = {emit_valid[0] && emit_valid[1], emit_valid[0] || emit_valid[1]};
+    push_header = emit_header;
+    push_slot = emit_slot;
+    push_epoch = emit_epoch;
+    push_line = emit_line;
+    if (!emit_valid[0]) begin
+      push_header[0] = emit_header[1];
+      push_slot[0] = emit_slot[1];
+      push_epoch[0] = emit_epoch[1];
+      push_line[0] = emit_line[1];
+    end
+  end
+
   // Pack flits and retire
   arn_merger_flit_packer #(
       .QueueLaneDepth(ResponseLaneDepth),
@@ -478,11 +542,11 @@ module arn_rsp_merger
   ) flit_packer (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(emit_valid),
-      .push_header(emit_header),
-      .push_slot(emit_slot),
-      .push_epoch(emit_epoch),
-      .push_line(emit_line),
+      .push_valid(push_valid),
+      .push_header(push_header),
+      .push_slot(push_slot),
+      .push_epoch(push_epoch),
+      .push_line(push_line),
       .room(room),
       .data_valid(done.data_valid),
       .data_line(done.data_line),

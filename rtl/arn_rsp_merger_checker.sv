@@ -42,10 +42,15 @@ module arn_rsp_merger_checker
     input logic [1:0] release_valid,
     input logic [NumOrderOverflow-1:0] overflow_valid,
     input logic [1:0] successor_picked,
-    input logic [1:0] handoff_eligible,
+    input logic [1:0] handoff_valid,
     input logic [1:0][SlotW-1:0] emit_slot,
     input logic [1:0] pick_valid,
+    input logic [1:0] emit_pending,
+    input logic [1:0] emit_successor,
+    input logic [1:0] emit_done,
     input logic [1:0] emit_valid,
+    input logic [NumTags-1:0] tag_head,
+    input logic [1:0] push_valid,
     input logic [RoomW-1:0] room
 );
 
@@ -121,13 +126,38 @@ module arn_rsp_merger_checker
     else $error("arn_rsp_merger: fault taken without a list while an overflow entry was free");
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        successor_picked[lane] |-> handoff_eligible[lane])
-    else $error("arn_rsp_merger: successor picked without being eligible");
+        successor_picked[lane] |-> handoff_valid[lane])
+    else $error("arn_rsp_merger: successor picked without a hand-off");
 
     assert property (@(posedge clk) disable iff (!rst_n)
         release_valid[lane] |-> (emit_slot[lane] >= SlotW'(NumTags)))
     else $error("arn_rsp_merger: tag released as an unlisted fault");
   end
+
+  // Successors picked before their done
+  for (genvar port = 0; port < 2; port++) begin : g_drop
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (emit_pending[port] && !emit_successor[port]) |-> emit_done[port])
+    else $error("arn_rsp_merger: queued slot %0d reached emission before its done", emit_slot[port]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (emit_pending[port] && !emit_valid[port])
+        |-> ((emit_slot[port] < SlotW'(NumTags)) && tag_head[emit_slot[port][TagW-1:0]]))
+    else $error("arn_rsp_merger: dropped successor %0d lost its head bit", emit_slot[port]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (emit_pending[port] && !emit_valid[port])
+        |=> !(emit_pending[port] && (emit_slot[port] == $past(emit_slot[port]))))
+    else $error("arn_rsp_merger: dropped successor %0d picked again at once", emit_slot[port]);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid[1] |-> push_valid[0])
+  else $error("arn_rsp_merger: response lane 1 pushed without lane 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (RoomW + 2)'(push_valid[0]) + (RoomW + 2)'(push_valid[1])
+      == (RoomW + 2)'(emit_valid[0]) + (RoomW + 2)'(emit_valid[1]))
+  else $error("arn_rsp_merger: response count changed on the way to the packer");
 
   // Done events
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -164,7 +194,7 @@ module arn_rsp_merger_checker
   // Emission never outruns the response queue
   assert property (@(posedge clk) disable iff (!rst_n)
       (RoomW + 2)'(pick_valid[0]) + (RoomW + 2)'(pick_valid[1])
-      + (RoomW + 2)'(emit_valid[0]) + (RoomW + 2)'(emit_valid[1])
+      + (RoomW + 2)'(emit_pending[0]) + (RoomW + 2)'(emit_pending[1])
       <= (RoomW + 2)'(room))
   else $error("arn_rsp_merger: emission past the response queue");
 
@@ -210,9 +240,14 @@ bind arn_rsp_merger arn_rsp_merger_checker #(
     .release_valid(release_valid),
     .overflow_valid(order_table.overflow_valid),
     .successor_picked(successor_picked),
-    .handoff_eligible(handoff_eligible),
+    .handoff_valid(handoff_valid),
     .emit_slot(emit_slot),
     .pick_valid(pick_valid),
+    .emit_pending(emit_pending),
+    .emit_successor(emit_successor),
+    .emit_done(emit_done),
     .emit_valid(emit_valid),
+    .tag_head(slot_state.tag_head),
+    .push_valid(push_valid),
     .room(room)
 );
