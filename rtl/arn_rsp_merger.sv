@@ -31,6 +31,7 @@ module arn_rsp_merger
   localparam int unsigned NumQueues = 3;
   localparam int unsigned NumSources = NumQueues + 1;
   localparam int unsigned SuccessorSource = NumQueues;
+  localparam int unsigned AllocSource = 0;
   localparam int unsigned ResponseLaneDepth = 4;
   localparam int unsigned RoomW = $clog2(SLOTS_PER_FLIT * ResponseLaneDepth + 1);
 
@@ -86,6 +87,10 @@ module arn_rsp_merger
   logic [1:0][SlotW-1:0] link_slot;
   logic [1:0] remaining;
 
+  // Allocation events ahead of their queue
+  logic [1:0] fresh_valid;
+  logic [1:0][SlotW-1:0] fresh_slot;
+
   // Eligible queues: allocations, done tags, successors
   logic [NumQueues-1:0][1:0] queue_push;
   logic [NumQueues-1:0][1:0][SlotW-1:0] queue_push_slot;
@@ -103,11 +108,14 @@ module arn_rsp_merger
   logic [NumPatterns-1:0][1:0] option_entry;
   logic [NumPatterns-1:0][1:0][SlotW-1:0] option_slot;
   logic [NumPatterns-1:0][NumQueues-1:0][1:0] option_pop_count;
+  logic [NumPatterns-1:0][1:0] option_fresh_count;
+  logic [NumPatterns-1:0][1:0] option_fresh_taken;
   logic [NumPatterns-1:0][1:0] option_successor_picked;
   logic [1:0] pick_valid;
   logic [1:0] pick_successor;
   logic [1:0][SlotW-1:0] pick_slot;
   logic [1:0] successor_picked;
+  logic [1:0] fresh_taken;
 
   // Emission stage
   logic [1:0] emit_pending;
@@ -351,10 +359,26 @@ module arn_rsp_merger
       .handoff_eligible_slot(handoff_eligible_slot)
   );
 
+  // Register allocation events, lane 0 first. They compete for the pick in the next cycle and
+  // join the tail of their queue only when they are not picked, so the lookup decision ends at
+  // a flop instead of running on into the queue pointers.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_valid <= '0;
+    end else begin
+      fresh_valid <= {alloc_eligible[0] && alloc_eligible[1], alloc_eligible[0] || alloc_eligible[1]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fresh_slot[0] <= alloc_eligible[0] ? request_slot[0] : request_slot[1];
+    fresh_slot[1] <= request_slot[1];
+  end
+
   // Queue eligible slots
   always_comb begin
-    queue_push[0] = alloc_eligible;
-    queue_push_slot[0] = request_slot;
+    queue_push[0] = fresh_valid & ~fresh_taken;
+    queue_push_slot[0] = fresh_slot;
     queue_push[1] = done_eligible;
     queue_push_slot[1] = done_eligible_slot;
     queue_push[2] = handoff_eligible & ~successor_picked;
@@ -400,6 +424,8 @@ module arn_rsp_merger
       option_entry[pattern] = '0;
       option_slot[pattern] = '0;
       option_pop_count[pattern] = '0;
+      option_fresh_count[pattern] = '0;
+      option_fresh_taken[pattern] = '0;
       option_successor_picked[pattern] = '0;
       picked = '0;
       for (int step = 0; step < NumSources; step++) begin
@@ -425,6 +451,20 @@ module arn_rsp_merger
             picked = picked + 1'b1;
           end
         end
+
+        // Allocation events follow the older entries of their queue
+        if (source == AllocSource) begin
+          for (int entry = 0; entry < 2; entry++) begin
+            if (picked < budget && fresh_valid[entry]
+                && option_fresh_count[pattern] == 2'(entry)) begin
+              option_valid[pattern][picked[0]] = 1'b1;
+              option_slot[pattern][picked[0]] = fresh_slot[entry];
+              option_fresh_count[pattern] = option_fresh_count[pattern] + 1'b1;
+              option_fresh_taken[pattern][entry] = 1'b1;
+              picked = picked + 1'b1;
+            end
+          end
+        end
       end
     end
   end
@@ -435,6 +475,7 @@ module arn_rsp_merger
     pick_successor = option_successor[handoff_valid];
     pop_count = option_pop_count[handoff_valid];
     successor_picked = option_successor_picked[handoff_valid];
+    fresh_taken = option_fresh_taken[handoff_valid];
     for (int port = 0; port < 2; port++) begin
       pick_slot[port] = pick_successor[port] ?
           handoff_slot[option_entry[handoff_valid][port]] : option_slot[handoff_valid][port];

@@ -50,6 +50,9 @@ module arn_rsp_merger_checker
     input logic [1:0] emit_done,
     input logic [1:0] emit_valid,
     input logic [NumTags-1:0] tag_head,
+    input logic [NumTags-1:0] tag_done,
+    input logic [1:0] fresh_valid,
+    input logic [1:0][SlotW-1:0] fresh_slot,
     input logic [1:0] push_valid,
     input logic [RoomW-1:0] room
 );
@@ -151,6 +154,21 @@ module arn_rsp_merger_checker
     else $error("arn_rsp_merger: dropped successor %0d picked again at once", emit_slot[port]);
   end
 
+  // Allocation events ahead of their queue
+  assert property (@(posedge clk) disable iff (!rst_n) fresh_valid[1] |-> fresh_valid[0])
+  else $error("arn_rsp_merger: allocation event in lane 1 without lane 0");
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_fresh
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fresh_valid[lane]
+        |-> ((fresh_slot[lane] >= SlotW'(NumTags)) || tag_done[fresh_slot[lane][TagW-1:0]]))
+    else $error("arn_rsp_merger: allocation event for tag %0d before its done", fresh_slot[lane]);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fresh_valid == 2'b11) |-> (fresh_slot[0] != fresh_slot[1]))
+  else $error("arn_rsp_merger: one slot in both allocation event lanes");
+
   assert property (@(posedge clk) disable iff (!rst_n) push_valid[1] |-> push_valid[0])
   else $error("arn_rsp_merger: response lane 1 pushed without lane 0");
 
@@ -248,6 +266,9 @@ bind arn_rsp_merger arn_rsp_merger_checker #(
     .emit_done(emit_done),
     .emit_valid(emit_valid),
     .tag_head(slot_state.tag_head),
+    .tag_done(slot_state.tag_done),
+    .fresh_valid(fresh_valid),
+    .fresh_slot(fresh_slot),
     .push_valid(push_valid),
     .room(room)
 );
