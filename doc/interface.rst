@@ -239,12 +239,13 @@ pointer), and they agree with a Yosys elaboration of each module alone
      - 2
      - Before 4 x 2,048 x 79 bits, a 2,048-flop lane table and 2 read
        selects. After 4 x 1,024 x 79 bits and 2 read selects.
-   * - Next-pointer RAM (unchanged)
+   * - Next-pointer RAM
      - 90,112
      - 2,050
      - 90,112
-     - 2,050
-     - 4 x 2,048 x 11 bits, a 2,048-flop lane table and 2 read selects
+     - 2,070
+     - 4 x 2,048 x 11 bits and a 2,048-flop lane table. Before 2 read
+       selects. After 2 held 11-bit read addresses.
    * - Fault-slot free list
      - 10,240
      - 169
@@ -256,7 +257,7 @@ pointer), and they agree with a Yosys elaboration of each module alone
      - 747,520
      - 4,269
      - 422,912
-     - 2,360
+     - 2,380
      -
 
 With ``ARN_ASAP7_MACROS`` defined, a 79-bit entry takes two 64-bit macro
