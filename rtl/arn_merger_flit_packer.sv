@@ -23,7 +23,6 @@ module arn_merger_flit_packer
     input logic [1:0][EPOCH_W-1:0] push_epoch,
     input logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] push_line,
     output logic [QueueCountW-1:0] room,
-    output logic [QueueCountW-1:0] room_next,
 
     // Read data beats
     input logic data_valid,
@@ -137,7 +136,6 @@ module arn_merger_flit_packer
   end
 
   assign room = QueueCountW'(QueueCap) - response_count;
-  assign room_next = room + QueueCountW'(response_pop_count) - QueueCountW'(response_push_count);
 
   arn_merger_wide_fifo #(
       .Width($bits(response_t)),

@@ -103,7 +103,6 @@ module arn_rsp_merger
   localparam int unsigned NumPatterns = 4;
 
   logic [1:0] budget;
-  logic [1:0] budget_next;
   logic [NumPatterns-1:0][1:0] option_valid;
   logic [NumPatterns-1:0][1:0] option_successor;
   logic [NumPatterns-1:0][1:0] option_entry;
@@ -147,12 +146,7 @@ module arn_rsp_merger
   logic [1:0][SlotW-1:0] push_slot;
   logic [1:0][EPOCH_W-1:0] push_epoch;
   logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] push_line;
-  logic [RoomW-1:0] room_next;
-
-  // Room of this cycle is read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [RoomW-1:0] room;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Incoming allocations
   always_comb begin
@@ -408,22 +402,13 @@ module arn_rsp_merger
     );
   end
 
-  // Register the budget of the next pick from the room left after this cycle's pushes, pops and
-  // picks, so that the pick starts from a flop. Emissions still pending hold their room even when
-  // they are dropped.
+  // Pick up to two eligible slots, rotating the first source. Emissions still pending hold their
+  // room even when they are dropped, so the budget waits on no RAM read.
   always_comb begin
     logic [RoomW:0] free_entries;
-    free_entries = (RoomW + 1)'(room_next) - (RoomW + 1)'(pick_valid[0])
-        - (RoomW + 1)'(pick_valid[1]);
-    budget_next = (free_entries >= (RoomW + 1)'(2)) ? 2'd2 : 2'(free_entries);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      budget <= 2'd2;
-    end else begin
-      budget <= budget_next;
-    end
+    free_entries = (RoomW + 1)'(room) - (RoomW + 1)'(emit_pending[0])
+        - (RoomW + 1)'(emit_pending[1]);
+    budget = (free_entries >= (RoomW + 1)'(2)) ? 2'd2 : 2'(free_entries);
   end
 
   // The successor of a slot in the emission stage competes for the pick in that same cycle,
@@ -604,7 +589,6 @@ module arn_rsp_merger
       .push_epoch(push_epoch),
       .push_line(push_line),
       .room(room),
-      .room_next(room_next),
       .data_valid(done.data_valid),
       .data_line(done.data_line),
       .data(done.data),

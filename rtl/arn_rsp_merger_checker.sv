@@ -54,8 +54,7 @@ module arn_rsp_merger_checker
     input logic [1:0] fresh_valid,
     input logic [1:0][SlotW-1:0] fresh_slot,
     input logic [1:0] push_valid,
-    input logic [RoomW-1:0] room,
-    input logic [1:0] budget
+    input logic [RoomW-1:0] room
 );
 
   // Allocation handshake
@@ -217,12 +216,6 @@ module arn_rsp_merger_checker
       <= (RoomW + 2)'(room))
   else $error("arn_rsp_merger: emission past the response queue");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (RoomW + 2)'(budget) == (((RoomW + 2)'(room) - (RoomW + 2)'(emit_pending[0])
-      - (RoomW + 2)'(emit_pending[1]) >= (RoomW + 2)'(2)) ? (RoomW + 2)'(2) :
-      (RoomW + 2)'(room) - (RoomW + 2)'(emit_pending[0]) - (RoomW + 2)'(emit_pending[1])))
-  else $error("arn_rsp_merger: registered pick budget differs from the room left");
-
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid[1] |-> pick_valid[0])
   else $error("arn_rsp_merger: pick lane 1 without lane 0");
 
@@ -277,6 +270,5 @@ bind arn_rsp_merger arn_rsp_merger_checker #(
     .fresh_valid(fresh_valid),
     .fresh_slot(fresh_slot),
     .push_valid(push_valid),
-    .room(room),
-    .budget(budget)
+    .room(room)
 );
