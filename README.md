@@ -80,7 +80,7 @@ Every input and output is constrained at 20% of the 2,083 ps period. The reset i
 
 Each line is a feature not built, a target not yet measured, or a weakness found so far.
 
-- Only the range matcher and the shared units have a slack that `make synth` reports as met. `make synth` for the port is set up, but its timing is not given here. `make synth-merger` finishes in about 20 minutes on a shared machine (224,320 cells, 20,833 flops, 250 register files, 96,480 um2). The netlist out of Yosys has no buffer trees, so the flow's own OpenSTA step reports -6,672 ps, almost all of it from the slew of unbuffered high-fanout nets. After OpenROAD `repair_design -pre_placement` on that netlist, with no placement and no wire load, the merger meets timing with +44.8 ps and no failing endpoint. That buffering run is not scripted in the repository, and wires will take more than that margin. The worst paths run from the response queue count through the pick budget and the pick to the read ports of the context and next-pointer RAMs (+44.8 ps and +76.2 ps), and from the pick to the allocation event queue (+81.1 ps). The order-list lookup ends at the registered allocation events with +355.7 ps. `make pnr` and the gate-level check of the netlist are not set up.
+- Only the range matcher and the shared units have a slack that `make synth` reports as met. `make synth` for the port is set up, but its timing is not given here. `make synth-merger` finishes in about 20 minutes on a shared machine (224,320 cells, 20,833 flops, 250 register files, 96,480 um2). The netlist out of Yosys has no buffer trees, so the flow's own OpenSTA step reports -6,672 ps, almost all of it from the slew of unbuffered high-fanout nets. After OpenROAD `repair_design -pre_placement` on that netlist, with no placement and no wire load, the merger meets timing with +44.8 ps and no failing endpoint. That buffering run is not scripted in the repository, and wires will take more than that margin. The worst path runs from the response queue count through the pick budget and the pick to the read ports of the context RAM (+44.8 ps). The read ports of the next-pointer RAM have +76.2 ps, the allocation event queue +81.1 ps and the emission slot register +150.5 ps. The worst path out of the order-list lookup ends at the head bits of the slot state with +183.8 ps, and the registered allocation events have +404.7 ps. `make pnr` and the gate-level check of the netlist are not set up.
 - With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the runs of `make top-macros` they occur in the packed arrays (slot successor, event queues, read-line sets, order-list keys and tails), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write. In the order-list copies the write can also hit the entry being read, and the merger then uses the write laid over the row instead of the value read. They also occur in the log banks, where the logger reads the entry again in the next cycle before it counts it, so the value returned in the collision cycle is never used.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
 - A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port. No layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
