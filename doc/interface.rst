@@ -211,7 +211,9 @@ bound slot RAM checker fails on any other pair.
 The next-pointer RAM is written at the tail of an order list, and two tails
 written in one cycle can have the same parity. It keeps one bank per write
 lane, one copy per read port, and a table of the lane that last wrote each
-slot.
+slot. The table is read in the cycle after the RAM read, from the held read
+address, so a slot written in its own read cycle returns undefined data. The
+merger forwards such a write instead of using the value read.
 
 The table gives the storage of one port at the default sizes. RAM bits are
 the arrays behind ``arn_ram_1r1w``, and flops are every other register of the
@@ -237,12 +239,13 @@ pointer), and they agree with a Yosys elaboration of each module alone
      - 2
      - Before 4 x 2,048 x 79 bits, a 2,048-flop lane table and 2 read
        selects. After 4 x 1,024 x 79 bits and 2 read selects.
-   * - Next-pointer RAM (unchanged)
+   * - Next-pointer RAM
      - 90,112
      - 2,050
      - 90,112
-     - 2,050
-     - 4 x 2,048 x 11 bits, a 2,048-flop lane table and 2 read selects
+     - 2,070
+     - 4 x 2,048 x 11 bits and a 2,048-flop lane table. Before 2 read
+       selects. After 2 held 11-bit read addresses.
    * - Fault-slot free list
      - 10,240
      - 169
@@ -254,7 +257,7 @@ pointer), and they agree with a Yosys elaboration of each module alone
      - 747,520
      - 4,269
      - 422,912
-     - 2,360
+     - 2,380
      -
 
 With ``ARN_ASAP7_MACROS`` defined, a 79-bit entry takes two 64-bit macro
@@ -1882,9 +1885,11 @@ The models found two faults in the plan as first written:
 The models also fixed these rules, which the tests rely on:
 
 * A successor becomes head at the end of the cycle its predecessor is
-  emitted, so one list emits at most one slot per cycle. The merger picks a
-  complete successor in that same cycle, so a list whose responses are
-  complete emits one slot in every cycle.
+  emitted, so one list emits at most one slot per cycle. The merger picks the
+  successor in that same cycle, so a list whose responses are complete emits
+  one slot in every cycle. Whether the successor is complete is checked one
+  cycle later, in its emission stage. One that is not is dropped there, and
+  its done event queues it later like that of any other head.
 * When both lanes of one cycle carry the same new key, lane 1 joins the list
   that lane 0 creates.
 * A tag is freed when its response header leaves, and each read line when its

@@ -82,7 +82,7 @@ Every input and output is constrained at 20% of the 2,083 ps period. The reset i
 
 Each line is a feature not built, a target not yet measured, or a weakness found so far.
 
-- Only the range matcher and the shared units have a measured slack. `make synth` for the port and `make synth-merger` are set up, but no run has finished since the order-list keys and tails moved into register files. Before that, ABC ran for more than 30 minutes on the order-list table alone, and the whole merger did not finish mapping in over an hour, on a machine shared with other jobs. The order-list lookup (from the register file read through the overlay and the way compare to the allocation decision), and the path from the next-pointer read through the pick to the RAM read address, are therefore untimed. `make pnr` and the gate-level check of the netlist are not set up.
+- Only the range matcher and the shared units have a slack that `make synth` reports as met. `make synth` for the port is set up, but its timing is not given here. `make synth-merger` finishes in about 20 minutes on a shared machine (224,320 cells, 20,833 flops, 250 register files, 96,480 um2). The netlist out of Yosys has no buffer trees, so the flow's own OpenSTA step reports -6,672 ps, almost all of it from the slew of unbuffered high-fanout nets. After OpenROAD `repair_design -pre_placement` on that netlist, with no placement and no wire load, the merger meets timing with +44.8 ps and no failing endpoint. That buffering run is not scripted in the repository, and wires will take more than that margin. The worst path runs from the response queue count through the pick budget and the pick to the read ports of the context RAM (+44.8 ps). The read ports of the next-pointer RAM have +76.2 ps, the allocation event queue +81.1 ps and the emission slot register +150.5 ps. The worst path out of the order-list lookup ends at the head bits of the slot state with +183.8 ps, and the registered allocation events have +404.7 ps. `make pnr` and the gate-level check of the netlist are not set up.
 - With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the runs of `make top-macros` they occur in the packed arrays (slot successor, event queues, read-line sets, order-list keys and tails), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write. In the order-list copies the write can also hit the entry being read, and the merger then uses the write laid over the row instead of the value read. They also occur in the log banks, where the logger reads the entry again in the next cycle before it counts it, so the value returned in the collision cycle is never used.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
 - A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port. No layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
@@ -95,6 +95,6 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - Coverage and the SymbiYosys proofs at 8 regions and 8 tags are not set up. The port invariants (one owner per tag, fault slot and read line, AXI only for permitted requests, no response without a request, responses in order per source and stream) run as assertions in simulation only.
 - The top-level test of tracker collisions times the RLAST and B pair from the specification's stage budget, so it cannot see that the two headers were being decided in exactly that cycle. The tracker unit testbench forces the case directly.
 - The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
-- The Murphi models (`make model`) do not model the overflow table. With one set it acts as more ways, which the models already allow. The pipeline model includes the order-list lookup one cycle after the set read and the same-cycle successor pick, but writes COMMIT only while exactly one header is in flight, to stay within five minutes, so no older-epoch counter exceeds one there. The two-cycle wait of the region table before it sets COMMIT_DONE is modelled by neither model.
+- The Murphi models (`make model`) do not model the overflow table. With one set it acts as more ways, which the models already allow. The pipeline model includes the order-list lookup one cycle after the set read and the same-cycle successor pick, but not yet the successor dropped in its emission stage when its done has not come, or the allocation events that compete for the pick before they join their queue. It writes COMMIT only while exactly one header is in flight, to stay within five minutes, so no older-epoch counter exceeds one there. The two-cycle wait of the region table before it sets COMMIT_DONE is modelled by neither model.
 - Mutant M24 (reset value of the second delayed priority copy) survives and is waived in `dv/mutants/waivers.tsv`, because the value is overwritten before any request can read it.
 - Mutant M43 (one more read-line index copied into the allocation record) survives and is waived in `dv/mutants/waivers.tsv`, because the response flit packer reads only as many line entries as the data count. The two waivers are the most the mutant rules allow.
