@@ -9,10 +9,10 @@ const
   QUEUE_DEPTH: 2;
   LANE_COUNT: 2;
   OUTPUT_DEPTH: 1;
-  EPOCH_COUNT: 4;
   TAG_HEAD_COUNT: 2;
   LINE_HEAD_COUNT: 2;
   FAULT_HEAD_COUNT: 1;
+  EPOCH_COUNT: 4;
   SLOT_COUNT: TAG_COUNT + FAULT_SLOT_COUNT;
 
   -- Cut the headers in flight from compare to emission to three, which
@@ -57,29 +57,39 @@ type
     request: Request;
     slot: Slot;
     line_index: array [Part] of Line;
-    link: Link;
-    way: Way;
   end;
 
+  -- The tracker fills the first fields when it hands the slot over, and the
+  -- merger the rest when the lookup takes it
   SlotEntry: record
     busy: boolean;
     request: Request;
-    link: Link;
-    way: Way;
-    next: Slot;
-    head: boolean;
     done: boolean;
     line_index: array [Part] of Line;
     r_received: PartCount;
     b_received: PartCount;
+    listed: boolean;
+    link: Link;
+    way: Way;
+    head: boolean;
+    linked: boolean;
+    next: Slot;
+    fresh: boolean;
+    queued: boolean;
   end;
 
-  WayEntry: record
-    valid: boolean;
-    source: Source;
+  -- Key and tail of a way, kept in the register files
+  WayWord: record
+    key: Source;
     tail: Slot;
-    empty: boolean;
   end;
+
+  WayWrite: record
+    valid: boolean;
+    word: WayWord;
+  end;
+
+  WayWrites: array [Way] of WayWrite;
 
   LineEntry: record
     place: LinePlace;
@@ -101,15 +111,30 @@ type
   end;
 
 var
-  -- Decision queue and the stage 6 register
+  -- Decision queue and the tracker output register
   queue: array [0..QUEUE_DEPTH-1] of Request;
   queue_count: QueueCount;
   lanes: array [Lane] of LaneEntry;
 
+  -- Merger held pair, lookup stage and emission stage, by slot
+  held: array [Lane] of SlotOrNone;
+  lookup: array [Lane] of SlotOrNone;
+  lookup_stale: boolean;
+  emitting: array [Lane] of SlotOrNone;
+
   -- Tag and fault slot state, order lists
   slots: array [Slot] of SlotEntry;
-  ways: array [Way] of WayEntry;
+
+  -- Order-list table: valid bits and the bypass mark in flops, key and tail
+  -- in register files, and the writes of the last two cycles. The row owner
+  -- is the lane 0 slot of the pair whose set was read in the last cycle,
+  -- which stands in for the set address of the read register.
+  way_valid: array [Way] of boolean;
   bypass_pending: boolean;
+  ram: array [Way] of WayWord;
+  row_owner: SlotOrNone;
+  landing: WayWrites;
+  landed: WayWrites;
 
   -- Free lists with pre-fetched heads
   tag_place: array [Tag] of Place;
@@ -126,6 +151,7 @@ var
   fabric: array [Tag] of FabricEntry;
   output: array [0..OUTPUT_DEPTH-1] of OutputEntry;
   output_count: OutputCount;
+  pick_room: OutputCount;
   epoch_counters: array [Epoch] of Count;
   commit_done: boolean;
 
@@ -166,10 +192,24 @@ begin
   return s < TAG_COUNT;
 end;
 
+-- Only a successor can reach the emission stage before its done, and it is
+-- dropped there
+function Leaves(a: Lane): boolean;
+begin
+  return emitting[a] != SLOT_COUNT & slots[emitting[a]].done;
+end;
+
+-- Pick from the event queues, the registered allocation events and the
+-- successors of the slots leaving the emission stage. A successor competes
+-- in the same cycle whether or not it is done.
 function Eligible(s: Slot): boolean;
 begin
-  return slots[s].busy & slots[s].done
-    & (slots[s].link = LINK_BYPASS | slots[s].head);
+  return slots[s].busy & slots[s].listed
+    & !(exists a: Lane do emitting[a] = s end)
+    & (slots[s].queued | slots[s].fresh
+       | exists a: Lane do Leaves(a)
+           & slots[emitting[a]].link = LINK_LIST
+           & slots[emitting[a]].linked & slots[emitting[a]].next = s end);
 end;
 
 function OutputNeeded(s: SlotOrNone): 0..1;
@@ -236,6 +276,14 @@ begin
   return (exists i: 0..QUEUE_DEPTH-1 do i < queue_count & queue[i].old end)
     | (exists l: Lane do lanes[l].valid & lanes[l].request.old end)
     | (exists s: Slot do slots[s].busy & slots[s].request.old end);
+end;
+
+-- Write COMMIT only with exactly one header in flight, counting one compared
+-- in the same cycle. This keeps at most one request in an older epoch, which
+-- can still be held through three COMMITs so that the fourth is refused.
+function CommitOffered(): boolean;
+begin
+  return InFlight() + arrival_count = 1;
 end;
 
 function LineReferences(l: Line): Count;
@@ -321,10 +369,23 @@ begin
   lanes[l].valid := false;
 end;
 
-procedure ClearWay(w: Way);
+-- Key and tail of a way with the write that lands in this cycle
+function StoredKey(w: Way): Source;
 begin
-  undefine ways[w];
-  ways[w].valid := false;
+  if landing[w].valid then return landing[w].word.key; endif;
+  return ram[w].key;
+end;
+
+function StoredTail(w: Way): Slot;
+begin
+  if landing[w].valid then return landing[w].word.tail; endif;
+  return ram[w].tail;
+end;
+
+procedure ClearWrites(var writes: WayWrites);
+begin
+  undefine writes;
+  for w: Way do writes[w].valid := false; endfor;
 end;
 
 procedure ClearLine(l: Line);
@@ -344,9 +405,21 @@ begin
   undefine queue;
   queue_count := 0;
   for l: Lane do ClearLane(l); endfor;
+  for l: Lane do
+    held[l] := SLOT_COUNT;
+    lookup[l] := SLOT_COUNT;
+    emitting[l] := SLOT_COUNT;
+  endfor;
+  lookup_stale := false;
   for s: Slot do ClearSlot(s); endfor;
-  for w: Way do ClearWay(w); endfor;
+
+  -- Register file words start unknown
+  for w: Way do way_valid[w] := false; endfor;
   bypass_pending := false;
+  undefine ram;
+  row_owner := SLOT_COUNT;
+  ClearWrites(landing);
+  ClearWrites(landed);
 
   -- Start with every head pre-fetched
   undefine tag_heads;
@@ -391,6 +464,7 @@ begin
   endfor;
   undefine output;
   output_count := 0;
+  pick_room := OUTPUT_DEPTH;
   for e: Epoch do epoch_counters[e] := 0; endfor;
   commit_done := true;
   ClearArrivals();
@@ -421,8 +495,8 @@ ruleset source: Source; kind: Kind do
   end;
 end;
 
--- One clock edge, with the emissions, fabric responses and APB COMMIT
--- write of the cycle as inputs
+-- One clock edge, with the picks, fabric responses and APB COMMIT write of
+-- the cycle as inputs
 
 ruleset first: SlotOrNone; second: SlotOrNone;
         r_input: TagOrNone; b_input: TagOrNone; commit_input: boolean do
@@ -431,55 +505,99 @@ ruleset first: SlotOrNone; second: SlotOrNone;
     & (b_input = TAG_COUNT | fabric[b_input].b_pending > 0)
     & (first = SLOT_COUNT | Eligible(first))
     & (second = SLOT_COUNT | (first != SLOT_COUNT & first < second & Eligible(second)))
-    & output_count + OutputNeeded(first) + OutputNeeded(second) <= OUTPUT_DEPTH
+    & OutputNeeded(first) + OutputNeeded(second) <= pick_room
+    & (!commit_input | CommitOffered())
   ==>
   var
     emit: array [Slot] of boolean;
+    picked: array [Slot] of boolean;
+    finishing: array [Slot] of boolean;
+    listed_head: array [Slot] of boolean;
     tail_emitted: array [Way] of boolean;
-    tail_appended: array [Way] of boolean;
-    way_matched: array [Way] of boolean;
+    keep_list: array [Way] of boolean;
     successor: array [Slot] of SlotOrNone;
 
+    accept: boolean;
+    read_owner: SlotOrNone;
+    deciding: boolean;
+    drained: boolean;
+    view: array [Way] of WayWord;
+    writes: WayWrites;
+    opened: array [Way] of boolean;
     take: array [Lane] of boolean;
-    take_slot: array [Lane] of Slot;
-    take_lines: array [Lane] of array [Part] of Line;
     take_link: array [Lane] of Link;
     take_way: array [Lane] of Way;
     take_new_way: array [Lane] of boolean;
+    found: boolean;
+    chained: boolean;
+    predecessor: SlotOrNone;
+    head: boolean;
+    w: Way;
+    bypass_now: boolean;
+
+    lane_free: boolean;
     stalled: boolean;
+    stage_take: array [Lane] of boolean;
+    stage_slot: array [Lane] of Slot;
+    stage_lines: array [Lane] of array [Part] of Line;
     tag_used: 0..TAG_HEAD_COUNT;
     line_used: 0..LINE_HEAD_COUNT;
     fault_used: 0..FAULT_HEAD_COUNT;
     need_lines: PartCount;
-    found: boolean;
-    w: Way;
-    bypass_now: boolean;
 
-    predecessor: SlotOrNone;
-    chained: boolean;
-    lane_head: array [Lane] of boolean;
     s: Slot;
     t: Tag;
     l: Line;
     part: Part;
-    accepted: boolean;
-    carried: Count;
-    done_ready: boolean;
     freed_tag: array [Tag] of boolean;
     freed_fault: array [Slot] of boolean;
     freed_line: array [Line] of boolean;
     new_count: QueueCount;
+    accepted: boolean;
+    done_ready: boolean;
+    carried: Count;
   begin
     -- Sample the registered counters for COMMIT and commit-done
     accepted := commit_input & epoch_counters[EPOCH_COUNT-1] = 0;
     done_ready := forall e: Epoch do e = 0 | epoch_counters[e] = 0 end;
 
-    for x: Slot do emit[x] := (x = first | x = second); successor[x] := SLOT_COUNT; endfor;
+    -- Drop a slot in the emission stage that is not done. It can only be a
+    -- successor, and its head bit, set at the hand-off, lets its done queue
+    -- it later.
+    for x: Slot do
+      emit[x] := (x = emitting[0] | x = emitting[1]) & slots[x].done;
+      picked[x] := x = first | x = second;
+      successor[x] := SLOT_COUNT;
+    endfor;
+
+    -- Note the tags that finish in this cycle and the registered head bits
+    for x: Slot do
+      finishing[x] := IsTag(x) & slots[x].busy & !slots[x].done
+        & (r_input = x | b_input = x)
+        & slots[x].r_received + (r_input = x ? 1 : 0) = ReadsOf(slots[x].request.kind)
+        & slots[x].b_received + (b_input = x ? 1 : 0) = WritesOf(slots[x].request.kind);
+      listed_head[x] := slots[x].busy & slots[x].listed & slots[x].head;
+    endfor;
+
+    -- Take the picks off their queues, and queue the allocation events of
+    -- the last cycle that were not picked
+    for x: Slot do
+      if picked[x] then
+        slots[x].queued := false;
+        slots[x].fresh := false;
+      elsif slots[x].busy & slots[x].fresh then
+        assert !slots[x].queued "slot queued twice";
+        slots[x].fresh := false;
+        slots[x].queued := true;
+      endif;
+    endfor;
+
     for x: Way do
       tail_emitted[x] := false;
-      tail_appended[x] := false;
-      way_matched[x] := false;
+      keep_list[x] := false;
+      opened[x] := false;
     endfor;
+    ClearWrites(writes);
     for x: Tag do freed_tag[x] := false; endfor;
     for x: Slot do freed_fault[x] := false; endfor;
     for x: Line do freed_line[x] := false; endfor;
@@ -496,140 +614,157 @@ ruleset first: SlotOrNone; second: SlotOrNone;
     for x: Slot do
       if emit[x] & slots[x].link = LINK_LIST then
         w := slots[x].way;
-        assert ways[w].valid & !ways[w].empty & ways[w].source = slots[x].request.source
+        assert way_valid[w] & StoredKey(w) = slots[x].request.source
           "emitted slot is not on its list";
-        if ways[w].tail = x then
-          tail_emitted[w] := true;
-        else
+        if slots[x].linked then
           successor[x] := slots[x].next;
+        else
+          tail_emitted[w] := true;
         endif;
       endif;
     endfor;
 
-    -- Stage 5: take tags, lines, fault slots and list ways for up to two lanes
-    stalled := false;
-    tag_used := 0;
-    line_used := 0;
-    fault_used := 0;
-    bypass_now := bypass_pending;
-    for a: Lane do
-      take[a] := false;
-      if !stalled & a < queue_count then
-        take_new_way[a] := false;
-        if queue[a].kind = FAULT then
-          if fault_used < fault_head_count then
-            take_slot[a] := fault_heads[fault_used];
-          else
-            stalled := true;
-          endif;
-        else
-          need_lines := LinesOf(queue[a].kind);
-          if tag_used < tag_head_count & line_used + need_lines <= line_head_count then
-            take_slot[a] := tag_heads[tag_used];
-            for p: Part do
-              if p < need_lines then take_lines[a][p] := line_heads[line_used + p]; endif;
-            endfor;
-          else
-            stalled := true;
-          endif;
+    -- Queue a successor that was not picked if it is done or finishing
+    for x: Slot do
+      if emit[x] & successor[x] != SLOT_COUNT then
+        s := successor[x];
+        if !picked[s] & (slots[s].done | finishing[s]) then
+          assert !slots[s].queued & !slots[s].fresh "slot queued twice";
+          slots[s].queued := true;
         endif;
+      endif;
+    endfor;
 
-        if !stalled then
-          -- Match the exact key, then lane A's new list, then a free way
-          found := false;
+    -- Choose the read address from flops: the stale lookup stage, then the
+    -- held pair, then the incoming pair. Ready is nothing held.
+    accept := held[0] = SLOT_COUNT & lanes[0].valid;
+    if lookup_stale then
+      read_owner := lookup[0];
+    elsif held[0] != SLOT_COUNT then
+      read_owner := held[0];
+    elsif accept then
+      read_owner := lanes[0].slot;
+    else
+      read_owner := SLOT_COUNT;
+    endif;
+
+    -- Lookup stage: lay the writes that landed in the last cycle and then
+    -- the writes landing now over the row read in the last cycle. That row
+    -- is the register file as it is now, except for the words that landed
+    -- since, which the read returned old and which are left unknown here.
+    deciding := lookup[0] != SLOT_COUNT & !lookup_stale;
+    drained := true;
+    bypass_now := bypass_pending;
+    for a: Lane do take[a] := false; endfor;
+    if deciding then
+      assert row_owner = lookup[0] "lookup used a row read for another allocation";
+      undefine view;
+      for x: Way do
+        if !landed[x].valid then view[x] := ram[x]; endif;
+        if landed[x].valid then view[x] := landed[x].word; endif;
+        if landing[x].valid then view[x] := landing[x].word; endif;
+        if way_valid[x] then
+          assert !isundefined(view[x].key) & !isundefined(view[x].tail)
+            "lookup used a word that its read missed";
+        endif;
+      endfor;
+    endif;
+
+    for a: Lane do
+      if deciding & drained & lookup[a] != SLOT_COUNT then
+        s := lookup[a];
+        take_new_way[a] := false;
+        found := false;
+        chained := false;
+        predecessor := SLOT_COUNT;
+
+        -- Chain lane 1 behind lane 0 on an equal key, else match the key,
+        -- then take a free way that lane 0 does not open
+        if a = 1 & take[0] & take_link[0] = LINK_LIST
+           & slots[lookup[0]].request.source = slots[s].request.source then
+          found := true;
+          chained := true;
+          w := take_way[0];
+          predecessor := lookup[0];
+        endif;
+        for x: Way do
+          if !found & way_valid[x] & view[x].key = slots[s].request.source then
+            found := true;
+            w := x;
+            if emit[view[x].tail] then
+              keep_list[x] := true;
+            else
+              predecessor := view[x].tail;
+            endif;
+          endif;
+        endfor;
+        if found then
+          take_link[a] := LINK_LIST;
+          take_way[a] := w;
+        elsif bypass_now then
+          drained := false;
+        else
           for x: Way do
-            if !found & ways[x].valid & ways[x].source = queue[a].source then
+            if !found & !way_valid[x] & !(a = 1 & take[0] & take_new_way[0] & take_way[0] = x) then
               found := true;
               w := x;
             endif;
           endfor;
-          if !found & a = 1 & take[0] & take_new_way[0]
-             & queue[0].source = queue[a].source then
-            found := true;
-            w := take_way[0];
-          endif;
           if found then
             take_link[a] := LINK_LIST;
             take_way[a] := w;
-          elsif bypass_now then
-            stalled := true;
+            take_new_way[a] := true;
+          elsif slots[s].request.kind = FAULT then
+            assert slots[s].request.ahead = 0 "unlinked fault behind pending requests";
+            take_link[a] := LINK_BYPASS;
+            bypass_now := true;
           else
-            for x: Way do
-              if !found & !ways[x].valid & !(a = 1 & take[0] & take_new_way[0] & take_way[0] = x) then
-                found := true;
-                w := x;
-              endif;
-            endfor;
-            if found then
-              take_link[a] := LINK_LIST;
-              take_way[a] := w;
-              take_new_way[a] := true;
-            elsif queue[a].kind = FAULT then
-              assert queue[a].ahead = 0 "unlinked fault behind pending requests";
-              take_link[a] := LINK_BYPASS;
-              bypass_now := true;
-            else
-              stalled := true;
-            endif;
+            drained := false;
           endif;
         endif;
 
-        if !stalled then
+        -- Append and write the context in the lookup cycle
+        if drained then
           take[a] := true;
-          if queue[a].kind = FAULT then
-            fault_used := fault_used + 1;
-          else
-            tag_used := tag_used + 1;
-            line_used := line_used + LinesOf(queue[a].kind);
+          head := predecessor = SLOT_COUNT;
+          if take_link[a] = LINK_LIST then
+            assert head = (slots[s].request.ahead = 0)
+              "append position disagrees with request order";
+            if predecessor != SLOT_COUNT then
+              assert slots[predecessor].busy & slots[predecessor].listed
+                     & slots[predecessor].link = LINK_LIST
+                     & slots[predecessor].way = w & !slots[predecessor].linked
+                "request linked behind a slot that is not its list's tail";
+              assert slots[predecessor].request.source = slots[s].request.source
+                "request linked behind another key";
+              slots[predecessor].linked := true;
+              slots[predecessor].next := s;
+            endif;
+            writes[w].valid := true;
+            writes[w].word.key := slots[s].request.source;
+            writes[w].word.tail := s;
+            if take_new_way[a] then opened[w] := true; endif;
           endif;
-          if take_link[a] = LINK_LIST & !take_new_way[a] then
-            way_matched[take_way[a]] := true;
-          endif;
+          slots[s].listed := true;
+          slots[s].link := take_link[a];
+          slots[s].head := head;
+          slots[s].fresh := head & (slots[s].done | finishing[s]);
+          slots[s].linked := false;
+          if take_link[a] = LINK_LIST then slots[s].way := w; endif;
         endif;
       endif;
     endfor;
 
-    -- Stage 6: append to the lists, forwarding a tail emitted in this cycle
+    -- Hand the tracker output register over and issue to the fabric
     for a: Lane do
-      if lanes[a].valid & lanes[a].link = LINK_LIST then
-        w := lanes[a].way;
-        assert ways[w].valid "append to a list freed since its lookup";
-        assert ways[w].source = lanes[a].request.source "append to another key's list";
-        chained := a = 1 & lanes[0].valid & lanes[0].link = LINK_LIST & lanes[0].way = w;
-        if chained then
-          predecessor := lanes[0].slot;
-        elsif ways[w].empty | tail_emitted[w] then
-          predecessor := SLOT_COUNT;
-        else
-          predecessor := ways[w].tail;
-        endif;
-        assert (predecessor = SLOT_COUNT) = (lanes[a].request.ahead = 0)
-          "append position disagrees with request order";
-        if predecessor != SLOT_COUNT & !chained then
-          assert slots[predecessor].request.source = lanes[a].request.source
-            "request linked behind another key";
-        endif;
-        s := lanes[a].slot;
-        lane_head[a] := predecessor = SLOT_COUNT;
-        if predecessor != SLOT_COUNT then
-          slots[predecessor].next := s;
-        endif;
-        tail_appended[w] := true;
-      endif;
-    endfor;
-
-    -- Write the context and issue to the fabric
-    for a: Lane do
-      if lanes[a].valid then
+      if accept & lanes[a].valid then
         s := lanes[a].slot;
         slots[s].busy := true;
         slots[s].request := lanes[a].request;
-        slots[s].link := lanes[a].link;
         slots[s].done := lanes[a].request.kind = FAULT;
-        if lanes[a].link = LINK_LIST then
-          slots[s].way := lanes[a].way;
-          slots[s].head := lane_head[a];
-        endif;
+        slots[s].listed := false;
+        slots[s].fresh := false;
+        slots[s].queued := false;
         if IsTag(s) then
           t := s;
           for p: Part do
@@ -647,30 +782,37 @@ ruleset first: SlotOrNone; second: SlotOrNone;
       endif;
     endfor;
 
-    -- Update the list tails, keep or free the lists whose tail left
-    for x: Way do
-      for a: Lane do
-        if lanes[a].valid & lanes[a].link = LINK_LIST & lanes[a].way = x then
-          ways[x].tail := lanes[a].slot;
-          ways[x].empty := false;
-        endif;
-      endfor;
-      if tail_emitted[x] & !tail_appended[x] then
-        if way_matched[x] then
-          undefine ways[x].tail;
-          ways[x].empty := true;
-        else
-          ClearWay(x);
-        endif;
+    -- Load the lookup stage from the pair read in this cycle when it
+    -- drains, else keep what is left as stale and hold an accepted pair
+    if deciding & drained | lookup[0] = SLOT_COUNT then
+      if held[0] != SLOT_COUNT then
+        lookup := held;
+        for a: Lane do held[a] := SLOT_COUNT; endfor;
+      else
+        for a: Lane do
+          lookup[a] := SLOT_COUNT;
+          if accept & lanes[a].valid then lookup[a] := lanes[a].slot; endif;
+        endfor;
       endif;
-    endfor;
-
-    -- Mark the successors of emitted slots as heads
-    for x: Slot do
-      if emit[x] & successor[x] != SLOT_COUNT then
-        slots[successor[x]].head := true;
+      lookup_stale := false;
+    else
+      if deciding then
+        if take[0] then
+          lookup[0] := lookup[1];
+          lookup[1] := SLOT_COUNT;
+        endif;
+        lookup_stale := true;
+      else
+        lookup_stale := false;
       endif;
-    endfor;
+      if accept then
+        for a: Lane do
+          held[a] := SLOT_COUNT;
+          if lanes[a].valid then held[a] := lanes[a].slot; endif;
+        endfor;
+      endif;
+    endif;
+    row_owner := read_owner;
 
     -- Take R and B into the per-tag state
     if r_input != TAG_COUNT then
@@ -698,7 +840,17 @@ ruleset first: SlotOrNone; second: SlotOrNone;
       if (r_input = x | b_input = x)
          & slots[x].r_received = ReadsOf(slots[x].request.kind)
          & slots[x].b_received = WritesOf(slots[x].request.kind) then
+        assert finishing[x] "tag finished unnoticed";
         slots[x].done := true;
+      endif;
+    endfor;
+
+    -- Queue a tag that finishes at the head of its list, which includes a
+    -- successor dropped in this cycle
+    for x: Slot do
+      if finishing[x] & listed_head[x] then
+        assert !slots[x].queued & !slots[x].fresh "slot queued twice";
+        slots[x].queued := true;
       endif;
     endfor;
 
@@ -753,50 +905,119 @@ ruleset first: SlotOrNone; second: SlotOrNone;
       endif;
     endfor;
 
-    -- Load stage 6 from stage 5 and pop the decision queue
-    new_count := 0;
+    -- Move the picks into the emission stage, and register the room left
+    -- after this cycle's pushes, pops and picks as the next budget. A pick
+    -- that is dropped in its emission stage holds its room there.
+    emitting[0] := first;
+    emitting[1] := second;
+    pick_room := OUTPUT_DEPTH - output_count - OutputNeeded(first) - OutputNeeded(second);
+
+    -- Mark the successors of emitted slots as heads
+    for x: Slot do
+      if emit[x] & successor[x] != SLOT_COUNT then
+        slots[successor[x]].head := true;
+      endif;
+    endfor;
+
+    -- Update the table: land the registered writes, register this cycle's,
+    -- free the lists whose tail left unless a lookup appended to them
+    for x: Way do
+      if landing[x].valid then ram[x] := landing[x].word; endif;
+      if tail_emitted[x] & !keep_list[x] then way_valid[x] := false; endif;
+      if opened[x] then way_valid[x] := true; endif;
+    endfor;
+    landed := landing;
+    landing := writes;
+
+    -- Forget the word of a free way that no write is landing on, so that
+    -- any lookup that compares it reads an undefined value
+    for x: Way do
+      if !way_valid[x] & !landing[x].valid then undefine ram[x]; endif;
+    endfor;
+
+    -- Drop the read owner and the landed writes when the lookup stage
+    -- takes no decision in the next cycle, because nothing reads them
+    if lookup[0] = SLOT_COUNT | lookup_stale then
+      row_owner := SLOT_COUNT;
+      ClearWrites(landed);
+    endif;
+
+    -- Mark the set of an unlisted fault, over a release in this cycle
     for a: Lane do
-      ClearLane(a);
-      if take[a] then
-        new_count := new_count + 1;
-        lanes[a].valid := true;
-        lanes[a].request := queue[a];
-        lanes[a].slot := take_slot[a];
-        lanes[a].link := take_link[a];
-        if take_link[a] = LINK_LIST then
-          lanes[a].way := take_way[a];
-        endif;
-        if take_link[a] = LINK_BYPASS then
-          bypass_pending := true;
-        endif;
-        if take_new_way[a] then
-          ways[take_way[a]].valid := true;
-          ways[take_way[a]].source := queue[a].source;
-          ways[take_way[a]].empty := true;
-        endif;
-        if queue[a].kind != FAULT then
-          for p: Part do
-            if p < LinesOf(queue[a].kind) then
-              lanes[a].line_index[p] := take_lines[a][p];
-              lines[take_lines[a][p]].place := LINE_TAG;
-              lines[take_lines[a][p]].tag := take_slot[a];
-              lines[take_lines[a][p]].written := false;
-            endif;
-          endfor;
-          tag_place[take_slot[a]] := IN_USE;
+      if take[a] & take_link[a] = LINK_BYPASS then
+        bypass_pending := true;
+      endif;
+    endfor;
+
+    -- Stage 5: take tags, lines and fault slots for up to two lanes while
+    -- the output register is free or handed over in this cycle
+    lane_free := !lanes[0].valid | accept;
+    stalled := !lane_free;
+    tag_used := 0;
+    line_used := 0;
+    fault_used := 0;
+    for a: Lane do
+      stage_take[a] := false;
+      if !stalled & a < queue_count then
+        if queue[a].kind = FAULT then
+          if fault_used < fault_head_count then
+            stage_slot[a] := fault_heads[fault_used];
+            fault_used := fault_used + 1;
+            stage_take[a] := true;
+          else
+            stalled := true;
+          endif;
         else
-          fault_place[take_slot[a]] := IN_USE;
+          need_lines := LinesOf(queue[a].kind);
+          if tag_used < tag_head_count & line_used + need_lines <= line_head_count then
+            stage_slot[a] := tag_heads[tag_used];
+            for p: Part do
+              if p < need_lines then stage_lines[a][p] := line_heads[line_used + p]; endif;
+            endfor;
+            tag_used := tag_used + 1;
+            line_used := line_used + need_lines;
+            stage_take[a] := true;
+          else
+            stalled := true;
+          endif;
         endif;
       endif;
     endfor;
-    for i: 0..QUEUE_DEPTH-1 do
-      if i + new_count < queue_count then
-        queue[i] := queue[i + new_count];
-      else
-        undefine queue[i];
-      endif;
-    endfor;
-    queue_count := queue_count - new_count;
+
+    -- Load the output register from stage 5 and pop the decision queue
+    if lane_free then
+      new_count := 0;
+      for a: Lane do
+        ClearLane(a);
+        if stage_take[a] then
+          new_count := new_count + 1;
+          lanes[a].valid := true;
+          lanes[a].request := queue[a];
+          lanes[a].slot := stage_slot[a];
+          if queue[a].kind != FAULT then
+            for p: Part do
+              if p < LinesOf(queue[a].kind) then
+                lanes[a].line_index[p] := stage_lines[a][p];
+                lines[stage_lines[a][p]].place := LINE_TAG;
+                lines[stage_lines[a][p]].tag := stage_slot[a];
+                lines[stage_lines[a][p]].written := false;
+              endif;
+            endfor;
+            tag_place[stage_slot[a]] := IN_USE;
+          else
+            fault_place[stage_slot[a]] := IN_USE;
+          endif;
+        endif;
+      endfor;
+      for i: 0..QUEUE_DEPTH-1 do
+        if i + new_count < queue_count then
+          queue[i] := queue[i + new_count];
+        else
+          undefine queue[i];
+        endif;
+      endfor;
+      queue_count := queue_count - new_count;
+    endif;
 
     -- Refill the pre-fetched heads from the free lists as they were
     for i: 0..TAG_HEAD_COUNT-1 do
@@ -867,7 +1088,8 @@ ruleset first: SlotOrNone; second: SlotOrNone;
       endif;
     endfor;
 
-    -- Commit, with its clear taking priority over the done set
+    -- Commit, with its clear taking priority over the done set. A header
+    -- compared in the commit cycle belongs to the epoch that is closed.
     if accepted then
       for i: 0..QUEUE_DEPTH-1 do
         if i < queue_count then AgeRequest(queue[i]); endif;
@@ -952,10 +1174,46 @@ invariant "no line is held twice"
 
 invariant "list tails belong to their list"
   forall w: Way do
-    (ways[w].valid & !ways[w].empty) ->
-      (slots[ways[w].tail].busy
-       & slots[ways[w].tail].link = LINK_LIST
-       & slots[ways[w].tail].way = w)
+    way_valid[w] ->
+      (slots[StoredTail(w)].busy
+       & slots[StoredTail(w)].listed
+       & slots[StoredTail(w)].link = LINK_LIST
+       & slots[StoredTail(w)].way = w
+       & !slots[StoredTail(w)].linked
+       & slots[StoredTail(w)].request.source = StoredKey(w))
+  end;
+
+invariant "held and looked-up slots are handed over and not yet listed"
+  forall a: Lane do
+    (lookup[a] != SLOT_COUNT -> (slots[lookup[a]].busy & !slots[lookup[a]].listed))
+    & (held[a] != SLOT_COUNT -> (slots[held[a]].busy & !slots[held[a]].listed))
+  end
+  & (lookup[1] != SLOT_COUNT -> lookup[0] != SLOT_COUNT)
+  & (held[1] != SLOT_COUNT -> held[0] != SLOT_COUNT)
+  & (held[0] != SLOT_COUNT -> lookup[0] != SLOT_COUNT);
+
+invariant "every handed-over slot is held, looked up or listed"
+  forall s: Slot do
+    (slots[s].busy & !slots[s].listed) ->
+      exists a: Lane do lookup[a] = s | held[a] = s end
+  end;
+
+invariant "slots in the emission stage are listed and on no queue"
+  forall a: Lane do
+    emitting[a] != SLOT_COUNT ->
+      (slots[emitting[a]].busy & slots[emitting[a]].listed
+       & !slots[emitting[a]].queued & !slots[emitting[a]].fresh)
+  end
+  & (emitting[1] != SLOT_COUNT -> emitting[0] < emitting[1]);
+
+invariant "every done head is queued once or in the emission stage"
+  forall s: Slot do
+    (slots[s].busy & slots[s].listed) ->
+      ((slots[s].queued | slots[s].fresh) -> (slots[s].done & slots[s].head))
+      & !(slots[s].queued & slots[s].fresh)
+      & ((slots[s].done & slots[s].head) ->
+          (slots[s].queued | slots[s].fresh
+           | exists a: Lane do emitting[a] = s end))
   end;
 
 liveness "every request is answered"
