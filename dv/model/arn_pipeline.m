@@ -74,6 +74,8 @@ type
     head: boolean;
     linked: boolean;
     next: Slot;
+    fresh: boolean;
+    queued: boolean;
   end;
 
   -- Key and tail of a way, kept in the register files
@@ -149,6 +151,7 @@ var
   fabric: array [Tag] of FabricEntry;
   output: array [0..OUTPUT_DEPTH-1] of OutputEntry;
   output_count: OutputCount;
+  pick_room: OutputCount;
   epoch_counters: array [Epoch] of Count;
   commit_done: boolean;
 
@@ -189,13 +192,22 @@ begin
   return s < TAG_COUNT;
 end;
 
--- A successor of a slot in the emission stage competes in the same cycle
+-- Only a successor can reach the emission stage before its done, and it is
+-- dropped there
+function Leaves(a: Lane): boolean;
+begin
+  return emitting[a] != SLOT_COUNT & slots[emitting[a]].done;
+end;
+
+-- Pick from the event queues, the registered allocation events and the
+-- successors of the slots leaving the emission stage. A successor competes
+-- in the same cycle whether or not it is done.
 function Eligible(s: Slot): boolean;
 begin
-  return slots[s].busy & slots[s].listed & slots[s].done
+  return slots[s].busy & slots[s].listed
     & !(exists a: Lane do emitting[a] = s end)
-    & (slots[s].link = LINK_BYPASS | slots[s].head
-       | exists a: Lane do emitting[a] != SLOT_COUNT
+    & (slots[s].queued | slots[s].fresh
+       | exists a: Lane do Leaves(a)
            & slots[emitting[a]].link = LINK_LIST
            & slots[emitting[a]].linked & slots[emitting[a]].next = s end);
 end;
@@ -452,6 +464,7 @@ begin
   endfor;
   undefine output;
   output_count := 0;
+  pick_room := OUTPUT_DEPTH;
   for e: Epoch do epoch_counters[e] := 0; endfor;
   commit_done := true;
   ClearArrivals();
@@ -492,12 +505,14 @@ ruleset first: SlotOrNone; second: SlotOrNone;
     & (b_input = TAG_COUNT | fabric[b_input].b_pending > 0)
     & (first = SLOT_COUNT | Eligible(first))
     & (second = SLOT_COUNT | (first != SLOT_COUNT & first < second & Eligible(second)))
-    & output_count + OutputNeeded(emitting[0]) + OutputNeeded(emitting[1])
-      + OutputNeeded(first) + OutputNeeded(second) <= OUTPUT_DEPTH
+    & OutputNeeded(first) + OutputNeeded(second) <= pick_room
     & (!commit_input | CommitOffered())
   ==>
   var
     emit: array [Slot] of boolean;
+    picked: array [Slot] of boolean;
+    finishing: array [Slot] of boolean;
+    listed_head: array [Slot] of boolean;
     tail_emitted: array [Way] of boolean;
     keep_list: array [Way] of boolean;
     successor: array [Slot] of SlotOrNone;
@@ -546,10 +561,37 @@ ruleset first: SlotOrNone; second: SlotOrNone;
     accepted := commit_input & epoch_counters[EPOCH_COUNT-1] = 0;
     done_ready := forall e: Epoch do e = 0 | epoch_counters[e] = 0 end;
 
+    -- Drop a slot in the emission stage that is not done. It can only be a
+    -- successor, and its head bit, set at the hand-off, lets its done queue
+    -- it later.
     for x: Slot do
-      emit[x] := (x = emitting[0] | x = emitting[1]);
+      emit[x] := (x = emitting[0] | x = emitting[1]) & slots[x].done;
+      picked[x] := x = first | x = second;
       successor[x] := SLOT_COUNT;
     endfor;
+
+    -- Note the tags that finish in this cycle and the registered head bits
+    for x: Slot do
+      finishing[x] := IsTag(x) & slots[x].busy & !slots[x].done
+        & (r_input = x | b_input = x)
+        & slots[x].r_received + (r_input = x ? 1 : 0) = ReadsOf(slots[x].request.kind)
+        & slots[x].b_received + (b_input = x ? 1 : 0) = WritesOf(slots[x].request.kind);
+      listed_head[x] := slots[x].busy & slots[x].listed & slots[x].head;
+    endfor;
+
+    -- Take the picks off their queues, and queue the allocation events of
+    -- the last cycle that were not picked
+    for x: Slot do
+      if picked[x] then
+        slots[x].queued := false;
+        slots[x].fresh := false;
+      elsif slots[x].busy & slots[x].fresh then
+        assert !slots[x].queued "slot queued twice";
+        slots[x].fresh := false;
+        slots[x].queued := true;
+      endif;
+    endfor;
+
     for x: Way do
       tail_emitted[x] := false;
       keep_list[x] := false;
@@ -578,6 +620,17 @@ ruleset first: SlotOrNone; second: SlotOrNone;
           successor[x] := slots[x].next;
         else
           tail_emitted[w] := true;
+        endif;
+      endif;
+    endfor;
+
+    -- Queue a successor that was not picked if it is done or finishing
+    for x: Slot do
+      if emit[x] & successor[x] != SLOT_COUNT then
+        s := successor[x];
+        if !picked[s] & (slots[s].done | finishing[s]) then
+          assert !slots[s].queued & !slots[s].fresh "slot queued twice";
+          slots[s].queued := true;
         endif;
       endif;
     endfor;
@@ -695,6 +748,7 @@ ruleset first: SlotOrNone; second: SlotOrNone;
           slots[s].listed := true;
           slots[s].link := take_link[a];
           slots[s].head := head;
+          slots[s].fresh := head & (slots[s].done | finishing[s]);
           slots[s].linked := false;
           if take_link[a] = LINK_LIST then slots[s].way := w; endif;
         endif;
@@ -709,6 +763,8 @@ ruleset first: SlotOrNone; second: SlotOrNone;
         slots[s].request := lanes[a].request;
         slots[s].done := lanes[a].request.kind = FAULT;
         slots[s].listed := false;
+        slots[s].fresh := false;
+        slots[s].queued := false;
         if IsTag(s) then
           t := s;
           for p: Part do
@@ -784,7 +840,17 @@ ruleset first: SlotOrNone; second: SlotOrNone;
       if (r_input = x | b_input = x)
          & slots[x].r_received = ReadsOf(slots[x].request.kind)
          & slots[x].b_received = WritesOf(slots[x].request.kind) then
+        assert finishing[x] "tag finished unnoticed";
         slots[x].done := true;
+      endif;
+    endfor;
+
+    -- Queue a tag that finishes at the head of its list, which includes a
+    -- successor dropped in this cycle
+    for x: Slot do
+      if finishing[x] & listed_head[x] then
+        assert !slots[x].queued & !slots[x].fresh "slot queued twice";
+        slots[x].queued := true;
       endif;
     endfor;
 
@@ -839,9 +905,12 @@ ruleset first: SlotOrNone; second: SlotOrNone;
       endif;
     endfor;
 
-    -- Move the picks into the emission stage
+    -- Move the picks into the emission stage, and register the room left
+    -- after this cycle's pushes, pops and picks as the next budget. A pick
+    -- that is dropped in its emission stage holds its room there.
     emitting[0] := first;
     emitting[1] := second;
+    pick_room := OUTPUT_DEPTH - output_count - OutputNeeded(first) - OutputNeeded(second);
 
     -- Mark the successors of emitted slots as heads
     for x: Slot do
@@ -1129,12 +1198,23 @@ invariant "every handed-over slot is held, looked up or listed"
       exists a: Lane do lookup[a] = s | held[a] = s end
   end;
 
-invariant "slots in the emission stage are complete and listed"
+invariant "slots in the emission stage are listed and on no queue"
   forall a: Lane do
     emitting[a] != SLOT_COUNT ->
-      (slots[emitting[a]].busy & slots[emitting[a]].listed & slots[emitting[a]].done)
+      (slots[emitting[a]].busy & slots[emitting[a]].listed
+       & !slots[emitting[a]].queued & !slots[emitting[a]].fresh)
   end
   & (emitting[1] != SLOT_COUNT -> emitting[0] < emitting[1]);
+
+invariant "every done head is queued once or in the emission stage"
+  forall s: Slot do
+    (slots[s].busy & slots[s].listed) ->
+      ((slots[s].queued | slots[s].fresh) -> (slots[s].done & slots[s].head))
+      & !(slots[s].queued & slots[s].fresh)
+      & ((slots[s].done & slots[s].head) ->
+          (slots[s].queued | slots[s].fresh
+           | exists a: Lane do emitting[a] = s end))
+  end;
 
 liveness "every request is answered"
   Idle();
