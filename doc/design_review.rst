@@ -7,8 +7,8 @@ operations that meet on the same state, full queues, and errors and commits in
 mid-operation. The table records each fault that such a case showed, its
 severity, and the fix it got, which the interface specification now carries.
 Cases 13 to 16 came from a code review of the response path, cases 17 to
-20 were worked through when the violation logger was specified, and case 21
-came from the first synthesis of a whole port. The last
+20 were worked through when the violation logger was specified, and cases 21
+and 22 came from the first synthesis of a whole port. The last
 column names the test that shows the fix holds. Top-level tests are
 listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
 
@@ -225,3 +225,20 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        tests of the ``rsp_merger`` unit testbench, the order-table checker
        (shadow of every decision) in every run, and the pipeline model of
        ``make model``
+   * - 22
+     - After buffering, every failing path of the port (1,275 endpoints,
+       worst -567.8 ps) ran from the next-pointer read of the slot in the
+       emission stage through the done check of its successor and the pick
+       into the read ports of the context and next-pointer RAMs. A register
+       in that loop would halve the rate at which one key drains.
+     - Medium (timing at 480 MHz)
+     - The successor is picked without its done check, which is made one
+       cycle later in its emission stage, where a successor that is not done
+       is dropped and its done queues it later. The pick is worked out for
+       every pattern of successors beside the RAM read. The lane table and
+       the forward of the next-pointer RAM are read in the emission stage,
+       and allocation events are registered and compete for the pick before
+       they join their queue. Rates and zero-load latencies are unchanged.
+     - ``make synth-merger``, top-level tests ``throughput_one_stream``,
+       ``throughput_one_stream_writes`` and ``latency``, the ``rsp_merger``
+       unit testbench, and the pipeline model of ``make model``

@@ -95,6 +95,6 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - Coverage and the SymbiYosys proofs at 8 regions and 8 tags are not set up. The port invariants (one owner per tag, fault slot and read line, AXI only for permitted requests, no response without a request, responses in order per source and stream) run as assertions in simulation only.
 - The top-level test of tracker collisions times the RLAST and B pair from the specification's stage budget, so it cannot see that the two headers were being decided in exactly that cycle. The tracker unit testbench forces the case directly.
 - The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
-- The Murphi models (`make model`) do not model the overflow table. With one set it acts as more ways, which the models already allow. The pipeline model includes the order-list lookup one cycle after the set read and the same-cycle successor pick, but not yet the successor dropped in its emission stage when its done has not come, or the allocation events that compete for the pick before they join their queue. It writes COMMIT only while exactly one header is in flight, to stay within five minutes, so no older-epoch counter exceeds one there. The two-cycle wait of the region table before it sets COMMIT_DONE is modelled by neither model.
+- The Murphi models (`make model`) do not model the overflow table. With one set it acts as more ways, which the models already allow. The pipeline model writes COMMIT only while exactly one header is in flight, to stay within five minutes, so no older-epoch counter exceeds one there, and the two-cycle wait of the region table before it sets COMMIT_DONE is modelled by neither model.
 - Mutant M24 (reset value of the second delayed priority copy) survives and is waived in `dv/mutants/waivers.tsv`, because the value is overwritten before any request can read it.
 - Mutant M43 (one more read-line index copied into the allocation record) survives and is waived in `dv/mutants/waivers.tsv`, because the response flit packer reads only as many line entries as the data count. The two waivers are the most the mutant rules allow.
