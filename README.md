@@ -40,7 +40,7 @@ make lint test elab mutants
 | `make test` | Every unit testbench under `dv/unit/` and every top-level test listed in `dv/tb/tests.txt`, with assertions on and random initial state. Top-level tests run several at a time, and each reports its wall time. |
 | `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net. |
 | `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs the test named for it (a unit testbench, or a top-level test on its first seed). A fault must be caught, proved equivalent by eqy (`dv/mutants/equivalent.tsv`) or waived with a reason (`dv/mutants/waivers.tsv`, at most two). |
-| `make synth` | Synthesizes the port, the shared units and the range matcher one at a time at full size with the OpenROAD flow on ASAP7, with `ARN_ASAP7_MACROS` defined, and reports slow-corner setup timing with OpenSTA (not run in CI). `make synth-port`, `make synth-shared` and `make synth-range_matcher` run one unit, `make synth-matcher` is kept as a name for the last one, and `make synth-merger` runs the response merger alone. |
+| `make synth` | Synthesizes the port, the shared units and the range matcher one at a time at full size with the OpenROAD flow on ASAP7, with `ARN_ASAP7_MACROS` defined, and reports slow-corner setup timing in OpenROAD before and after buffering (not run in CI). `make synth-port`, `make synth-shared` and `make synth-range_matcher` run one unit, `make synth-matcher` is kept as a name for the last one, and `make synth-merger` runs the response merger alone. |
 | `make top-macros` | Builds the top-level testbench with `ARN_ASAP7_MACROS` defined and the register file models of `dv/macros/`, then runs the tests smoke (seed 1), random (seed 4) and latency (seed 20) on it (not run in CI, because the build takes several minutes). |
 | `make model` | The Murphi models of response ordering and commit under `dv/model/` (needs the `rumur` package, not run in CI). |
 
@@ -74,15 +74,18 @@ Every input and output is constrained at 20% of the 2,083 ps period. The reset i
 | The same with 64-byte writes only on one ordered stream | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_one_stream_writes`) |
 | The same with source and stream drawn across the whole key space | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_key_space`) |
 | Violation flood, 100,000 cycles: port 0 violates on every request while ports 1 to 3 run the throughput mix | 97% of offered load on ports 1 to 3, no entry lost before the log fills | Ports 1 to 3 at 100%. All 2,048 entries logged in order with the model's fields, every later record counted in its reason's drop counter. The same holds with all four ports flooding at up to eight records per cycle | `make test` (top-level test `log_flood`) |
-| Range matcher alone, 128 regions, worst setup slack after synthesis at the slow corner, 480 MHz | 0 ps or more | +316 ps, 123,113 cells | `make synth-matcher` |
-| Shared units (registers, region table, logger, statistics), worst setup slack after synthesis at the slow corner, 480 MHz | 0 ps or more | +857.6 ps, 173,963 cells, 39,612 flops, 32 register files, 37,041 um2 | `make synth-shared` |
+| Range matcher alone, 128 regions, worst setup slack after synthesis at the slow corner, 480 MHz (timed before the buffering step was added) | 0 ps or more | +316 ps, 123,113 cells | `make synth-matcher` |
+| Shared units (registers, region table, logger, statistics), worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 0 ps or more | +845.3 ps (+857.6 ps as synthesized), 174,339 cells, 39,612 flops, 32 register files, 37,069 um2 | `make synth-shared` |
+| Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 0 ps or more | +44.8 ps, no failing endpoint (-6,672 ps as synthesized), 224,320 cells, 20,833 flops, 250 register files, 96,480 um2 | `make synth-merger` |
+| One port, after synthesis and buffering at the slow corner, 480 MHz, run before the merger's pick was restructured | 0 ps or more | -567.8 ps, 1,275 failing endpoints, every one in the merger's successor pick that the merger row above now closes. 644,122 cells, 66,973 flops, 289 register files, 157,836 um2 | `make synth-port` |
+| Block, four ports and the shared units, added from the unit runs above | no target | 2,750,827 cells, 307,504 flops, 1,188 register files, 668,414 um2 | `make synth` |
 | Top-level tests smoke, random and latency with `ARN_ASAP7_MACROS` defined, on the register file models | every run passes | 3 of 3 passed, with the same latency as the default build | `make top-macros` |
 
 ## Known issues
 
 Each line is a feature not built, a target not yet measured, or a weakness found so far.
 
-- Only the range matcher and the shared units have a slack that `make synth` reports as met. `make synth` for the port is set up, but its timing is not given here. `make synth-merger` finishes in about 20 minutes on a shared machine (224,320 cells, 20,833 flops, 250 register files, 96,480 um2). The netlist out of Yosys has no buffer trees, so the flow's own OpenSTA step reports -6,672 ps, almost all of it from the slew of unbuffered high-fanout nets. After OpenROAD `repair_design -pre_placement` on that netlist, with no placement and no wire load, the merger meets timing with +44.8 ps and no failing endpoint. That buffering run is not scripted in the repository, and wires will take more than that margin. The worst path runs from the response queue count through the pick budget and the pick to the read ports of the context RAM (+44.8 ps). The read ports of the next-pointer RAM have +76.2 ps, the allocation event queue +81.1 ps and the emission slot register +150.5 ps. The worst path out of the order-list lookup ends at the head bits of the slot state with +183.8 ps, and the registered allocation events have +404.7 ps. `make pnr` and the gate-level check of the netlist are not set up.
+- The port has not been synthesized since the merger's pick was restructured. Its last run (`make synth-port`) failed only in that pick, which `make synth-merger` now shows met. The merger's margin after buffering is thin: +44.8 ps on the path from the response queue count through the pick budget and the pick to the context RAM read ports, +76.2 ps to the next-pointer RAM read ports, and +81.1 ps into the allocation event queue. Two restructurings of the pick were tried; registering the pick budget made it worse (-365.6 ps) and was undone. No timing here includes wires, and placement will take part of that margin. `make pnr` and the gate-level check of the netlist are not set up.
 - With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the runs of `make top-macros` they occur in the packed arrays (slot successor, event queues, read-line sets, order-list keys and tails), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write. In the order-list copies the write can also hit the entry being read, and the merger then uses the write laid over the row instead of the value read. They also occur in the log banks, where the logger reads the entry again in the next cycle before it counts it, so the value returned in the collision cycle is never used.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
 - A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port. No layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
