@@ -3,7 +3,8 @@
 module arn_viol_logger
   import arn_pkg::*;
 #(
-    parameter int unsigned NumPorts = NUM_PORTS
+    parameter int unsigned NumPorts   = NUM_PORTS,
+    parameter int unsigned DropCountW = DROP_COUNT_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,7 +22,11 @@ module arn_viol_logger
   localparam int unsigned PortW = $clog2(NumPorts);
 
   typedef logic [RecordCountW-1:0] record_count_t;
-  typedef logic [DROP_COUNT_W-1:0] drop_count_t;
+  typedef logic [DropCountW-1:0] drop_count_t;
+
+  if (DropCountW < RecordCountW || DropCountW > DROP_COUNT_W) begin : g_drop_width_check
+    $error("arn_viol_logger: DropCountW must hold one cycle of drops and fit DROP_COUNT_W");
+  end
 
   // Intake, records at the port boundary
   logic [Records-1:0] intake_valid;
@@ -282,9 +287,9 @@ module arn_viol_logger
       drop_count <= '0;
     end else begin
       for (int reason = 0; reason < NUM_VIOL_REASONS; reason++) begin
-        logic [DROP_COUNT_W:0] sum;
-        sum = {1'b0, drop_count[reason]} + (DROP_COUNT_W + 1)'(add_reason_drops[reason]);
-        drop_count[reason] <= sum[DROP_COUNT_W] ? '1 : sum[DROP_COUNT_W-1:0];
+        logic [DropCountW:0] sum;
+        sum = {1'b0, drop_count[reason]} + (DropCountW + 1)'(add_reason_drops[reason]);
+        drop_count[reason] <= sum[DropCountW] ? '1 : sum[DropCountW-1:0];
       end
     end
   end
@@ -319,7 +324,12 @@ module arn_viol_logger
   assign log.oldest = (log_count != '0) ? bank_read_data[read_ptr[BankSelectW-1:0]] : '0;
   assign log.first_valid = first_valid;
   assign log.first = first_entry;
-  assign log.drop_count = drop_count;
+  always_comb begin
+    for (int reason = 0; reason < NUM_VIOL_REASONS; reason++) begin
+      log.drop_count[reason] = DROP_COUNT_W'(drop_count[reason]);
+    end
+  end
+
   assign log.threshold_event = threshold_event;
   assign log.timer_event = timer_event;
   assign log.drop_event = add_drop_any;

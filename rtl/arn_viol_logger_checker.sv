@@ -228,6 +228,6 @@ bind arn_viol_logger arn_viol_logger_checker #(
     .oldest(log.oldest),
     .first_valid(log.first_valid),
     .first(log.first),
-    .drop_count(drop_count),
+    .drop_count(log.drop_count),
     .drop_event(log.drop_event)
 );

@@ -6,6 +6,7 @@ module tb_viol_logger;
 
   localparam int unsigned MaxPrinted = 30;
   localparam int unsigned AccessSpacing = 2;
+  localparam int unsigned NarrowDropW = 5;
 
   logic clk;
   logic rst_n;
@@ -13,8 +14,10 @@ module tb_viol_logger;
   longint unsigned cycle;
   int unsigned passed;
   int unsigned failed;
+  string checking;
 
   viol_logger_model model;
+  viol_logger_model narrow_model;
 
   // Stimulus settings of the current phase
   int unsigned record_percent;
@@ -58,16 +61,34 @@ module tb_viol_logger;
       .log(log_bus)
   );
 
-  function automatic log_outputs_t observed();
+  // Second logger with narrow drop counters, so that they saturate within the run
+  arn_log_if narrow_bus ();
+
+  assign narrow_bus.pop = drive.pop;
+  assign narrow_bus.clear_log = drive.clear_log;
+  assign narrow_bus.clear_drops = drive.clear_drops;
+  assign narrow_bus.threshold = drive.threshold;
+  assign narrow_bus.timer = drive.timer;
+
+  arn_viol_logger #(
+      .DropCountW(NarrowDropW)
+  ) narrow_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .viol(viol),
+      .log(narrow_bus)
+  );
+
+  function automatic log_outputs_t observed(virtual arn_log_if bus);
     log_outputs_t out;
-    out.count = log_bus.count;
-    out.oldest = log_bus.oldest;
-    out.first_valid = log_bus.first_valid;
-    out.first = log_bus.first;
-    out.drop_count = log_bus.drop_count;
-    out.threshold_event = log_bus.threshold_event;
-    out.timer_event = log_bus.timer_event;
-    out.drop_event = log_bus.drop_event;
+    out.count = bus.count;
+    out.oldest = bus.oldest;
+    out.first_valid = bus.first_valid;
+    out.first = bus.first;
+    out.drop_count = bus.drop_count;
+    out.threshold_event = bus.threshold_event;
+    out.timer_event = bus.timer_event;
+    out.drop_event = bus.drop_event;
     return out;
   endfunction
 
@@ -76,7 +97,7 @@ module tb_viol_logger;
       passed++;
     end else begin
       failed++;
-      if (failed <= MaxPrinted) $display("[%0d] ERROR: %s", cycle, message);
+      if (failed <= MaxPrinted) $display("[%0d] ERROR: %s: %s", cycle, checking, message);
       if (failed == MaxPrinted) $display("further errors are counted but not printed");
     end
   endfunction
@@ -101,6 +122,14 @@ module tb_viol_logger;
           "timer_event %0d, expected %0d", seen.timer_event, expected.timer_event));
     check(seen.drop_event === expected.drop_event, $sformatf(
           "drop_event %0d, expected %0d", seen.drop_event, expected.drop_event));
+  endfunction
+
+  // Step both models and compare both loggers
+  function automatic void check_cycle();
+    checking = "logger";
+    compare(model.step(drive), observed(log_bus));
+    checking = "narrow logger";
+    compare(narrow_model.step(drive), observed(narrow_bus));
   endfunction
 
   function automatic viol_t random_record(int unsigned reason);
@@ -169,7 +198,6 @@ module tb_viol_logger;
 
   // Drive one cycle just after the edge and check it before the next
   task automatic run_cycle(bit in_reset = 1'b0, bit quiet = 1'b0);
-    log_outputs_t expected;
     @(posedge clk);
     #1;
     rst_n = !in_reset;
@@ -184,9 +212,10 @@ module tb_viol_logger;
     if (in_reset) begin
       model.reset();
       model.cycle++;
+      narrow_model.reset();
+      narrow_model.cycle++;
     end else begin
-      expected = model.step(drive);
-      compare(expected, observed());
+      check_cycle();
     end
     cycle++;
   endtask
@@ -257,7 +286,6 @@ module tb_viol_logger;
 
   // One strobe cycle with no records unless the phase settings add them
   task automatic force_access(bit pop, bit clear_log, bit clear_drops);
-    log_outputs_t expected;
     @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -267,14 +295,12 @@ module tb_viol_logger;
     drive.clear_drops = clear_drops;
     last_access = cycle;
     #3;
-    expected = model.step(drive);
-    compare(expected, observed());
+    check_cycle();
     cycle++;
   endtask
 
   // One cycle with exactly the given lanes valid, port 0 lane 0 first
   task automatic record_partial(bit lanes[NumLanes]);
-    log_outputs_t expected;
     @(posedge clk);
     #1;
     drive = '0;
@@ -286,14 +312,14 @@ module tb_viol_logger;
         drive.record[p][l] = random_record(1 + $urandom % NUM_VIOL_REASONS);
       end
     #3;
-    expected = model.step(drive);
-    compare(expected, observed());
+    check_cycle();
     cycle++;
   endtask
 
   // Sequence of phases
   initial begin
     model = new();
+    narrow_model = new(NarrowDropW);
     cycle = 0;
     passed = 0;
     failed = 0;
@@ -367,7 +393,14 @@ module tb_viol_logger;
     // Every listed case must have been reached
     foreach (model.seen[name]) begin
       $display("%6d  %s", model.seen[name], name);
+      if (name inside {"drop counter saturated", "drop counter held at its maximum"}) continue;
       check(model.seen[name] != 0, $sformatf("case not reached: %s", name));
+    end
+    foreach (narrow_model.seen[name]) begin
+      $display("%6d  %s (narrow logger, %0d-bit drop counters)", narrow_model.seen[name], name,
+               NarrowDropW);
+      check(narrow_model.seen[name] != 0, $sformatf("case not reached by the narrow logger: %s",
+                                                    name));
     end
 
     $display("%0d passed, %0d failed", passed, failed);

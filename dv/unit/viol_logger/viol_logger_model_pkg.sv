@@ -5,7 +5,6 @@ package viol_logger_model_pkg;
 
   localparam int unsigned NumLanes = NUM_PORTS * 2;
   localparam int unsigned AddLatency = 3;
-  localparam longint unsigned DropMax = (64'd1 << DROP_COUNT_W) - 1;
 
   typedef struct packed {
     logic [NUM_PORTS-1:0][1:0] valid;
@@ -51,10 +50,13 @@ package viol_logger_model_pkg;
     longint unsigned timer_period;
     bit clear_raced;
 
+    longint unsigned drop_max;
+
     // Cases reached, by name
     int unsigned seen[string];
 
-    function new();
+    function new(int unsigned drop_width = DROP_COUNT_W);
+      drop_max = (64'd1 << drop_width) - 1;
       reset();
     endfunction
 
@@ -200,7 +202,10 @@ package viol_logger_model_pkg;
       end else if (due != null && !due.drops_cleared) begin
         foreach (drop_count[r]) begin
           drop_count[r] += due.drops[r];
-          if (drop_count[r] > DropMax) drop_count[r] = DropMax;
+          note("drop counter saturated", drop_count[r] > drop_max);
+          note("drop counter held at its maximum", drop_count[r] - due.drops[r] == drop_max
+               && due.drops[r] != 0);
+          if (drop_count[r] > drop_max) drop_count[r] = drop_max;
         end
       end
 
