@@ -1776,8 +1776,8 @@ header flit. The second pair (2 and 3) runs one cycle behind.
    * - Cycle
      - Stage
    * - 0
-     - Flit handshake, flit registered into the unpacker when the receive
-       buffer is empty
+     - Flit handshake, flit registered at the head of the receive buffer
+       when the buffer is empty
    * - 1
      - Unpack two slots, malformed checks, geometry
    * - 2
@@ -1800,6 +1800,61 @@ follows one cycle behind. AR or AW is valid at cycle 8 for the first two
 headers and at cycle 9 for the third and fourth, so a lone request is at
 cycle 8 in any slot. A fault with nothing earlier pending on its key is
 eligible at cycle 8 and its response header flit is valid by cycle 11.
+
+Intake rate
+-----------
+
+A port's intake has three limits, and each binds on its own:
+
+* one request flit per cycle through the receive buffer, header or data;
+* two header checks per cycle;
+* one AR, one AW and one W beat per cycle on its AXI5 manager.
+
+The unpacker takes a whole header flit from the head of the receive buffer in
+one cycle. A flit with one or two headers is checked in that cycle. A flit
+with three or four headers is checked over two cycles, the third and fourth
+header from the unpacker's own register in the second cycle, while the head of
+the receive buffer moves on to the flit behind it. A data flit therefore never
+waits for the header checks of its own header flit, and a header flit that
+follows another with three or four headers waits one cycle at most for the
+unpacker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Traffic
+     - Binding limit
+   * - Reads only, four headers per flit
+     - AR, one permitted read per cycle (two header checks per cycle when
+       most are denied, one header flit every two cycles)
+   * - Writes of one line, four headers per flit
+     - Flits, four writes per five cycles. W runs at 0.8 beats per cycle
+   * - Reads and writes of one line, half each, four headers per flit
+     - Flits, four requests per three cycles
+   * - Throughput mix of `Latency and throughput`_
+     - Flits. The link's 0.81 flits per cycle is below every limit
+   * - Requests that cross a page
+     - AR or AW, two bursts per request
+
+The unpacker also stops when the decision queue has no room for every header
+of the flit, which happens when the tracker waits for a tag, read line, fault
+slot or order-list entry (see `Flow control and freedom from deadlock`_). This
+is flow control, not an intake limit.
+
+A data flit leaves the head of the receive buffer when the write data buffer
+takes it, so a stalled W channel holds back the flits behind it, header flits
+included, once the write data buffer is full. Data flits are taken in framing
+order, so the write data of each header is in the buffer, in slot order, when
+its decision reaches the bridge.
+
+Every flit frees its receive buffer entry when it leaves the head, and its
+credit returns one cycle later. A header flit with three or four headers is
+freed in the cycle the unpacker takes it, so its credit does not wait for its
+second pair.
+
+Ordering and pick rate
+----------------------
 
 The responses of one key leave in order, and a key whose next responses are
 complete drains at one response per cycle. The merger picks the successor of a
