@@ -8,7 +8,9 @@ mid-operation. The table records each fault that such a case showed, its
 severity, and the fix it got, which the interface specification now carries.
 Cases 13 to 16 came from a code review of the response path, cases 17 to
 20 were worked through when the violation logger was specified, and cases 21
-and 22 came from the first synthesis of a whole port. The last
+and 22 came from the first synthesis of a whole port. Case 23 came from a code
+review of the port's intake, and cases 24 to 33 from a review of the intake
+change that fixed it. The last
 column names the test that shows the fix holds. Top-level tests are
 listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
 
@@ -242,3 +244,135 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - ``make synth-merger``, top-level tests ``throughput_one_stream``,
        ``throughput_one_stream_writes`` and ``latency``, the ``rsp_merger``
        unit testbench, and the pipeline model of ``make model``
+   * - 23
+     - A peer sends 64-byte reads and writes, half each and 64-byte aligned,
+       with four headers in every header flit, so one header flit and two
+       data flits carry four requests. The link offers 0.81 flits per cycle.
+       The head of the receive buffer held each header flit for two cycles,
+       one per pair of headers, and its data flits left only after it, so the
+       port took at most 3 flits in 4 cycles (0.75 flits per cycle, 92.6% of
+       offered load).
+     - High (throughput target missed)
+     - The unpacker takes a whole header flit in one cycle, issues the first
+       pair and registers the unpacked third and fourth header, which it
+       issues in the next cycle while the head moves on to the data flits.
+       Intake is limited by flits, header checks and AXI channels, each on its
+       own.
+     - The ``intake_rate`` phase of the ``hdr_unpack`` unit testbench (fails
+       on the unpacker before the change), the ``unpacker_rate`` phase of the
+       ``flit_rx`` unit testbench, and top-level test ``log_flood`` (intake
+       of the flooding port)
+   * - 24
+     - The intake section said that the write data of each header is in the
+       write data buffer when its decision reaches the bridge. Four permitted
+       256-byte writes in one header flit with their eight data flits back to
+       back put slot 3 in the AW queue at cycle 7, while its data flits are
+       accepted at cycles 7 and 8. With a slow link the gap has no bound, so
+       a bridge built on the sentence would send W beats of the next write.
+     - Medium (wrong rule in the specification, the bridge already waited)
+     - The specification states the bridge's rule. Data flits and decisions
+       meet in either order, the entries of a decision are sent or dropped
+       only once they are in the buffer, and AW waits until the write's last
+       data flit is in the buffer.
+     - Top-level tests ``aw_waits_data`` and ``aw_backpressure``, and the
+       bridge checker's assertions against an AW loaded before its data and a
+       disposition retired without its flit, in every run
+   * - 25
+     - The latency was to be measured on a permitted request in slot 2 or 3
+       behind denied ones with data following back to back. Three denied
+       three-line writes ahead of a permitted one-line write in slot 3 put its
+       data flit at cycle 10, so its AW cannot be valid before cycle 11.
+     - Low (unmeetable case in the specification)
+     - The measured case is a permitted read behind denied one-line writes.
+       The specification states that a write's AW also waits for its own data
+       flits, which can take it past the stage budget, and the case is listed
+       among the known issues.
+     - Top-level test ``latency`` for the read case. The write behind many
+       data flits is not tested
+   * - 26
+     - A fault as the fourth header of a flit, behind three permitted reads of
+       other keys, is decided one cycle after the first pair and is eligible
+       at cycle 9, so a response valid by cycle 11 fails at cycle 12. The
+       14-cycle target holds.
+     - Low (wrong figure in the specification)
+     - The specification gives cycles 8 and 11 for the first two headers of a
+       flit and 9 and 12 for the third and fourth.
+     - The ``hdr_unpack`` unit testbench checks that the second pair issues
+       exactly one cycle after the first. No top-level test measures a fault
+       in the second pair on an idle key
+   * - 27
+     - With WREADY held low and the write data buffer full of permitted data,
+       a header flit with a malformed read that declares three data flits,
+       followed by a header flit with a denied read, leaves the denied read
+       behind the first dropped data flit. Its POISON waits for WREADY, which
+       the flow-control section did not list.
+     - Medium (fault waits on W)
+     - The specification lists a full write data buffer among the stop
+       conditions and gives the progress argument. The RTL is unchanged, and
+       the case is listed among the known issues.
+     - No directed test
+   * - 28
+     - The unpacker was said to stop when the decision queue has no room for
+       every header of the flit. Read as free entries, two four-header flits
+       taken while the tracker waits for a tag pass a queue with four free
+       entries and overflow it.
+     - Low (wording, the RTL counts credits)
+     - The specification defines the credits that the unpacker already kept.
+       One credit per queue entry, a flit's credits spent when the flit is
+       taken and returned as entries leave the queue, so headers in the
+       pipeline and in the unpacker's register are counted.
+     - The ``credit_exhaustion`` phase of the ``hdr_unpack`` unit testbench,
+       and the overrun assertions of the unpacker and tracker checkers in
+       every run
+   * - 29
+     - The rate table said four requests per three cycles for a half read,
+       half write mix. With each slot a read or a write at random, 1 flit in
+       16 has no data and still takes two cycles, so a header flit takes
+       3.0625 cycles. For writes that cross a page the flits bind, not AW.
+     - Low (wrong figures in the specification)
+     - The specification gives the cycles of a header flit with *D* data
+       flits, the random mix at 0.98 flits per cycle, and AR for reads and
+       flits for writes that cross a page.
+     - The ``intake_rate`` phase of the ``hdr_unpack`` unit testbench and the
+       ``unpacker_rate`` phase of the ``flit_rx`` unit testbench for fixed
+       mixes. The random mix is not measured
+   * - 30
+     - The throughput conditions gave no ready rate for the AXI channels. The
+       64-byte half mix at 0.81 flits per cycle needs 0.54 AR and 0.54 W beats
+       per cycle, so the target fails when ARREADY or WREADY is high less than
+       about 56% of cycles.
+     - Medium (target not verifiable)
+     - The specification gives the ready probability of 0.8 for AR, AW and W,
+       and the same rate for R and B beats, which the throughput tests use.
+     - Top-level tests ``throughput`` and ``log_flood``
+   * - 31
+     - The intake timing was given only for an empty buffer. Whether a flit
+       accepted while the head leaves is at the head in the next cycle, and
+       whether a header flit can share a check cycle with the second pair of
+       the flit ahead, were not stated.
+     - Low (missing rule)
+     - The specification states both. A flit accepted while the buffer is
+       empty and the head empty or leaving is at the head in the next cycle,
+       and a header flit never shares a cycle with the second pair ahead.
+     - The ``bypass_latency``, ``throughput`` and ``unpacker_rate`` phases of
+       the ``flit_rx`` unit testbench, the bypass assertion of its checker,
+       and the ``intake_rate`` phase of the ``hdr_unpack`` unit testbench
+   * - 32
+     - Under load the commit rule let a header accepted before the access
+       cycle see either table. With the second pair one cycle behind, the
+       headers of one flit often split across the two tables, and a checker
+       that does not know the switch keeps request order must accept slot 3
+       on the old table after slot 2 on the new.
+     - Low (missing rule)
+     - The specification states that compare cycles follow request order on
+       each port.
+     - No test checks a single switch point per port
+   * - 33
+     - The intake section said a flit frees its receive buffer entry when it
+       leaves the head. The receiver frees it when the flit moves to the head,
+       which holds one flit beyond the 64 credits, and returns the credit one
+       cycle later.
+     - Low (wrong rule in the specification)
+     - The specification states the receiver's rule.
+     - The ``buffer_full`` phase of the ``flit_rx`` unit testbench and the
+       credit assertions of its checker

@@ -1272,9 +1272,11 @@ handshake cycle of the header flit plus 2 for the first two headers of the
 flit and plus 3 for the third and fourth, counting only slots that are not
 NOP (see `Latency and throughput`_). Under load a header can wait
 before its compare cycle, so one accepted before the access cycle may see
-either table. Every header accepted on ``rx_flit`` in or after the access
-cycle is checked against the new table. A COMMIT is accepted also while an
-earlier commit is still draining.
+either table. Compare cycles follow request order on each port, so once a
+header of a port has been checked against the new table, every later header
+of that port is too. Every header accepted on ``rx_flit`` in or after the
+access cycle is checked against the new table. A COMMIT is accepted also while
+an earlier commit is still draining.
 
 Each port counts its outstanding requests per epoch. A header (permitted,
 denied or malformed) is counted in its compare cycle under the epoch it was
@@ -1758,13 +1760,26 @@ The block must meet these targets.
        retired.
 
 For throughput, request flits are offered and response flits taken at 0.81
-flits per cycle per port (50 GB/s at 480 MHz), with the AXI channels ready at
-random. Latency is counted from the cycle of the header flit's handshake on
+flits per cycle per port (50 GB/s at 480 MHz). The AXI subordinate raises
+ARREADY, AWREADY and WREADY with a probability of 0.8 each, drawn on its own in
+every cycle, and presents a due R or B beat with the same probability. The
+violation flood target uses these conditions on the ports that do not flood,
+and a flooding port is offered a flit in every cycle with its response flits
+taken in every cycle. At a lower ready rate an AXI channel can bind first (see
+`Intake rate`_). For example, half 64-byte reads and half 64-byte writes at
+0.81 flits per cycle need 0.54 AR transfers and 0.54 W beats per cycle.
+
+Latency is counted from the cycle of the header flit's handshake on
 ``rx_flit`` (cycle 0) to the first cycle of AWVALID or ARVALID, or of
 ``tx_valid`` with the response header flit, with ``tx_ready`` high. It is
-measured on a request alone in its header flit in any slot, and on a permitted
-request in slot 2 or 3 behind denied ones, with the data flits of a write
-following its header flit back to back.
+measured on a request alone in its header flit in any slot, with the data flit
+of a write following its header flit at once, and on a permitted read in slot
+2 or 3 behind denied one-line writes whose data flits follow back to back.
+The AW of a write also waits for the write's own data (see `Channel
+rules`_), so a write whose data flits come after those of other headers of its
+flit is not presented before the cycle after its last data flit's handshake.
+With many data flits ahead of it, for example behind three three-line writes,
+that is later than the stage budget below.
 
 The stage budget below applies to the first pair of slots (0 and 1) of a
 header flit. The second pair (2 and 3) runs one cycle behind.
@@ -1799,7 +1814,9 @@ headers of a flit, counting only slots that are not NOP. The second pair
 follows one cycle behind. AR or AW is valid at cycle 8 for the first two
 headers and at cycle 9 for the third and fourth, so a lone request is at
 cycle 8 in any slot. A fault with nothing earlier pending on its key is
-eligible at cycle 8 and its response header flit is valid by cycle 11.
+eligible at cycle 8 and its response header flit is valid by cycle 11 when it
+is one of the first two headers of its flit. As the third or fourth header it
+is eligible at cycle 9 and valid by cycle 12.
 
 Intake rate
 -----------
@@ -1815,9 +1832,18 @@ one cycle. A flit with one or two headers is checked in that cycle. A flit
 with three or four headers is checked over two cycles, the third and fourth
 header from the unpacker's own register in the second cycle, while the head of
 the receive buffer moves on to the flit behind it. A data flit therefore never
-waits for the header checks of its own header flit, and a header flit that
-follows another with three or four headers waits one cycle at most for the
-unpacker.
+waits for the header checks of its own header flit. A header flit never shares
+a check cycle with the second pair of the flit ahead, so a header flit that
+directly follows one with three or four headers waits exactly one cycle at
+zero load.
+
+A flit accepted while the receive buffer is empty, and its head is empty or
+leaving in that cycle, is at the head in the next cycle. Any other flit is
+written to the buffer, and the buffer moves one flit to the head in every
+cycle in which the head is empty or leaving. When no AXI channel binds, a
+header flit with one or two headers and *D* data flits therefore takes 1 + *D*
+cycles, and one with three or four headers takes the larger of 2 and 1 + *D*
+cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1830,28 +1856,46 @@ unpacker.
        most are denied, one header flit every two cycles)
    * - Writes of one line, four headers per flit
      - Flits, four writes per five cycles. W runs at 0.8 beats per cycle
-   * - Reads and writes of one line, half each, four headers per flit
+   * - Reads and writes of one line, two of each in every flit of four
+       headers
      - Flits, four requests per three cycles
+   * - Reads and writes of one line, four headers per flit, each a read or
+       a write at random
+     - Flits. A flit without a write still takes two cycles, so a header
+       flit takes 3.0625 cycles on average and a link that offers a flit in
+       every cycle is taken at 0.98 flits per cycle
    * - Throughput mix of `Latency and throughput`_
      - Flits. The link's 0.81 flits per cycle is below every limit
    * - Requests that cross a page
-     - AR or AW, two bursts per request
+     - AR for reads, two bursts per read. Flits for writes, because a write
+       has one data flit per line and never more bursts than lines
 
-The unpacker also stops when the decision queue has no room for every header
-of the flit, which happens when the tracker waits for a tag, read line, fault
-slot or order-list entry (see `Flow control and freedom from deadlock`_). This
-is flow control, not an intake limit.
+The unpacker also stops when it has too few decision queue credits for every
+header of the flit. It holds one credit for each entry of the decision queue
+(``DqDepth``), spends one for every header of a flit when it takes the flit,
+and gets one back for every entry that leaves the queue. A credit therefore
+covers a header from the unpacker's own register through the check pipeline
+to its release from the queue, and the queue never overflows. The credits run
+out when the tracker waits for a tag, read line, fault slot or order-list
+entry (see `Flow control and freedom from deadlock`_). This is flow control,
+not an intake limit.
 
 A data flit leaves the head of the receive buffer when the write data buffer
 takes it, so a stalled W channel holds back the flits behind it, header flits
-included, once the write data buffer is full. Data flits are taken in framing
-order, so the write data of each header is in the buffer, in slot order, when
-its decision reaches the bridge.
+included, once the write data buffer is full. Data flits enter the write data
+buffer in framing order, before or after the decisions of their headers reach
+the bridge. The bridge takes decisions in request order and handles the
+``dcount`` entries of each one only when they are in the buffer. It presents
+them as W beats for a permitted request and drops them for a denied or
+malformed one. The AW of a permitted write or atomic is presented only after
+its last data flit is in the write data buffer.
 
-Every flit frees its receive buffer entry when it leaves the head, and its
-credit returns one cycle later. A header flit with three or four headers is
-freed in the cycle the unpacker takes it, so its credit does not wait for its
-second pair.
+A flit frees its receive buffer entry when it moves to the head, and its
+credit returns in the next cycle. The head holds one flit beyond the
+``RxDepth`` credits, so a flit that waits at the head holds no credit. A flit
+that is at the head in the cycle after its handshake returns its credit in
+that cycle, and a header flit with three or four headers never holds a credit
+during its second pair.
 
 Ordering and pick rate
 ----------------------
@@ -1900,6 +1944,18 @@ live ordered keys with nine or more of them in one set (see `Order-list
 table`_). Only in these cases can a fault wait for a fabric response that its
 own key does not require. Fairness between tenants of one link under such
 overload is not provided.
+
+The port also stops taking flits when the write data buffer is full and the
+data flit at the head of the receive buffer cannot enter it. Header flits
+behind that data flit wait too, so a denied or malformed header can wait for
+W beats of older permitted writes, and its fault or poison response follows
+WREADY. It still progresses. Every entry of the write data buffer belongs to
+a header that the unpacker took earlier, and that header's decision reaches
+the bridge by the argument above. The entry at the buffer's head then either
+leaves as a W beat or is dropped. A write at the buffer's head has all its
+data flits in the buffer when it is full, so its AW is presented and the
+subordinate accepts the beat. Each W beat accepted or entry dropped frees one
+entry, and the data flit at the head of the receive buffer then enters.
 
 Protocol model findings
 =======================
