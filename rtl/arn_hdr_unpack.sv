@@ -27,14 +27,19 @@ module arn_hdr_unpack
   logic [SlotCountW-1:0] header_count;
 
   logic [NumLanes-1:0][SLOTS_PER_FLIT-1:0] lane_select;
+  logic [NumLanes-1:0][SLOTS_PER_FLIT-1:0] second_select;
   logic [NumLanes-1:0] lane_valid;
+  logic [NumLanes-1:0] second_valid;
   req_t [NumLanes-1:0] lane_req;
+  req_t [NumLanes-1:0] second_req;
 
   logic second_pair;
+  logic [NumLanes-1:0] second_pending;
+  req_t [NumLanes-1:0] second_held;
   logic [CreditW-1:0] credits;
   logic [CreditW-1:0] credits_taken;
   logic credit_ok;
-  logic issue;
+  logic take;
   logic issue_first;
 
   if (DqDepth < SLOTS_PER_FLIT) begin : g_depth_check
@@ -157,41 +162,50 @@ module arn_hdr_unpack
     end
   end
 
-  // Steer ranks 0-1 or 2-3 onto the lanes
+  // Steer ranks 0-1 onto the lanes and ranks 2-3 into the second pair
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      lane_req[lane] = '0;
+      lane_req[lane]   = '0;
+      second_req[lane] = '0;
       for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
-        lane_select[lane][slot] = slot_used[slot] &&
-            (slot_rank[slot] == SlotCountW'({second_pair, 1'(lane)}));
+        lane_select[lane][slot] = slot_used[slot] && (slot_rank[slot] == SlotCountW'(lane));
+        second_select[lane][slot] = slot_used[slot] &&
+            (slot_rank[slot] == SlotCountW'(NumLanes + lane));
         if (lane_select[lane][slot]) begin
           lane_req[lane] = lane_req[lane] | slot_req[slot];
         end
+        if (second_select[lane][slot]) begin
+          second_req[lane] = second_req[lane] | slot_req[slot];
+        end
       end
-      lane_valid[lane] = |lane_select[lane];
+      lane_valid[lane]   = |lane_select[lane];
+      second_valid[lane] = |second_select[lane];
     end
   end
 
-  // Reserve credits for the whole flit with its first pair, so that the
-  // second pair never waits and follows exactly one cycle later.
+  // Take the whole flit with credits for every header. The second pair then
+  // issues from its own register, so the head of the receive buffer moves on.
   assign credit_ok = (credits >= CreditW'(header_count));
-  assign issue_first = header_in.valid && !second_pair && (header_count != '0) && credit_ok;
-  assign issue = issue_first || (header_in.valid && second_pair);
-  assign header_in.ready = second_pair || (credit_ok && (header_count <= SlotCountW'(NumLanes)));
+  assign header_in.ready = rst_n && !second_pair && credit_ok;
+  assign take = header_in.valid && header_in.ready;
+  assign issue_first = take && (header_count != '0);
+  assign second_pair = second_pending[0];
 
   assign credits_taken = issue_first ? CreditW'(header_count) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      second_pair <= 1'b0;
+      second_pending <= '0;
       credits <= CreditW'(DqDepth);
     end else begin
-      if (issue_first && (header_count > SlotCountW'(NumLanes))) begin
-        second_pair <= 1'b1;
-      end else if (issue) begin
-        second_pair <= 1'b0;
-      end
+      second_pending <= issue_first ? second_valid : '0;
       credits <= credits - credits_taken + CreditW'(dq_credit.release_count);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_first) begin
+      second_held <= second_req;
     end
   end
 
@@ -199,13 +213,17 @@ module arn_hdr_unpack
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_out.valid <= '0;
+    end else if (second_pair) begin
+      req_out.valid <= second_pending;
     end else begin
-      req_out.valid <= issue ? lane_valid : '0;
+      req_out.valid <= issue_first ? lane_valid : '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue) begin
+    if (second_pair) begin
+      req_out.req <= second_held;
+    end else if (issue_first) begin
       req_out.req <= lane_req;
     end
   end

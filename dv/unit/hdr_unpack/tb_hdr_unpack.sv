@@ -33,13 +33,23 @@ module tb_hdr_unpack;
 
   // Stimulus controls
   logic [FLIT_W-1:0] flit_queue[$];
+  int data_queue[$];
+  int flit_data;
+  int data_wait;
+  int data_stall_percent;
+  bit preload;
   int gap_percent;
   int release_percent;
   int hold_percent;
   bit release_hold;
 
   // Model state
-  bit model_second;
+  int model_second_count;
+  req_t model_second_req[2];
+  bit model_in_reset;
+  bit reset_edge_seen;
+  bit first_after_reset;
+  longint take_cycles[$];
   int model_credits;
   int outstanding;
   int unreleased;
@@ -73,14 +83,32 @@ module tb_hdr_unpack;
     end
   endtask
 
-  // Drive header flits with random gaps
+  // Drive header flits with random gaps. After each flit the head of the
+  // receive buffer carries its data flits, so the flit source idles for them.
   always @(posedge clk) begin
     if (!rst_n) begin
-      header_in.valid <= 1'b0;
-    end else if (!header_in.valid || header_in.ready) begin
-      if (flit_queue.size() != 0 && $urandom_range(99) >= gap_percent) begin
+      data_wait = 0;
+      if (!preload) begin
+        header_in.valid <= 1'b0;
+      end else if (!header_in.valid && flit_queue.size() != 0) begin
         header_in.valid <= 1'b1;
         header_in.flit  <= flit_queue.pop_front();
+        flit_data = data_queue.pop_front();
+      end
+    end else if (!header_in.valid || header_in.ready) begin
+      if (header_in.valid) begin
+        data_wait = flit_data;
+      end
+      if (data_wait > 0) begin
+        header_in.valid <= 1'b0;
+        header_in.flit  <= {(FLIT_W / 32) {$urandom}};
+        if ($urandom_range(99) >= data_stall_percent) begin
+          data_wait--;
+        end
+      end else if (flit_queue.size() != 0 && $urandom_range(99) >= gap_percent) begin
+        header_in.valid <= 1'b1;
+        header_in.flit  <= flit_queue.pop_front();
+        flit_data = data_queue.pop_front();
       end else begin
         header_in.valid <= 1'b0;
         header_in.flit  <= {(FLIT_W / 32) {$urandom}};
@@ -92,22 +120,13 @@ module tb_hdr_unpack;
   always @(posedge clk) begin
     req_hdr_t slot_hdr[SLOTS_PER_FLIT];
     int used[$];
-    int base;
-    bit issue;
     bit expected_ready;
     int release_now;
     int lanes_seen;
 
-    if (!rst_n) begin
-      model_second <= 1'b0;
-      model_credits = DqDepth;
-      outstanding = 0;
-      unreleased = 0;
-      expected_valid = '0;
-      dq.release_count <= '0;
-    end else begin
-      // Check the registered pair
-      lanes_seen = 0;
+    // Check the registered pair, also in the first cycle of a reset
+    lanes_seen = 0;
+    if (!model_in_reset) begin
       for (int lane = 0; lane < 2; lane++) begin
         if (req_out.valid[lane] !== expected_valid[lane]) begin
           report_error(
@@ -124,6 +143,23 @@ module tb_hdr_unpack;
           lanes_seen++;
         end
       end
+    end else if (reset_edge_seen && req_out.valid !== 2'b00) begin
+      report_error("request valid during reset");
+    end
+
+    if (!rst_n) begin
+      reset_edge_seen = model_in_reset && cycle != 0;
+      model_in_reset = 1'b1;
+      model_second_count = 0;
+      model_credits = DqDepth;
+      outstanding = 0;
+      unreleased = 0;
+      expected_valid = '0;
+      first_after_reset = 1'b1;
+      dq.release_count <= '0;
+    end else begin
+      model_in_reset = 1'b0;
+      reset_edge_seen = 1'b0;
       if (lanes_seen != 0) begin
         last_issue_cycle = int'(cycle);
       end
@@ -134,9 +170,19 @@ module tb_hdr_unpack;
         report_error($sformatf("%0d headers outstanding past the queue depth", outstanding));
       end
 
-      // Predict this cycle
+      // Predict this cycle. The second pair issues from the unpacker's own
+      // register and no flit is taken meanwhile.
       expected_valid = '0;
-      if (header_in.valid) begin
+      if (model_second_count != 0) begin
+        if (header_in.ready !== 1'b0) begin
+          report_error("ready high in the cycle of the second pair");
+        end
+        for (int lane = 0; lane < model_second_count; lane++) begin
+          expected_valid[lane] = 1'b1;
+          expected_req[lane]   = model_second_req[lane];
+        end
+        model_second_count = 0;
+      end else if (header_in.valid) begin
         used.delete();
         for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
           slot_hdr[slot] = header_in.flit[slot*SLOT_W+:SLOT_W];
@@ -144,23 +190,7 @@ module tb_hdr_unpack;
             used.push_back(slot);
           end
         end
-        issue = 1'b0;
-        base  = 0;
-        if (model_second) begin
-          issue = 1'b1;
-          base = 2;
-          expected_ready = 1'b1;
-          model_second <= 1'b0;
-        end else if (used.size() == 0) begin
-          expected_ready = 1'b1;
-        end else if (model_credits >= used.size()) begin
-          issue = 1'b1;
-          expected_ready = (used.size() <= 2);
-          model_second <= (used.size() > 2);
-          model_credits -= used.size();
-        end else begin
-          expected_ready = 1'b0;
-        end
+        expected_ready = (model_credits >= used.size());
         if (header_in.ready !== expected_ready) begin
           report_error($sformatf(
                        "ready %b, expected %b with %0d headers and %0d credits",
@@ -170,15 +200,24 @@ module tb_hdr_unpack;
                        model_credits
                        ));
         end
-        if (issue) begin
-          for (int lane = 0; lane < 2; lane++) begin
-            if (base + lane < used.size()) begin
-              expected_valid[lane] = 1'b1;
-              expected_req[lane]   = unpack_model::predict(slot_hdr[used[base+lane]]);
+        if (expected_ready) begin
+          take_cycles.push_back(cycle);
+          model_credits -= used.size();
+          for (int rank = 0; rank < used.size(); rank++) begin
+            if (rank < 2) begin
+              expected_valid[rank] = 1'b1;
+              expected_req[rank]   = unpack_model::predict(slot_hdr[used[rank]]);
+            end else begin
+              model_second_req[rank-2] = unpack_model::predict(slot_hdr[used[rank]]);
+              model_second_count++;
             end
           end
         end
       end
+      if (first_after_reset && header_in.valid && !(header_in.ready === 1'b1)) begin
+        report_error("header flit not taken in the first cycle after reset");
+      end
+      first_after_reset = 1'b0;
       model_credits += int'(dq.release_count);
 
       // Return decision queue entries
@@ -269,7 +308,7 @@ module tb_hdr_unpack;
     return hdr;
   endfunction
 
-  task automatic push_flit(req_hdr_t slots[SLOTS_PER_FLIT]);
+  task automatic push_flit(req_hdr_t slots[SLOTS_PER_FLIT], int data_flits = 0);
     logic [FLIT_W-1:0] flit;
     for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
       flit[slot*SLOT_W+:SLOT_W] = slots[slot];
@@ -278,6 +317,7 @@ module tb_hdr_unpack;
       end
     end
     flit_queue.push_back(flit);
+    data_queue.push_back(data_flits);
   endtask
 
   task automatic push_single(req_hdr_t hdr);
@@ -326,6 +366,7 @@ module tb_hdr_unpack;
   task automatic start_phase(string name, int gap, int release_chance, int hold_chance);
     $display("[hdr_unpack] cycle %0d: phase %s", cycle, name);
     gap_percent = gap;
+    data_stall_percent = 0;
     release_percent = release_chance;
     hold_percent = hold_chance;
     release_hold = 1'b0;
@@ -523,6 +564,140 @@ module tb_hdr_unpack;
     end_phase(name);
   endtask
 
+  // A flit of 64-byte reads and writes with the data flits its slots declare
+  function automatic void mixed_flit(ref req_hdr_t slots[SLOTS_PER_FLIT], input int headers,
+                                     input int writes, output int data_flits);
+    int write_order[SLOTS_PER_FLIT] = '{2, 0, 3, 1};
+    longint unsigned base;
+    data_flits = 0;
+    for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
+      base = longint'({$urandom, $urandom} & 64'hF_FFFF_FFFF_FFC0);
+      if (slot >= headers) begin
+        slots[slot] = nop_hdr();
+      end else if (write_order[slot] < writes) begin
+        slots[slot] = make_hdr(OP_WRITE, 64, base, 1);
+        data_flits++;
+      end else begin
+        slots[slot] = make_hdr(OP_READ, 64, base, 0);
+      end
+    end
+  endfunction
+
+  // Header flits followed by their data flits, one flit per cycle
+  task automatic test_intake_rate(int headers, int writes, int flits);
+    req_hdr_t slots[SLOTS_PER_FLIT];
+    string name;
+    int data_flits;
+    int per_flit;
+    longint expected_cycles;
+    longint measured;
+    name = $sformatf("intake_rate_%0dh_%0dw", headers, writes);
+    start_phase(name, 0, 100, 0);
+    take_cycles.delete();
+    for (int flit = 0; flit < flits; flit++) begin
+      mixed_flit(slots, headers, writes, data_flits);
+      push_flit(slots, data_flits);
+    end
+    wait_drained();
+
+    // Expect one cycle per flit, and two per header flit of three or four headers
+    per_flit = 1 + data_flits;
+    if (headers > 2 && per_flit < 2) begin
+      per_flit = 2;
+    end
+    expected_cycles = longint'(flits - 1) * per_flit;
+    measured = (take_cycles.size() == 0) ? 0 : take_cycles[$] - take_cycles[0];
+    $display(
+        "[hdr_unpack] %0d header flits of %0d headers with %0d data flits each: taken over %0d cycles, %0d expected, %.3f flits per cycle",
+        take_cycles.size(), headers, data_flits, measured, expected_cycles,
+        real'(flits * (1 + data_flits)) / real'(measured + per_flit));
+    if (take_cycles.size() != flits || measured != expected_cycles) begin
+      report_error($sformatf(
+                   "%0d flits taken over %0d cycles, expected %0d over %0d",
+                   take_cycles.size(),
+                   measured,
+                   flits,
+                   expected_cycles
+                   ));
+    end
+    end_phase(name);
+  endtask
+
+  // Data flits stalled at the head while the second pair issues, and flits
+  // of three or four headers back to back
+  task automatic test_second_pair_backpressure();
+    req_hdr_t slots[SLOTS_PER_FLIT];
+    int data_flits;
+    start_phase("second_pair_backpressure", 0, 100, 0);
+    data_stall_percent = 50;
+    for (int flit = 0; flit < 400; flit++) begin
+      mixed_flit(slots, int'($urandom_range(4, 1)), int'($urandom_range(4)), data_flits);
+      push_flit(slots, ($urandom_range(3) == 0) ? 0 : data_flits);
+    end
+    end_phase("second_pair_backpressure");
+  endtask
+
+  // Malformed headers that declare data, with a full header flit right behind
+  task automatic test_malformed_with_data();
+    req_hdr_t slots[SLOTS_PER_FLIT];
+    int data_flits;
+    start_phase("malformed_with_data", 0, 100, 0);
+    for (int round = 0; round < 8; round++) begin
+      slots[0] = make_hdr(OP_READ, 64, 'h1000 * round, 3);
+      slots[1] = make_hdr(OP_WRITE, 64, 'h2000 * round + 'h40, 1);
+      slots[2] = make_hdr(9 + round % 6, 64, 'h40, 2);
+      slots[3] = make_hdr(OP_ATOMIC_SWAP, 8, 'h3003, 3);
+      push_flit(slots, 9);
+      mixed_flit(slots, 4, 2, data_flits);
+      push_flit(slots, (round % 2 == 0) ? 0 : data_flits);
+    end
+    end_phase("malformed_with_data");
+  endtask
+
+  // Reset in the cycle of the second pair or among the data flits, then a
+  // header flit in the first cycle after reset
+  task automatic reset_after_take(int delay);
+    req_hdr_t slots[SLOTS_PER_FLIT];
+    int data_flits;
+    @(posedge clk iff (header_in.valid === 1'b1 && header_in.ready === 1'b1));
+    repeat (delay) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    flit_queue.delete();
+    data_queue.delete();
+
+    // Count what was seen once the model has passed the first reset edge
+    repeat (1 + $urandom_range(2)) @(posedge clk);
+    expected_headers = seen_headers;
+    mixed_flit(slots, 4, 2, data_flits);
+    push_flit(slots, data_flits);
+    preload = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    preload = 1'b0;
+  endtask
+
+  task automatic test_reset_mid_flit();
+    req_hdr_t slots[SLOTS_PER_FLIT];
+    int data_flits;
+    start_phase("reset_mid_flit", 0, 100, 0);
+    for (int round = 0; round < 8; round++) begin
+      mixed_flit(slots, 4 - round % 2, 3, data_flits);
+      push_flit(slots, data_flits);
+      mixed_flit(slots, 4, 2, data_flits);
+      push_flit(slots, data_flits);
+      if (round < 4) begin
+        $display("[hdr_unpack] cycle %0d: reset in the second pair cycle", cycle);
+      end else begin
+        $display("[hdr_unpack] cycle %0d: reset among the data flits", cycle);
+      end
+      reset_after_take((round < 4) ? 0 : 2);
+      wait_drained();
+    end
+    end_phase("reset_mid_flit");
+  endtask
+
   // Random headers, gaps and credit patterns
   task automatic test_random();
     req_hdr_t slots[SLOTS_PER_FLIT];
@@ -533,6 +708,11 @@ module tb_hdr_unpack;
       gap_percent = gaps[$urandom_range(2)];
       release_percent = releases[$urandom_range(2)];
       hold_percent = ($urandom_range(1) != 0) ? 2 : 0;
+
+      // Clear a hold left from the chunk before, which nothing would toggle back
+      if (hold_percent == 0) begin
+        release_hold = 1'b0;
+      end
       for (int flit = 0; flit < 500; flit++) begin
         for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
           slots[slot] = ($urandom_range(99) < 25) ? nop_hdr() : random_header();
@@ -563,6 +743,13 @@ module tb_hdr_unpack;
     seen_headers = 0;
     expected_headers = 0;
     last_issue_cycle = 0;
+    data_stall_percent = 0;
+    data_wait = 0;
+    flit_data = 0;
+    preload = 1'b0;
+    model_in_reset = 1'b1;
+    reset_edge_seen = 1'b0;
+    model_second_count = 0;
     $display("[hdr_unpack] DqDepth %0d", DqDepth);
     reset_dut();
 
@@ -574,6 +761,14 @@ module tb_hdr_unpack;
     reset_dut();
     test_throughput(2, 200);
     test_throughput(4, 100);
+    test_intake_rate(4, 2, 100);
+    test_intake_rate(4, 0, 100);
+    test_intake_rate(4, 4, 60);
+    test_intake_rate(3, 1, 100);
+    test_intake_rate(2, 1, 100);
+    test_second_pair_backpressure();
+    test_malformed_with_data();
+    test_reset_mid_flit();
     test_random();
 
     $display("%0d passed, %0d failed", passed, failed);
