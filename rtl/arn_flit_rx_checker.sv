@@ -30,6 +30,8 @@ module arn_flit_rx_checker
   localparam int unsigned OwedW = CountW + 1;
 
   logic [OwedW-1:0] credits_owed;
+  logic head_open;
+  logic [FLIT_W-1:0] link_flit_q;
 
   // Track flits taken against credits returned
   always_ff @(posedge clk) begin
@@ -39,6 +41,13 @@ module arn_flit_rx_checker
       credits_owed <= credits_owed + OwedW'(link_valid && link_ready) - OwedW'(credit_return);
     end
   end
+
+  always_ff @(posedge clk) begin
+    link_flit_q <= link_flit;
+  end
+
+  assign head_open = !(header_valid || data_valid) || (header_valid && header_ready) ||
+      (data_valid && data_ready);
 
   default clocking @(posedge clk);
   endclocking
@@ -72,6 +81,14 @@ module arn_flit_rx_checker
 
   assert property (ram_count <= CountW'(RxDepth))
   else $error("arn_flit_rx: buffer count past depth");
+
+  // Head refills in every cycle it is open
+  assert property (link_valid && link_ready && head_open && ram_count == '0
+                   |=> (header_valid || data_valid) && header_flit == link_flit_q)
+  else $error("arn_flit_rx: flit taken into an empty buffer not at the head next cycle");
+
+  assert property (head_open && ram_count != '0 |-> ram_read)
+  else $error("arn_flit_rx: buffered flit not moved to an open head");
 
   // Credits returned never exceed flits taken
   assert property (credit_return |-> credits_owed != '0)

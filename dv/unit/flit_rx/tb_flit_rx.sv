@@ -49,6 +49,10 @@ module tb_flit_rx;
   // Consumers
   int header_ready_percent;
   int data_ready_percent;
+  bit unpacker_consumer;
+  bit stall_data_in_second_pair;
+  longint header_taken_cycles[$];
+  int frame_cycles[$];
 
   // Model and scoreboard
   int model_data_left;
@@ -112,10 +116,38 @@ module tb_flit_rx;
     end
   end
 
-  // Drive consumer readiness
+  function automatic int header_count(logic [FLIT_W-1:0] flit);
+    req_hdr_t slot;
+    int count;
+    count = 0;
+    for (int index = 0; index < SLOTS_PER_FLIT; index++) begin
+      slot = flit[index*SLOT_W+:SLOT_W];
+      if (slot.opcode != OP_NOP) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Drive consumer readiness. As the unpacker, the header side is busy for
+  // the cycle after it takes a flit of three or four headers.
   always @(posedge clk) begin
-    header_out.ready <= ($urandom_range(99) < header_ready_percent);
-    data_out.ready   <= ($urandom_range(99) < data_ready_percent);
+    bit second_pair;
+    second_pair = unpacker_consumer && header_out.valid && header_out.ready &&
+        (header_count(header_out.flit) > 2);
+    if (header_out.valid && header_out.ready) begin
+      header_taken_cycles.push_back(cycle);
+    end
+    if (unpacker_consumer) begin
+      header_out.ready <= !second_pair;
+    end else begin
+      header_out.ready <= ($urandom_range(99) < header_ready_percent);
+    end
+    if (second_pair && stall_data_in_second_pair) begin
+      data_out.ready <= 1'b0;
+    end else begin
+      data_out.ready <= ($urandom_range(99) < data_ready_percent);
+    end
   end
 
   // Classify accepted flits by data count
@@ -248,8 +280,10 @@ module tb_flit_rx;
     logic [FLIT_W-1:0] flit;
     req_hdr_t slot;
     int data_flits;
+    int headers;
     flit = random_flit();
     data_flits = 0;
+    headers = 0;
     for (int index = 0; index < SLOTS_PER_FLIT; index++) begin
       slot = flit[index*SLOT_W+:SLOT_W];
       slot.opcode = opcode_e'(opcode[index]);
@@ -257,8 +291,13 @@ module tb_flit_rx;
       flit[index*SLOT_W+:SLOT_W] = slot;
       if (opcode[index] != OP_NOP) begin
         data_flits += dcount[index];
+        headers++;
       end
     end
+
+    // Cycles of the frame at the intake limits, one flit per cycle and a
+    // second cycle of header checks for three or four headers
+    frame_cycles.push_back((headers > 2 && data_flits == 0) ? 2 : 1 + data_flits);
     send_queue.push_back(flit);
     send_kind.push_back(1'b1);
     for (int index = 0; index < data_flits; index++) begin
@@ -502,6 +541,125 @@ module tb_flit_rx;
     end_phase("reset_mid_traffic");
   endtask
 
+  // A frame of 64-byte reads and writes, writes first in slots 1 and 3
+  task automatic push_mixed_frame(int headers, int writes);
+    int write_order[SLOTS_PER_FLIT] = '{2, 0, 3, 1};
+    int opcode[SLOTS_PER_FLIT];
+    int dcount[SLOTS_PER_FLIT];
+    for (int index = 0; index < SLOTS_PER_FLIT; index++) begin
+      if (index >= headers) begin
+        opcode[index] = OP_NOP;
+        dcount[index] = 0;
+      end else if (write_order[index] < writes) begin
+        opcode[index] = OP_WRITE;
+        dcount[index] = 1;
+      end else begin
+        opcode[index] = OP_READ;
+        dcount[index] = 0;
+      end
+    end
+    push_frame(opcode, dcount);
+  endtask
+
+  // Frames at the link rate behind a consumer that checks headers as the unpacker does
+  task automatic test_unpacker_rate(int headers, int writes, int frames);
+    string  name;
+    longint measured;
+    longint expected_cycles;
+    name = $sformatf("unpacker_rate_%0dh_%0dw", headers, writes);
+    start_phase(name, 1'b1, 0, 100, 100);
+    unpacker_consumer = 1'b1;
+
+    // Flits wait in the buffer only when header checks bind
+    check_latency = !(headers > 2 && writes == 0);
+    frame_cycles.delete();
+    header_taken_cycles.delete();
+    for (int frame = 0; frame < frames; frame++) begin
+      push_mixed_frame(headers, writes);
+    end
+    wait_drained();
+
+    // Compare the spacing of header flits with the intake limits
+    expected_cycles = 0;
+    for (int frame = 0; frame < frames - 1; frame++) begin
+      expected_cycles += frame_cycles[frame];
+    end
+    measured = (header_taken_cycles.size() == 0) ? 0 :
+        header_taken_cycles[$] - header_taken_cycles[0];
+    $display(
+        "[flit_rx] %0d header flits of %0d headers and %0d writes: %0d cycles apart in all, %0d expected, %.3f flits per cycle",
+        header_taken_cycles.size(), headers, writes, measured, expected_cycles,
+        real'(headers_seen + data_seen) / real'(measured + frame_cycles[frames-1]));
+    if (header_taken_cycles.size() != frames || measured != expected_cycles) begin
+      report_error($sformatf(
+                   "%0d header flits over %0d cycles, expected %0d over %0d",
+                   header_taken_cycles.size(),
+                   measured,
+                   frames,
+                   expected_cycles
+                   ));
+    end
+    unpacker_consumer = 1'b0;
+    end_phase(name);
+  endtask
+
+  // Data flits stalled in the cycle of the second pair, and at random
+  task automatic test_second_pair_backpressure();
+    start_phase("second_pair_backpressure", 1'b1, 0, 100, 70);
+    unpacker_consumer = 1'b1;
+    stall_data_in_second_pair = 1'b1;
+    for (int frame = 0; frame < 300; frame++) begin
+      push_mixed_frame(int'($urandom_range(4, 1)), int'($urandom_range(4)));
+    end
+    wait_drained();
+    unpacker_consumer = 1'b0;
+    stall_data_in_second_pair = 1'b0;
+    end_phase("second_pair_backpressure");
+  endtask
+
+  // Reset in the cycle after a header flit of four headers is taken, or
+  // among its data flits, then a flit in the first cycle after reset
+  task automatic test_reset_mid_flit();
+    int opcode[SLOTS_PER_FLIT];
+    int dcount[SLOTS_PER_FLIT];
+    start_phase("reset_mid_flit", 1'b1, 0, 100, 100);
+    unpacker_consumer = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      push_mixed_frame(4, 3);
+
+      // Malformed headers that declare data
+      opcode = '{OP_READ, OP_ATOMIC_SWAP, 11, OP_WRITE};
+      dcount = '{3, 2, 1, 1};
+      push_frame(opcode, dcount);
+      push_mixed_frame(4, 2);
+      if (round < 4) begin
+        @(posedge clk iff (header_out.valid === 1'b1 && header_out.ready === 1'b1));
+      end else begin
+        @(posedge clk iff (data_out.valid === 1'b1 && data_out.ready === 1'b1));
+      end
+      #1;
+      if (round < 4) begin
+        $display("[flit_rx] cycle %0d: reset in the second pair cycle", cycle);
+      end else begin
+        $display("[flit_rx] cycle %0d: reset among data flits", cycle);
+      end
+      rst_n <= 1'b0;
+      send_queue.delete();
+      send_kind.delete();
+      tick($urandom_range(3, 1));
+      push_mixed_frame(4, 2);
+      preload = 1'b1;
+      check_first_after_reset = 1'b1;
+      tick(1);
+      rst_n <= 1'b1;
+      tick(1);
+      check_first_after_reset = 1'b0;
+      wait_drained();
+    end
+    unpacker_consumer = 1'b0;
+    end_phase("reset_mid_flit");
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -513,6 +671,8 @@ module tb_flit_rx;
     header_ready_percent = 100;
     data_ready_percent = 100;
     check_latency = 1'b0;
+    unpacker_consumer = 1'b0;
+    stall_data_in_second_pair = 1'b0;
     check_first_after_reset = 1'b0;
     first_after_reset = 1'b0;
     reset_seen = 1'b0;
@@ -526,6 +686,13 @@ module tb_flit_rx;
     test_full();
     test_throughput();
     test_reset();
+    test_unpacker_rate(4, 2, 100);
+    test_unpacker_rate(4, 0, 100);
+    test_unpacker_rate(4, 4, 60);
+    test_unpacker_rate(3, 1, 100);
+    test_unpacker_rate(2, 1, 100);
+    test_second_pair_backpressure();
+    test_reset_mid_flit();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
