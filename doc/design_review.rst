@@ -258,10 +258,12 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        issues in the next cycle while the head moves on to the data flits.
        Intake is limited by flits, header checks and AXI channels, each on its
        own.
-     - The ``intake_rate`` phase of the ``hdr_unpack`` unit testbench (fails
-       on the unpacker before the change), the ``unpacker_rate`` phase of the
-       ``flit_rx`` unit testbench, and top-level test ``log_flood`` (intake
-       of the flooding port)
+     - The ``intake_rate_4h_2w`` phase of the ``hdr_unpack`` unit
+       testbench, which sends the failing case with its data flits at the
+       link rate (1.000 flits per cycle, 0.752 on the unpacker before the
+       change), the ``unpacker_rate`` phases of the ``flit_rx`` unit
+       testbench, and top-level test ``log_flood`` (intake of the flooding
+       port)
    * - 24
      - The intake section said that the write data of each header is in the
        write data buffer when its decision reaches the bridge. Four permitted
@@ -333,9 +335,9 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - The specification gives the cycles of a header flit with *D* data
        flits, the random mix at 0.98 flits per cycle, and AR for reads and
        flits for writes that cross a page.
-     - The ``intake_rate`` phase of the ``hdr_unpack`` unit testbench and the
-       ``unpacker_rate`` phase of the ``flit_rx`` unit testbench for fixed
-       mixes. The random mix is not measured
+     - The ``intake_rate`` phases of the ``hdr_unpack`` unit testbench and
+       the ``unpacker_rate`` phases of the ``flit_rx`` unit testbench for
+       fixed mixes. The random mix is not measured
    * - 30
      - The throughput conditions gave no ready rate for the AXI channels. The
        64-byte half mix at 0.81 flits per cycle needs 0.54 AR and 0.54 W beats
@@ -355,8 +357,9 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        empty and the head empty or leaving is at the head in the next cycle,
        and a header flit never shares a cycle with the second pair ahead.
      - The ``bypass_latency``, ``throughput`` and ``unpacker_rate`` phases of
-       the ``flit_rx`` unit testbench, the bypass assertion of its checker,
-       and the ``intake_rate`` phase of the ``hdr_unpack`` unit testbench
+       the ``flit_rx`` unit testbench, the head refill assertions of its
+       checker, and the ``intake_rate_4h_0w`` phase of the ``hdr_unpack``
+       unit testbench
    * - 32
      - Under load the commit rule let a header accepted before the access
        cycle see either table. With the second pair one cycle behind, the

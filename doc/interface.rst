@@ -1794,7 +1794,9 @@ header flit. The second pair (2 and 3) runs one cycle behind.
      - Flit handshake, flit registered at the head of the receive buffer
        when the buffer is empty
    * - 1
-     - Unpack two slots, malformed checks, geometry
+     - Unpack all four slots, malformed checks, geometry. The first pair is
+       registered for the compare, the second pair in the unpacker's own
+       register
    * - 2
      - Identity check and region compare, hit, cover and grant registered,
        epoch counted
