@@ -262,8 +262,8 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        testbench, which sends the failing case with its data flits at the
        link rate (1.000 flits per cycle, 0.752 on the unpacker before the
        change), the ``unpacker_rate`` phases of the ``flit_rx`` unit
-       testbench, and top-level test ``log_flood`` (intake of the flooding
-       port)
+       testbench, and top-level test ``log_flood``, in which the flooding
+       port now takes 0.809 flits per cycle instead of 0.643
    * - 24
      - The intake section said that the write data of each header is in the
        write data buffer when its decision reaches the bridge. Four permitted

@@ -19,6 +19,7 @@ The interface, register map and timing are specified in the Arnsberg-FW interfac
 ## Features
 
 - Four ports behind flat top-level ports, each with a 64-flit receive buffer and credit return, framing by data count, and rejection of malformed headers (OPCODE, LENGTH, ALIGN, DCOUNT) without stalling the link.
+- A header flit of up to four headers is taken in one cycle and its third and fourth headers are checked in the next, while the data flits behind it move on. A port's intake is limited by one flit per cycle, two header checks per cycle and one AR, AW and W beat per cycle, each on its own.
 - Two header lookups per cycle per port against 128 regions (4 KiB pages over a 52-bit address, 8-bit priority, source range, partition, read, write and atomic permissions, enable), after a source and partition check of the port's own identity. Highest priority wins, the lower index on a tie, and a request that crosses a page is permitted only when the winning region covers all of it.
 - A shadow bank written through APB4 and committed in one cycle, with a 2-bit epoch, per-epoch request counts on every port, COMMIT_DONE once every older epoch has drained, and a refused COMMIT when the next epoch is still in use.
 - 1,024 tags per port, AXI ID equal to the tag, reads and writes split into two bursts at a 4 KiB boundary, and every AXI5 atomic (AtomicStore and AtomicLoad with all eight operations, AtomicSwap, AtomicCompare). AW waits until the write's data is inside the block, W never waits for AW.
@@ -73,7 +74,8 @@ Every input and output is constrained at 20% of the 2,083 ps period. The reset i
 | The same with every request of a port on one source and one ordered stream | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_one_stream`) |
 | The same with 64-byte writes only on one ordered stream | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_one_stream_writes`) |
 | The same with source and stream drawn across the whole key space | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_key_space`) |
-| Violation flood, 100,000 cycles: port 0 violates on every request while ports 1 to 3 run the throughput mix | 97% of offered load on ports 1 to 3, no entry lost before the log fills | Ports 1 to 3 at 100%. All 2,048 entries logged in order with the model's fields, every later record counted in its reason's drop counter. The same holds with all four ports flooding at up to eight records per cycle | `make test` (top-level test `log_flood`) |
+| Violation flood, 100,000 cycles: port 0 violates on every request while ports 1 to 3 run the throughput mix | 97% of offered load on ports 1 to 3, no entry lost before the log fills | Ports 1 to 3 at 100%. All 2,048 entries logged in order with the model's fields, every later record counted in its reason's drop counter. The same holds with all four ports flooding at up to eight records per cycle. Port 0, offered a flit in every cycle, takes 0.809 flits per cycle and gives 1.797 violation records per cycle, bound by its two header checks per cycle and, for header flits with two or more data flits, by one flit per cycle | `make test` (top-level test `log_flood`) |
+| Intake of header flits with four 64-byte headers, two of them writes, and their data flits offered in every cycle, behind the unpacker or a consumer that checks headers as it does | one flit per cycle by the specification's intake limits | 1.000 flits per cycle, every header flit at the cycle the limits give | `make unit-hdr_unpack` (phase `intake_rate_4h_2w`), `make unit-flit_rx` (phase `unpacker_rate_4h_2w`) |
 | Range matcher alone, 128 regions, worst setup slack after synthesis at the slow corner, 480 MHz (timed before the buffering step was added) | 0 ps or more | +316 ps, 123,113 cells | `make synth-matcher` |
 | Shared units (registers, region table, logger, statistics), worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 0 ps or more | +845.3 ps (+857.6 ps as synthesized), 174,339 cells, 39,612 flops, 32 register files, 37,069 um2 | `make synth-shared` |
 | Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 0 ps or more | +44.8 ps, no failing endpoint (-6,672 ps as synthesized), 224,320 cells, 20,833 flops, 250 register files, 96,480 um2 | `make synth-merger` |
@@ -93,7 +95,9 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - `arn_merger_order_ram` builds its two-write, two-read memory from write-lane banks, read copies and a table of the last writing lane, the same structure that `arn_merger_slot_ram` has for the next-pointer RAM. The order RAM could be eight instances of the slot RAM, one per way, and is kept separate for now.
 - When the set of a key and all 32 overflow entries of the order-list table hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port from taking decisions until an entry frees. Faults on idle keys of such a set are answered without a list, one at a time three or four cycles apart, so a third queued fault can take more than 14 cycles.
 - The top-level test `throughput_key_space` reaches at most 242 requests in flight and at most 9 active keys in one set at the 400-cycle latency, one more than the ways of a set. The overflow table is exercised mainly by `set_conflict_isolation`, `full_set_fault_latency` and the merger unit testbench.
-- In the flood test port 0 takes 0.643 flits per cycle although a flit is offered in every cycle, which gives 1.43 violation records per cycle rather than two. The flood mix carries about 1.8 flits per four headers. A header flit with four headers holds the head of the receive buffer for two cycles, one per pair, and its data flits follow only after it, so one group takes about 2.8 cycles (1.8 / 2.8 = 0.643). The logger never holds a port back. Intake of flits with four headers and data therefore stays below one flit per cycle.
+- When WREADY stays low and the 64-entry write data buffer is full, the data flit at the head of the receive buffer holds back every flit behind it, so the FAULT or POISON of a later denied or malformed header waits for W. The specification lists this stop condition with its progress argument. No test holds WREADY low with faults queued behind a full buffer.
+- AW waits for the write's own data, so a permitted write whose data flits follow those of other headers in its header flit is presented no earlier than the cycle after its last data flit. Behind three three-line writes that is later than 10 cycles after the header flit. The latency target is measured on lone requests and on reads behind denied one-line writes (`latency`), never on such a write.
+- No top-level test measures a fault as the third or fourth header of a flit on an idle key (12 cycles by the stage budget), the intake rate of header flits whose slots are reads or writes at random (0.98 flits per cycle by the specification), or checks that a commit switches tables at one point in each port's request order. The `hdr_unpack` and `flit_rx` unit testbenches measure the intake rate of fixed mixes.
 - The drop counters saturate at 2^32 - 1. That is modelled in both logger testbenches but never reached in simulation, because it needs 2^29 cycles of eight drops.
 - Statistics wrap at 32 bits. The top level is never run to the wrap, which the `stats` unit testbench checks with 6-bit counters.
 - Coverage and the SymbiYosys proofs at 8 regions and 8 tags are not set up. The port invariants (one owner per tag, fault slot and read line, AXI only for permitted requests, no response without a request, responses in order per source and stream) run as assertions in simulation only.
