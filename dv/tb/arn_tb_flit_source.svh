@@ -14,6 +14,11 @@ typedef struct {
 } flit_entry_t;
 
 class arn_tb_flit_source;
+  localparam int unsigned KindRead = 0;
+  localparam int unsigned KindWrite = 1;
+  localparam int unsigned KindAtomic = 2;
+  localparam int unsigned KindMalformed = 3;
+
   int unsigned port;
   virtual arn_tb_link_if vif;
   arn_tb_scoreboard sb;
@@ -39,6 +44,12 @@ class arn_tb_flit_source;
   int unsigned num_streams = 4;
   int unsigned straddle_percent = 0;
 
+  // Headers in every header flit, with no NOP slot, or 0 for a random count
+  int unsigned fixed_slots = 0;
+
+  // Kinds of the headers of one flit, shuffled for each flit, or drawn by weight when empty
+  int unsigned flit_kinds[$];
+
   // Source and stream pairs drawn as one key instead of the two lists above, when not empty
   bit [SRC_W+STREAM_W-1:0] keys[$];
 
@@ -48,6 +59,10 @@ class arn_tb_flit_source;
   bit measure;
   longint unsigned wanted_cycles;
   longint unsigned measured_flits;
+  longint unsigned measured_header_flits;
+  longint unsigned measured_headers;
+  longint unsigned held_off_cycles;
+  longint unsigned not_ready_cycles;
 
   // No flit is offered before this handshake cycle, 0 for no hold
   longint unsigned hold_until = 0;
@@ -84,6 +99,16 @@ class arn_tb_flit_source;
     busy_read.delete();
     in_flight = 0;
     driving = 1'b0;
+  endfunction
+
+  function void start_measure();
+    measure = 1'b1;
+    wanted_cycles = 0;
+    measured_flits = 0;
+    measured_header_flits = 0;
+    measured_headers = 0;
+    held_off_cycles = 0;
+    not_ready_cycles = 0;
   endfunction
 
   function bit idle();
@@ -205,10 +230,12 @@ class arn_tb_flit_source;
     return addr;
   endfunction
 
-  // One random request, or null when no free address was found
-  function arn_tb_request random_request();
+  // One random request of the given kind or of a weighted kind, or null when no free address
+  // was found
+  function arn_tb_request random_request(int kind = -1);
     arn_tb_request req;
-    int unsigned pick = $urandom % (read_weight + write_weight + atomic_weight + malformed_weight);
+    int unsigned pick = (kind < 0) ?
+        $urandom % (read_weight + write_weight + atomic_weight + malformed_weight) : 0;
     bit [SRC_W-1:0] source = sources[$urandom%sources.size()];
     bit [PART_W-1:0] partition = partitions[$urandom%partitions.size()];
     bit [STREAM_W-1:0] stream = $urandom % num_streams;
@@ -219,6 +246,14 @@ class arn_tb_flit_source;
     opcode_e opcode;
     bit [SRC_W+STREAM_W-1:0] key;
 
+    // Turn a weighted draw into a kind
+    if (kind < 0) begin
+      if (pick < read_weight) kind = KindRead;
+      else if (pick < read_weight + write_weight) kind = KindWrite;
+      else if (pick < read_weight + write_weight + atomic_weight) kind = KindAtomic;
+      else kind = KindMalformed;
+    end
+
     // Draw the key into a variable first. Verilator evaluates the right side of an
     // assignment to a concatenation once per part, which would draw source and stream apart.
     if (keys.size() != 0) begin
@@ -226,16 +261,16 @@ class arn_tb_flit_source;
       {source, stream} = key;
     end
     for (int attempt = 0; attempt < 16; attempt++) begin
-      if (pick < read_weight + write_weight) begin
+      if (kind == KindRead || kind == KindWrite) begin
         addr = random_address(rw_alignment);
         length = random_length();
         addr = line_address(addr, length);
       end
-      if (pick < read_weight) begin
+      if (kind == KindRead) begin
         req = build(OP_READ, addr, length, source, stream, unordered, partition);
-      end else if (pick < read_weight + write_weight) begin
+      end else if (kind == KindWrite) begin
         req = build(OP_WRITE, addr, length, source, stream, unordered, partition);
-      end else if (pick < read_weight + write_weight + atomic_weight) begin
+      end else if (kind == KindAtomic) begin
         opcode = opcode_e'(random_range(OP_ATOMIC_STORE, OP_ATOMIC_COMPARE));
         if (opcode == OP_ATOMIC_COMPARE) begin
           size = 2 << ($urandom % 5);
@@ -342,6 +377,25 @@ class arn_tb_flit_source;
     queue.push_back(group);
   endfunction
 
+  // Exactly fixed_slots headers from slot 0, retried in later cycles while no free address is
+  // found, so no header flit leaves short
+  task fill_group(arn_tb_flit_group group, int unsigned count, ref int unsigned made);
+    arn_tb_request req;
+    int unsigned kinds[$] = flit_kinds;
+    kinds.shuffle();
+    for (int s = 0; s < fixed_slots && made < count; s++) begin
+      req = random_request((kinds.size() != 0) ? int'(kinds[s%kinds.size()]) : -1);
+      while (req == null) begin
+        @(vif.cb);
+        release_completed();
+        req = random_request((kinds.size() != 0) ? int'(kinds[s%kinds.size()]) : -1);
+      end
+      group.slots[s] = req;
+      track(req);
+      made++;
+    end
+  endtask
+
   // Random traffic until count requests were queued
   task generate_traffic(int unsigned count);
     arn_tb_request requests[$];
@@ -356,15 +410,19 @@ class arn_tb_flit_source;
         continue;
       end
       group = new();
-      slots = random_range(1, max_slots);
-      for (int s = 0; s < SLOTS_PER_FLIT && slots > 0 && made < count; s++) begin
-        if (chance(nop_percent)) continue;
-        req = random_request();
-        if (req == null) break;
-        group.slots[s] = req;
-        track(req);
-        made++;
-        slots--;
+      if (fixed_slots != 0) begin
+        fill_group(group, count, made);
+      end else begin
+        slots = random_range(1, max_slots);
+        for (int s = 0; s < SLOTS_PER_FLIT && slots > 0 && made < count; s++) begin
+          if (chance(nop_percent)) continue;
+          req = random_request();
+          if (req == null) break;
+          group.slots[s] = req;
+          track(req);
+          made++;
+          slots--;
+        end
       end
       group.gap_before = chance(gap_percent) ? random_range(1, 6) : 0;
       queue.push_back(group);
@@ -438,6 +496,10 @@ class arn_tb_flit_source;
                 sb.on_request(current_group.slots[s]);
                 requests_sent++;
               end
+              if (measure) begin
+                measured_header_flits++;
+                measured_headers += ordinal;
+              end
               if (ordinal >= 2) pair_cycle = cycle;
             end else begin
               sb.on_data_flit(entry.req, cycle);
@@ -451,6 +513,7 @@ class arn_tb_flit_source;
         end
       end
       driving = 1'b0;
+      if (measure && vif.cb.rst_n && !vif.cb.rx_ready) not_ready_cycles++;
 
       // Reset drops the flit group in progress
       if (!vif.cb.rst_req) begin
@@ -478,6 +541,8 @@ class arn_tb_flit_source;
           driving = 1'b1;
           if (measure) measured_flits++;
           if (rate_hundredths != 0) tokens -= 100;
+        end else if (measure) begin
+          held_off_cycles++;
         end
       end
       vif.cb.rx_valid <= driving;
