@@ -192,5 +192,8 @@ class arn_tb_env;
              now(), label, sent, sb.responses_checked, sb.status_count[ST_OK],
              sb.status_count[ST_POISON], sb.status_count[ST_FAULT],
              sb.status_count[ST_FABRIC_ERROR], sb.axi_checked, sb.total_outstanding());
+
+    // Flush so a log redirected to a file shows progress while the test runs
+    $fflush();
   endfunction
 endclass
