@@ -43,6 +43,17 @@ class arn_tb_scoreboard;
 
   done_seen_t done_seen[$];
 
+  // Order-list entries taken by the specification's rule, keys counted when they become live at
+  // the header flit and freed when their last ordered response header leaves
+  int unsigned set_live[NUM_PORTS][int unsigned];
+  int unsigned set_ways[NUM_PORTS][int unsigned];
+  bit in_overflow[NUM_PORTS][bit [17:0]];
+  bit unlisted[NUM_PORTS][bit [17:0]];
+  int unsigned overflow_used[NUM_PORTS];
+  int unsigned overflow_peak[NUM_PORTS];
+  int unsigned set_live_peak[NUM_PORTS];
+  int unsigned full_table_keys[NUM_PORTS];
+
   int unsigned responses_checked;
   int unsigned status_count[4];
   int unsigned axi_checked;
@@ -64,6 +75,55 @@ class arn_tb_scoreboard;
     end
     history.delete();
     done_seen.delete();
+    clear_order_occupancy();
+  endfunction
+
+  function void clear_order_occupancy();
+    foreach (set_live[p]) begin
+      set_live[p].delete();
+      set_ways[p].delete();
+      in_overflow[p].delete();
+      unlisted[p].delete();
+      overflow_used[p] = 0;
+      overflow_peak[p] = 0;
+      set_live_peak[p] = 0;
+      full_table_keys[p] = 0;
+    end
+  endfunction
+
+  // A key with no ordered request outstanding takes a way of its set, else an overflow entry
+  function void key_live(int unsigned port, bit [17:0] key);
+    int unsigned set_index = order_set(key[17:STREAM_W], key[STREAM_W-1:0], NUM_ORDER_SETS);
+    if (!set_live[port].exists(set_index)) begin
+      set_live[port][set_index] = 0;
+      set_ways[port][set_index] = 0;
+    end
+    set_live[port][set_index]++;
+    if (set_live[port][set_index] > set_live_peak[port])
+      set_live_peak[port] = set_live[port][set_index];
+    if (set_ways[port][set_index] < NUM_ORDER_WAYS) begin
+      set_ways[port][set_index]++;
+    end else if (overflow_used[port] < NUM_ORDER_OVERFLOW) begin
+      in_overflow[port][key] = 1'b1;
+      overflow_used[port]++;
+      if (overflow_used[port] > overflow_peak[port]) overflow_peak[port] = overflow_used[port];
+    end else begin
+      unlisted[port][key] = 1'b1;
+      full_table_keys[port]++;
+    end
+  endfunction
+
+  function void key_free(int unsigned port, bit [17:0] key);
+    int unsigned set_index = order_set(key[17:STREAM_W], key[STREAM_W-1:0], NUM_ORDER_SETS);
+    set_live[port][set_index]--;
+    if (in_overflow[port].exists(key)) begin
+      in_overflow[port].delete(key);
+      overflow_used[port]--;
+    end else if (unlisted[port].exists(key)) begin
+      unlisted[port].delete(key);
+    end else begin
+      set_ways[port][set_index]--;
+    end
   endfunction
 
   function int unsigned total_outstanding();
@@ -125,7 +185,10 @@ class arn_tb_scoreboard;
                              req.describe()));
     by_tag[req.port][tag_key] = req;
     outstanding[req.port]++;
-    if (!req.hdr.unordered) order_queue[req.port][req.key()].push_back(req);
+    if (!req.hdr.unordered) begin
+      if (!order_queue[req.port].exists(req.key())) key_live(req.port, req.key());
+      order_queue[req.port][req.key()].push_back(req);
+    end
     add_waiting(req);
   endfunction
 
@@ -417,7 +480,10 @@ class arn_tb_scoreboard;
       check(head == req, $sformatf("port %0d: %s answered before older %s of its stream", port,
                                    req.describe(), head.describe()));
       stream_queue = stream_queue.find(r) with (r != req);
-      if (stream_queue.size() == 0) order_queue[port].delete(stream_key);
+      if (stream_queue.size() == 0) begin
+        order_queue[port].delete(stream_key);
+        key_free(port, stream_key);
+      end
       else order_queue[port][stream_key] = stream_queue;
     end
     remove_waiting(port, req);
