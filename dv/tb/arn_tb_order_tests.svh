@@ -90,8 +90,12 @@
     end
   endfunction
 
-  // Offer traffic for the full run, committing at the fixed interval, and judge every port
-  task measure_throughput();
+  // Offer traffic for the full run, committing the given table at the fixed interval, and
+  // judge every port. A port offered a flit in every cycle is judged on the flits it accepted
+  // per cycle, any other on its share of the offered load. Runs outside the throughput
+  // conditions only report their figures.
+  task measure_throughput(region_t regions[$], bit judged = 1'b1,
+                          int unsigned cycles = ThroughputCycles);
     longint unsigned start;
     real offered;
     real accepted;
@@ -114,17 +118,13 @@
     join_none
 
     start = env.now();
-    foreach (env.sources[p]) begin
-      env.sources[p].measure = 1'b1;
-      env.sources[p].wanted_cycles = 0;
-      env.sources[p].measured_flits = 0;
-    end
+    foreach (env.sources[p]) env.sources[p].start_measure();
     env.traffic(32'hFFFF_FFFF, all_ports);
-    for (int block = 1; block <= ThroughputCycles / CommitInterval; block++) begin
+    for (int block = 1; block <= cycles / CommitInterval; block++) begin
       wait_until(start + block * CommitInterval);
       if (block % 2 == 0) env.report_progress(name);
-      if (block * CommitInterval < ThroughputCycles) begin
-        env.program_regions(order_regions);
+      if (block * CommitInterval < cycles) begin
+        env.program_regions(regions);
         env.commit();
       end
     end
@@ -136,15 +136,33 @@
 
     // Report and check each port
     foreach (env.sources[p]) begin
-      offered = real'(env.sources[p].wanted_cycles) / ThroughputCycles;
-      accepted = real'(env.sources[p].measured_flits) / ThroughputCycles;
+      offered = real'(env.sources[p].wanted_cycles) / cycles;
+      accepted = real'(env.sources[p].measured_flits) / cycles;
       sustained = (env.sources[p].wanted_cycles == 0) ? 0.0 :
           real'(env.sources[p].measured_flits) / real'(env.sources[p].wanted_cycles);
       $display("port %0d: offered %.3f flits/cycle, accepted %.3f flits/cycle, %.2f%% of offered load sustained, at most %0d requests outstanding and %0d active keys in one set",
                p, offered, accepted, 100.0 * sustained, peak_outstanding[p], peak_set_keys[p]);
-      check(sustained >= 0.97, $sformatf("port %0d sustained %.2f%% of offered load, below 97%%",
-                                         p, 100.0 * sustained));
-      check(offered >= 0.8, $sformatf("port %0d offered only %.3f flits/cycle", p, offered));
+      if (env.sources[p].measured_header_flits != 0)
+        $display("port %0d: %.3f headers and %.3f data flits per header flit",
+                 p, real'(env.sources[p].measured_headers) / env.sources[p].measured_header_flits,
+                 real'(env.sources[p].measured_flits - env.sources[p].measured_header_flits) /
+                     env.sources[p].measured_header_flits);
+      if (env.sources[p].fixed_slots != 0)
+        check(env.sources[p].measured_headers ==
+                  env.sources[p].fixed_slots * env.sources[p].measured_header_flits, $sformatf(
+              "port %0d: %0d headers in %0d header flits, not %0d in each", p,
+              env.sources[p].measured_headers, env.sources[p].measured_header_flits,
+              env.sources[p].fixed_slots));
+      if (!judged) continue;
+      if (env.sources[p].rate_hundredths == 0) begin
+        check(accepted >= 0.97, $sformatf(
+              "port %0d accepted %.3f flits/cycle with a flit offered in every cycle, below 0.97",
+              p, accepted));
+      end else begin
+        check(sustained >= 0.97, $sformatf(
+              "port %0d sustained %.2f%% of offered load, below 97%%", p, 100.0 * sustained));
+        check(offered >= 0.8, $sformatf("port %0d offered only %.3f flits/cycle", p, offered));
+      end
     end
   endtask
 
@@ -167,7 +185,7 @@
         env.sources[p].rw_alignment = 64;
       end
     end
-    measure_throughput();
+    measure_throughput(order_regions);
   endtask
 
   // Source and stream drawn from all 2**18 keys
@@ -180,7 +198,7 @@
       env.sources[p].num_streams = 1 << STREAM_W;
       env.sources[p].max_outstanding = 1024;
     end
-    measure_throughput();
+    measure_throughput(order_regions);
   endtask
 
   // Fixed traffic of the other tenant, each request in its own 512-byte block and one in ten

@@ -1345,15 +1345,12 @@ class arn_tb_test;
   localparam int unsigned CommitInterval = 5000;
   localparam int unsigned OfferedHundredths = 81;
 
-  task throughput();
-    region_t regions[$];
+  // Table, traffic mix and fabric of the throughput target on every port
+  task throughput_conditions(output region_t regions[$]);
     ident_t ident;
-    longint unsigned start;
-    real offered;
-    real accepted;
-    real sustained;
 
     // Table grants sources up to 0x7FF, identity up to 0xBFF
+    regions.delete();
     regions.push_back(env.make_region(64'h100, 64'h13F, 1, 1, 1, 1, 0, 12'h000, 12'h7FF));
     env.program_regions(regions);
     ident = '0;
@@ -1382,6 +1379,15 @@ class arn_tb_test;
       env.memories[p].latency_mean = 398;
       env.sinks[p].ready_percent = OfferedHundredths;
     end
+  endtask
+
+  task throughput();
+    region_t regions[$];
+    longint unsigned start;
+    real offered;
+    real accepted;
+    real sustained;
+    throughput_conditions(regions);
 
     // Offer traffic and commit the same table at a fixed interval
     start = env.now();
