@@ -337,7 +337,7 @@ class arn_tb_test;
     end
   endtask
 
-  // Many requests in flight across a commit
+  // Every tag of port 0 in flight across a commit
   task commit_inflight();
     region_t regions[$];
     arn_tb_flit_source source = env.sources[0];
@@ -345,7 +345,12 @@ class arn_tb_test;
     arn_tb_request probe;
     arn_tb_request old_reads[$];
     bit done;
-    int unsigned in_flight = (env.num_tags > 24) ? env.num_tags - 24 : env.num_tags / 2;
+    int unsigned in_flight = env.num_tags;
+    int unsigned at_commit;
+    longint unsigned access;
+    longint unsigned irq_rise = 0;
+    longint unsigned last_retired = 0;
+    longint unsigned done_cycle;
     regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1));
     env.program_regions(regions);
     env.commit();
@@ -369,7 +374,18 @@ class arn_tb_test;
     // New table refuses reads
     regions[0] = env.make_region(64'h100, 64'h1FF, 0, 1, 1);
     env.program_regions(regions);
+    at_commit = env.sb.outstanding[0];
     env.commit();
+    access = env.apb.last_access_cycle;
+
+    // Watch irq, which follows COMMIT_DONE by one cycle once the COMMIT has cleared it
+    fork
+      begin
+        while (env.now() < access + 2 || env.cfg.cb.irq) env.wait_cycles(1);
+        while (!env.cfg.cb.irq) env.wait_cycles(1);
+        irq_rise = env.now();
+      end
+    join_none
     env.memories[0].latency_min = 2;
     env.memories[0].latency_mean = 5;
     for (int i = 0; i < 16; i++) begin
@@ -386,6 +402,16 @@ class arn_tb_test;
     env.wait_commit_done("commit_inflight");
     env.wait_cycles(2);
     check(env.cfg.cb.irq, "irq low with COMMIT_DONE set and enabled");
+
+    // Lag of COMMIT_DONE behind the last response header of the old table
+    foreach (old_reads[i])
+      if (old_reads[i].response_cycle > last_retired) last_retired = old_reads[i].response_cycle;
+    done_cycle = irq_rise - 1;
+    $display("commit with %0d requests in flight: last old-table response header left at %0d, COMMIT_DONE set from %0d (irq from %0d), %0d cycles later",
+             at_commit, last_retired, done_cycle, irq_rise, done_cycle - last_retired);
+    check(irq_rise != 0 && done_cycle > last_retired && done_cycle <= last_retired + 24,
+          $sformatf("COMMIT_DONE set from cycle %0d, the last old-table response left at %0d",
+                    done_cycle, last_retired));
   endtask
 
   function bit any_pending(arn_tb_request requests[$]);
