@@ -391,11 +391,7 @@
              env.now(), OfferedHundredths);
     history_from = env.sb.history.size();
     start = env.now();
-    foreach (env.sources[p]) begin
-      env.sources[p].measure = 1'b1;
-      env.sources[p].wanted_cycles = 0;
-      env.sources[p].measured_flits = 0;
-    end
+    foreach (env.sources[p]) env.sources[p].start_measure();
     env.traffic(32'hFFFF_FFFF, others);
     fork
       flood(0, start + FloodCycles);
@@ -434,6 +430,11 @@
              env.sources[0].wanted_cycles, FloodCycles,
              real'(env.sources[0].measured_flits) / FloodCycles, records,
              real'(records) / FloodCycles);
+    $display("port 0 intake: %.3f flits/cycle, %.2f headers and %.2f data flits per header flit",
+             real'(env.sources[0].measured_flits) / FloodCycles,
+             real'(env.sources[0].measured_headers) / env.sources[0].measured_header_flits,
+             real'(env.sources[0].measured_flits - env.sources[0].measured_header_flits) /
+                 env.sources[0].measured_header_flits);
     check(env.sources[0].wanted_cycles >= FloodCycles - 100, $sformatf(
           "port 0 was offered a flit in only %0d of %0d cycles", env.sources[0].wanted_cycles,
           FloodCycles));
