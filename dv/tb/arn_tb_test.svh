@@ -71,7 +71,8 @@ class arn_tb_test;
       "throughput": throughput();
       default: begin
         bit found;
-        run_log_test(name, found);
+        run_intake_test(name, found);
+        if (!found) run_log_test(name, found);
         if (!found) run_reg_test(name, found);
         if (!found) run_order_test(name, found);
         if (!found) report_error($sformatf("unknown test %s", name));
@@ -1508,6 +1509,7 @@ class arn_tb_test;
     env.drain();
     $display("[%0d] %0d written windows read back", env.now(), writes.size());
   endtask
+  `include "arn_tb_intake_tests.svh"
   `include "arn_tb_log_tests.svh"
   `include "arn_tb_reg_tests.svh"
   `include "arn_tb_order_tests.svh"
