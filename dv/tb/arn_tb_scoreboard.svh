@@ -54,6 +54,9 @@ class arn_tb_scoreboard;
   int unsigned set_live_peak[NUM_PORTS];
   int unsigned full_table_keys[NUM_PORTS];
 
+  // Read lines of permitted requests, from the first AR or AW to the response
+  int unsigned lines_held[NUM_PORTS];
+
   int unsigned responses_checked;
   int unsigned status_count[4];
   int unsigned axi_checked;
@@ -72,6 +75,7 @@ class arn_tb_scoreboard;
       tag_map[p].delete();
       completed[p].delete();
       outstanding[p] = 0;
+      lines_held[p] = 0;
     end
     history.delete();
     done_seen.delete();
@@ -264,6 +268,7 @@ class arn_tb_scoreboard;
         report_error($sformatf("port %0d: %s ID %0d reused while %s is outstanding", port,
                                channel, addr.id, tag_map[port][addr.id].describe()));
       tag_map[port][addr.id] = req;
+      lines_held[port] += req.r_expected;
       req.axi_id = addr.id;
       req.axi_valid_cycle = addr.valid_cycle;
     end else begin
@@ -553,6 +558,7 @@ class arn_tb_scoreboard;
 
     if (req.bursts_issued != 0 && tag_map[port].exists(req.axi_id) && tag_map[port][req.axi_id] == req)
       tag_map[port].delete(req.axi_id);
+    if (req.bursts_issued != 0) lines_held[port] -= req.r_expected;
     completed[port].push_back(req);
   endfunction
 
