@@ -4,6 +4,7 @@
   localparam int unsigned ScaleLatencyMin = 1400;
   localparam int unsigned ScaleLatencyMean = 400;
   localparam int unsigned ScaleInFlight = 1000;
+  localparam int unsigned ResourceMargin = 24;
   localparam int unsigned CommitRounds = 8;
   localparam int unsigned CommitBurstFlits = 48;
   localparam int unsigned CommitLatencyTarget = 8;
@@ -60,7 +61,11 @@
   task key_space_scale();
     int unsigned busy_cycles[NUM_PORTS];
     int unsigned peak_ids[NUM_PORTS];
-    int unsigned held_with_ids_free[NUM_PORTS];
+    int unsigned held_tags[NUM_PORTS];
+    int unsigned held_lines[NUM_PORTS];
+    int unsigned held_order[NUM_PORTS];
+    int unsigned held_free[NUM_PORTS];
+    int unsigned peak_lines[NUM_PORTS];
     longint unsigned start;
     bit running = 1'b1;
 
@@ -75,13 +80,19 @@
       env.memories[p].latency_mean = ScaleLatencyMean;
       busy_cycles[p] = 0;
       peak_ids[p] = 0;
-      held_with_ids_free[p] = 0;
+      held_tags[p] = 0;
+      held_lines[p] = 0;
+      held_order[p] = 0;
+      held_free[p] = 0;
+      peak_lines[p] = 0;
     end
     env.sb.clear_order_occupancy();
     $display("every port: throughput mix over all source and stream pairs, four headers per header flit, fabric latency %0d to %0d cycles",
              ScaleLatencyMin, ScaleLatencyMin + 2 * ScaleLatencyMean);
 
-    // Count cycles at scale and link stalls with AXI IDs to spare
+    // Count cycles at scale, and sort the cycles without a credit by the resource that the
+    // model sees close to its end. Tags and lines held by decided requests that have not yet
+    // reached AXI are not seen, hence the margin.
     start = env.now();
     fork
       while (running) begin
@@ -89,8 +100,12 @@
         foreach (env.sources[p]) begin
           if (env.sb.outstanding[p] >= ScaleInFlight) busy_cycles[p]++;
           if (env.sb.tag_map[p].size() > peak_ids[p]) peak_ids[p] = env.sb.tag_map[p].size();
-          if (env.sources[p].credits == 0 && env.sb.tag_map[p].size() < ScaleInFlight)
-            held_with_ids_free[p]++;
+          if (env.sb.lines_held[p] > peak_lines[p]) peak_lines[p] = env.sb.lines_held[p];
+          if (env.sources[p].credits != 0) continue;
+          if (env.sb.tag_map[p].size() + ResourceMargin >= NUM_TAGS) held_tags[p]++;
+          else if (env.sb.lines_held[p] + ResourceMargin >= NUM_READ_LINES) held_lines[p]++;
+          else if (env.sb.overflow_used[p] == NUM_ORDER_OVERFLOW) held_order[p]++;
+          else held_free[p]++;
         end
       end
     join_none
@@ -99,14 +114,15 @@
 
     // Report the figures of each port against the specification's allocation rule
     foreach (env.sources[p]) begin
-      $display("port %0d: %0d requests in flight at most, %0d or more in %.1f%% of %0d cycles, %0d AXI IDs outstanding at most",
+      $display("port %0d: %0d requests in flight at most, %0d or more in %.1f%% of %0d cycles, %0d AXI IDs and %0d read lines outstanding at most",
                p, peak_outstanding[p], ScaleInFlight, 100.0 * busy_cycles[p] / ScaleCycles,
-               ScaleCycles, peak_ids[p]);
+               ScaleCycles, peak_ids[p], peak_lines[p]);
       $display("port %0d: %0d live keys in one order-list set at most, %0d overflow entries in use at most, %0d new keys found the table full",
                p, env.sb.set_live_peak[p], env.sb.overflow_peak[p], env.sb.full_table_keys[p]);
-      $display("port %0d: link held off for lack of a credit in %0d cycles, %0d of them with fewer than %0d AXI IDs outstanding, rx_ready low in %0d cycles",
-               p, env.sources[p].held_off_cycles, held_with_ids_free[p], ScaleInFlight,
-               env.sources[p].not_ready_cycles);
+      $display("port %0d: no credit in %0d cycles (%0d while offering), with tags in use %0d, read lines in use %0d, overflow table full %0d, none of these %0d, rx_ready low in %0d cycles",
+               p, held_tags[p] + held_lines[p] + held_order[p] + held_free[p],
+               env.sources[p].held_off_cycles, held_tags[p], held_lines[p], held_order[p],
+               held_free[p], env.sources[p].not_ready_cycles);
       check(busy_cycles[p] * 2 >= ScaleCycles, $sformatf(
             "port %0d had %0d or more requests in flight in only %0d of %0d cycles", p,
             ScaleInFlight, busy_cycles[p], ScaleCycles));
