@@ -20,7 +20,7 @@ VERILATOR_SIM := verilator --binary --timing --assert -j $(JOBS) \
 	--x-assign unique --x-initial unique
 SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab unit top-run mutants synth synth-matcher synth-merger top-macros model clean
+.PHONY: all lint test elab unit top-run mutants formal synth synth-matcher synth-merger top-macros model clean
 .PRECIOUS: $(BUILD)/unit-%/sim
 
 all: lint test elab
@@ -98,6 +98,10 @@ test:
 # One-line RTL faults against their tests
 mutants:
 	BUILD=$(BUILD) bash dv/mutants/run.sh
+
+# SymbiYosys proofs of one port at the proof size
+formal:
+	BUILD=$(BUILD) JOBS=$(JOBS) bash dv/formal/run.sh
 
 # Synthesis of each unit at full size on ASAP7 with slow-corner timing, outside CI
 SYN_UNITS := port shared range_matcher

@@ -1,0 +1,31 @@
+[tasks]
+deny
+response
+order
+owner
+
+[options]
+mode bmc
+vcd_sim on
+deny: depth 10
+response: depth 14
+order: depth 14
+owner: depth 13
+
+[engines]
+deny: smtbmc bitwuzla
+response: abc bmc3
+order: abc bmc3
+owner: abc bmc3
+
+[script]
+deny: read_slang -f rtl/arn_firewall.f -f formal/arn_formal.f formal/arn_formal_deny.sv --top arn_formal_deny
+response: read_slang -f rtl/arn_firewall.f -f formal/arn_formal.f formal/arn_formal_response.sv --top arn_formal_response
+order: read_slang -f rtl/arn_firewall.f -f formal/arn_formal.f formal/arn_formal_order.sv --top arn_formal_order
+owner: read_slang -f rtl/arn_firewall.f -f formal/arn_formal.f formal/arn_formal_owner.sv formal/arn_formal_owner_check.sv --top arn_formal_owner
+prep
+deny: memory_map
+
+[files]
+rtl rtl
+formal dv/formal

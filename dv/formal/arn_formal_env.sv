@@ -1,0 +1,167 @@
+// Formal port environment
+
+module arn_formal_env
+  import arn_pkg::*;
+  import arn_formal_pkg::*;
+#(
+    parameter int unsigned NumTags = 8,
+    localparam int unsigned TagW = $clog2(NumTags)
+) (
+    input logic  clk,
+    input logic  rst_n,
+    input free_t free,
+
+    // Request link
+    output logic rx_header_fire,
+    output logic [SLOTS_PER_FLIT-1:0] rx_used,
+    output logic [SLOTS_PER_FLIT-1:0][SeqW-1:0] rx_seq,
+    output req_hdr_t [SLOTS_PER_FLIT-1:0] rx_hdr,
+    output logic rx_data_fire,
+    output logic [SeqW-1:0] rx_accepted,
+
+    // Active table
+    output region_t [FormalRegions-1:0] region,
+    output ident_t ident,
+
+    // AXI
+    output logic ar_fire,
+    output logic [TagW-1:0] arid,
+    output logic [SeqW-1:0] ar_seq,
+    output logic [AXI_ADDR_W-1:0] araddr,
+    output logic aw_fire,
+    output logic [TagW-1:0] awid,
+    output logic [SeqW-1:0] aw_seq,
+    output logic [AXI_ADDR_W-1:0] awaddr,
+    output logic r_fire,
+    output logic [TagW-1:0] rid,
+    output logic [AXI_RESP_W-1:0] rresp,
+    output logic rlast,
+    output logic b_fire,
+    output logic [TagW-1:0] bid,
+    output logic [AXI_RESP_W-1:0] bresp,
+    output logic fabric_ready_ok,
+
+    // Response link
+    output logic tx_header_fire,
+    output logic tx_ready,
+    output logic tx_valid,
+    output logic [SLOTS_PER_FLIT-1:0] tx_used,
+    output rsp_hdr_t [SLOTS_PER_FLIT-1:0] tx_hdr,
+    output logic tx_framing_ok,
+    output logic tx_stable_ok
+);
+
+  arn_flit_if link_rx ();
+  arn_flit_if link_tx ();
+  arn_axi_if #(.IdW(TagW)) axi ();
+  arn_table_if #(.NumRegions(FormalRegions)) table_bus ();
+  arn_viol_if viol ();
+
+  logic [NUM_EPOCHS-1:0] epoch_busy;
+  logic credit_return;
+  logic commit_accepted;
+  stat_event_t stat_event;
+
+  arn_formal_source source (
+      .clk(clk),
+      .rst_n(rst_n),
+      .offer(free.offer),
+      .choice(free.choice),
+      .link_rx(link_rx),
+      .header_fire(rx_header_fire),
+      .slot_used(rx_used),
+      .slot_seq(rx_seq),
+      .slot_hdr(rx_hdr),
+      .data_fire(rx_data_fire),
+      .accepted(rx_accepted),
+      .data_owed()
+  );
+
+  arn_formal_table table_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .commit(free.commit),
+      .new_region(free.new_region),
+      .new_ident(free.new_ident),
+      .table_out(table_bus),
+      .epoch_busy(epoch_busy),
+      .region(region),
+      .ident(ident),
+      .commit_accepted(commit_accepted)
+  );
+
+  arn_port #(
+      .PortIndex(0),
+      .NumRegions(FormalRegions),
+      .NumTags(NumTags),
+      .NumFaultSlots(8),
+      .NumReadLines(8),
+      .NumOrderSets(2),
+      .NumOrderWays(2),
+      .NumOrderOverflow(2),
+      .RxDepth(4),
+      .WdbDepth(4),
+      .DqDepth(8)
+  ) port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .link_rx(link_rx),
+      .credit_return(credit_return),
+      .link_tx(link_tx),
+      .axi(axi),
+      .table_in(table_bus),
+      .epoch_busy(epoch_busy),
+      .viol(viol),
+      .stat_event(stat_event)
+  );
+
+  arn_formal_subordinate #(
+      .NumTags(NumTags)
+  ) subordinate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .free_arready(free.arready),
+      .free_awready(free.awready),
+      .free_wready(free.wready),
+      .free_rvalid(free.rvalid),
+      .free_rid(free.rid),
+      .free_rresp(free.rresp),
+      .free_bvalid(free.bvalid),
+      .free_bid(free.bid),
+      .free_bresp(free.bresp),
+      .axi(axi),
+      .ar_fire(ar_fire),
+      .aw_fire(aw_fire),
+      .r_fire(r_fire),
+      .b_fire(b_fire)
+  );
+
+  arn_formal_sink sink (
+      .clk(clk),
+      .rst_n(rst_n),
+      .free_ready(free.tx_ready),
+      .link_tx(link_tx),
+      .header_fire(tx_header_fire),
+      .slot_used(tx_used),
+      .slot_hdr(tx_hdr),
+      .framing_ok(tx_framing_ok),
+      .stable_ok(tx_stable_ok)
+  );
+
+  // Recover the sequence number from the cache and QoS fields
+  assign arid = axi.arid;
+  assign ar_seq = {axi.arqos, axi.arcache};
+  assign araddr = axi.araddr;
+  assign awid = axi.awid;
+  assign aw_seq = {axi.awqos, axi.awcache};
+  assign awaddr = axi.awaddr;
+  assign rid = axi.rid;
+  assign rresp = axi.rresp;
+  assign rlast = axi.rlast;
+  assign bid = axi.bid;
+  assign bresp = axi.bresp;
+  assign fabric_ready_ok = !rst_n || (axi.rready && axi.bready);
+  assign tx_ready = link_tx.ready;
+  assign tx_valid = link_tx.valid;
+
+endmodule

@@ -1,0 +1,328 @@
+// One response per request, in bounded time
+
+module arn_formal_response
+  import arn_pkg::*;
+  import arn_formal_pkg::*;
+#(
+    parameter int unsigned Bound = 11
+) (
+    input logic  clk,
+    input free_t free
+);
+
+  localparam int unsigned NumTags = 8;
+  localparam int unsigned TagW = $clog2(NumTags);
+  localparam int unsigned WaitW = $clog2(Bound + 2);
+
+  logic [SeqW-1:0] tracked;
+  logic rst_n = 1'b0;
+
+  logic rx_header_fire;
+  logic [SLOTS_PER_FLIT-1:0] rx_used;
+  logic [SLOTS_PER_FLIT-1:0][SeqW-1:0] rx_seq;
+  req_hdr_t [SLOTS_PER_FLIT-1:0] rx_hdr;
+  logic rx_data_fire;
+  logic [SeqW-1:0] rx_accepted;
+  region_t [FormalRegions-1:0] region;
+  ident_t ident;
+  logic ar_fire;
+  logic [TagW-1:0] arid;
+  logic [SeqW-1:0] ar_seq;
+  logic aw_fire;
+  logic [TagW-1:0] awid;
+  logic [SeqW-1:0] aw_seq;
+  logic r_fire;
+  logic [TagW-1:0] rid;
+  logic [AXI_RESP_W-1:0] rresp;
+  logic rlast;
+  logic b_fire;
+  logic [TagW-1:0] bid;
+  logic [AXI_RESP_W-1:0] bresp;
+  logic fabric_ready_ok;
+  logic tx_header_fire;
+  logic tx_ready;
+  logic tx_valid;
+  logic [SLOTS_PER_FLIT-1:0] tx_used;
+  rsp_hdr_t [SLOTS_PER_FLIT-1:0] tx_hdr;
+  logic tx_framing_ok;
+  logic tx_stable_ok;
+
+  logic accepted;
+  req_hdr_t hdr;
+
+  // Hold reset in the first cycle
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  // Pick the tracked request once. The register has no initial value, so the solver
+  // chooses it.
+  always_ff @(posedge clk) tracked <= tracked;
+
+  arn_formal_env env (
+      .clk(clk),
+      .rst_n(rst_n),
+      .free(free),
+      .rx_header_fire(rx_header_fire),
+      .rx_used(rx_used),
+      .rx_seq(rx_seq),
+      .rx_hdr(rx_hdr),
+      .rx_data_fire(rx_data_fire),
+      .rx_accepted(rx_accepted),
+      .region(region),
+      .ident(ident),
+      .ar_fire(ar_fire),
+      .arid(arid),
+      .ar_seq(ar_seq),
+      .araddr(),
+      .aw_fire(aw_fire),
+      .awid(awid),
+      .aw_seq(aw_seq),
+      .awaddr(),
+      .r_fire(r_fire),
+      .rid(rid),
+      .rresp(rresp),
+      .rlast(rlast),
+      .b_fire(b_fire),
+      .bid(bid),
+      .bresp(bresp),
+      .fabric_ready_ok(fabric_ready_ok),
+      .tx_header_fire(tx_header_fire),
+      .tx_ready(tx_ready),
+      .tx_valid(tx_valid),
+      .tx_used(tx_used),
+      .tx_hdr(tx_hdr),
+      .tx_framing_ok(tx_framing_ok),
+      .tx_stable_ok(tx_stable_ok)
+  );
+
+  arn_formal_follow follow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tracked(tracked),
+      .rx_header_fire(rx_header_fire),
+      .rx_used(rx_used),
+      .rx_seq(rx_seq),
+      .rx_hdr(rx_hdr),
+      .region(region),
+      .ident(ident),
+      .accepted(accepted),
+      .hdr(hdr),
+      .reasons(),
+      .permitted(),
+      .denied()
+  );
+
+  // Data flits of the tracked request
+  logic [3:0] data_before;
+  logic [3:0] data_end;
+  logic [3:0] data_seen;
+  logic data_done;
+
+  always_comb begin
+    data_before = '0;
+    for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
+      if (rx_used[slot] && rx_seq[slot] < tracked) begin
+        data_before = data_before + 4'(rx_hdr[slot].dcount);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_seen <= '0;
+      data_end  <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
+        if (rx_header_fire && rx_used[slot] && rx_seq[slot] == tracked) begin
+          data_end  <= data_before + 4'(rx_hdr[slot].dcount);
+          data_seen <= '0;
+        end
+      end
+      if (accepted && rx_data_fire && data_seen != 4'hf) begin
+        data_seen <= data_seen + 1'b1;
+      end
+    end
+  end
+
+  assign data_done = accepted && data_seen >= data_end;
+
+  // Fabric responses of the tracked request, by the tag it showed on AXI
+  logic issued;
+  logic [TagW-1:0] tag;
+  logic [1:0] bursts_issued;
+  logic [1:0] rlast_seen;
+  logic [1:0] b_seen;
+  logic [1:0] rlast_owed;
+  logic [1:0] b_owed;
+  logic [AXI_RESP_W-1:0] worst;
+  logic tracked_ar;
+  logic tracked_aw;
+  logic fabric_done;
+
+  assign tracked_ar = ar_fire && ar_seq == tracked;
+  assign tracked_aw = aw_fire && aw_seq == tracked;
+
+  always_comb begin
+    rlast_owed = '0;
+    b_owed = '0;
+    case (hdr.opcode)
+      OP_READ: rlast_owed = bursts_of(hdr);
+      OP_WRITE: b_owed = bursts_of(hdr);
+      OP_ATOMIC_STORE: b_owed = 2'd1;
+      default: begin
+        rlast_owed = 2'd1;
+        b_owed = 2'd1;
+      end
+    endcase
+  end
+
+  // Rank DECERR over SLVERR over OKAY, with EXOKAY as OKAY
+  function automatic logic [AXI_RESP_W-1:0] worse(logic [AXI_RESP_W-1:0] a,
+                                                  logic [AXI_RESP_W-1:0] b);
+    logic [AXI_RESP_W-1:0] rank_a;
+    logic [AXI_RESP_W-1:0] rank_b;
+    rank_a = (a == AXI_EXOKAY) ? AXI_OKAY : a;
+    rank_b = (b == AXI_EXOKAY) ? AXI_OKAY : b;
+    return (rank_a > rank_b) ? rank_a : rank_b;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued <= 1'b0;
+      bursts_issued <= '0;
+      rlast_seen <= '0;
+      b_seen <= '0;
+      worst <= AXI_OKAY;
+    end else begin
+      if (tracked_ar || tracked_aw) begin
+        issued <= 1'b1;
+        tag <= tracked_ar ? arid : awid;
+        bursts_issued <= bursts_issued + 1'b1;
+      end
+      if (issued && r_fire && rid == tag) begin
+        worst <= worse(worst, rresp);
+        if (rlast) begin
+          rlast_seen <= rlast_seen + 1'b1;
+        end
+      end
+      if (issued && b_fire && bid == tag) begin
+        worst  <= worse(worst, bresp);
+        b_seen <= b_seen + 1'b1;
+      end
+      if (issued && r_fire && rid == tag && b_fire && bid == tag) begin
+        worst <= worse(worse(worst, rresp), bresp);
+      end
+    end
+  end
+
+  assign fabric_done = issued && bursts_issued == bursts_of(
+      hdr
+  ) && rlast_seen == rlast_owed && b_seen == b_owed;
+
+  // Responses of the tracked request and of every older one
+  logic [SLOTS_PER_FLIT-1:0] tracked_slot;
+  logic [SLOTS_PER_FLIT-1:0] older_slot;
+  logic [SeqW-1:0] older_answered;
+  logic [SeqW-1:0] older_now;
+  logic responded;
+  logic [2:0] tracked_now;
+  rsp_hdr_t response;
+
+  always_comb begin
+    older_now = '0;
+    tracked_now = '0;
+    response = '0;
+    for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
+      tracked_slot[slot] = tx_used[slot] && tx_hdr[slot].rtag[SeqW-1:0] == tracked;
+      older_slot[slot] = tx_used[slot] && tx_hdr[slot].rtag[SeqW-1:0] < tracked;
+      older_now = older_now + SeqW'(older_slot[slot]);
+      tracked_now = tracked_now + 3'(tracked_slot[slot]);
+      if (tracked_slot[slot]) begin
+        response = tx_hdr[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      older_answered <= '0;
+      responded <= 1'b0;
+    end else begin
+      older_answered <= older_answered + older_now;
+      if (tracked_now != '0) begin
+        responded <= 1'b1;
+      end
+    end
+  end
+
+  // Expected status and reason. A well-formed request is taken as permitted when it showed
+  // on AXI, which the deny proof ties to the access decision.
+  reason_e malformed;
+  reason_e fabric_reason;
+  logic status_ok;
+
+  assign malformed = malformed_reason(hdr);
+  assign fabric_reason = (worst == AXI_DECERR) ? RSN_DECERR
+      : (worst == AXI_SLVERR) ? RSN_SLVERR : RSN_NONE;
+
+  always_comb begin
+    status_ok = 1'b0;
+    if (malformed != RSN_NONE) begin
+      status_ok = response.status == ST_FAULT && response.reason == malformed;
+    end else begin
+      case (response.status)
+        ST_POISON:
+        status_ok = hdr.opcode == OP_READ && !issued
+            && response.reason inside {RSN_SOURCE, RSN_PARTITION, RSN_NO_MATCH, RSN_STRADDLE,
+                                       RSN_PERMISSION};
+        ST_FAULT:
+        status_ok = hdr.opcode != OP_READ && !issued
+            && response.reason inside {RSN_SOURCE, RSN_PARTITION, RSN_NO_MATCH, RSN_STRADDLE,
+                                       RSN_PERMISSION};
+        default:
+        status_ok = fabric_done
+            && response.status == ((fabric_reason == RSN_NONE) ? ST_OK : ST_FABRIC_ERROR)
+            && response.reason == fabric_reason;
+      endcase
+    end
+  end
+
+  // Wait of the tracked response once it is the oldest and complete, in cycles with tx
+  // ready in which no other flit leaves. Complete means malformed, or permitted with every
+  // fabric response in. A well-formed denied request is left out, because telling it apart
+  // needs the decision.
+  logic eligible;
+  logic [WaitW-1:0] waited;
+
+  assign eligible = accepted && data_done && older_answered == tracked && !responded
+      && (malformed != RSN_NONE || fabric_done);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waited <= '0;
+    end else if (eligible && tx_ready && !tx_valid && waited != '1) begin
+      waited <= waited + 1'b1;
+    end
+  end
+
+  // Check every response against the accepted requests
+  always_comb begin
+    if (rst_n) begin
+      for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
+        assert (!tx_used[slot] || tx_hdr[slot].rtag[SeqW-1:0] < rx_accepted);
+      end
+      assert (tracked_now <= 3'd1);
+      assert (tracked_now == '0 || !responded);
+      assert (tracked_now == '0 || accepted);
+      assert (tracked_now == '0 || (response.opcode == hdr.opcode
+          && response.rtag == hdr.rtag && response.source == hdr.source
+          && response.stream == hdr.stream));
+      assert (tracked_now == '0 || status_ok);
+      assert (tracked_now == '0 || response.dcount == response_dcount(hdr, response.reason));
+      assert (waited <= WaitW'(Bound));
+      assert (tx_framing_ok);
+      assert (tx_stable_ok);
+      assert (fabric_ready_ok);
+    end
+  end
+
+endmodule
