@@ -95,6 +95,23 @@ module arn_port_checker
     else $error("arn_port: response for a fault slot that is not outstanding");
   end
 
+  // Two lanes never take or free one index in the same cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_valid == 2'b11 && alloc_fault == 2'b00) |-> alloc_index[0] != alloc_index[1])
+  else $error("arn_port: one tag allocated on both lanes");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_valid == 2'b11 && alloc_fault == 2'b11) |-> alloc_index[0] != alloc_index[1])
+  else $error("arn_port: one fault slot allocated on both lanes");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (retire_tag_valid == 2'b11) |-> retire_tag[0] != retire_tag[1])
+  else $error("arn_port: one tag retired on both lanes");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (retire_fault_valid == 2'b11) |-> retire_fault[0] != retire_fault[1])
+  else $error("arn_port: one fault slot retired on both lanes");
+
   // Only permitted requests reach AXI, because only they own tags
   assert property (@(posedge clk) disable iff (!rst_n) (arvalid && arready) |-> tag_owned[arid])
   else $error("arn_port: AR for a tag no permitted request owns");
@@ -142,6 +159,18 @@ module arn_port_checker
       assert property (@(posedge clk) disable iff (!rst_n)
           line_taken[lane][line] |-> !line_owned[alloc_line[lane][line]])
       else $error("arn_port: read line reserved while still owned");
+    end
+  end
+
+  // Lines taken in one cycle differ from each other
+  for (genvar first = 0; first < 2 * MAX_LINES; first++) begin : g_line_first
+    for (genvar second = first + 1; second < 2 * MAX_LINES; second++) begin : g_line_second
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (line_taken[first/MAX_LINES][first%MAX_LINES]
+          && line_taken[second/MAX_LINES][second%MAX_LINES])
+          |-> alloc_line[first/MAX_LINES][first%MAX_LINES]
+          != alloc_line[second/MAX_LINES][second%MAX_LINES])
+      else $error("arn_port: one read line reserved twice in a cycle");
     end
   end
 
