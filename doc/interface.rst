@@ -1835,6 +1835,17 @@ request of its key is waiting for, and a request that waits for an entry waits
 only for older keys of its set and of the overflow table, which complete by the
 argument above.
 
+A complete response does not wait on an idle link. Once a request is the
+oldest one outstanding on its port, every data flit it declares has been
+accepted and, for a permitted request, every R beat and B response it expects
+has arrived, the port leaves ``tx_valid`` low in at most 11 cycles with
+``tx_ready`` high before it hands over that response header flit. The 11
+cycles are the zero-load path of a lone fault from its header flit handshake
+to ``tx_valid`` (see `Latency and throughput`_), which is the longest that a
+complete response can still spend in the pipeline. Cycles in which another
+flit leaves are not counted, because data flits of older responses and
+responses of other keys may leave first.
+
 The port stops taking requests, in decision order, when the next decided
 request needs a tag, read lines, a fault slot or an order-list way and none is
 free. The receive buffer then fills and the link is held off through

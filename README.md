@@ -40,9 +40,43 @@ make lint test elab mutants
 | `make test` | Every unit testbench under `dv/unit/` and every top-level test listed in `dv/tb/tests.txt`, with assertions on and random initial state. Top-level tests run several at a time, and each reports its wall time. |
 | `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net. |
 | `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs the test named for it (a unit testbench, or a top-level test on its first seed). A fault must be caught, proved equivalent by eqy (`dv/mutants/equivalent.tsv`) or waived with a reason (`dv/mutants/waivers.tsv`, at most two). |
+| `make formal` | The SymbiYosys proofs under `dv/formal/` on one port at the proof size (8 regions, 8 tags), `JOBS` at a time, with a line per proof giving its result, engine, kind, depth and time. Any proof that fails, errors or stays undecided fails the target. |
 | `make synth` | Synthesizes the port, the shared units and the range matcher one at a time at full size with the OpenROAD flow on ASAP7, with `ARN_ASAP7_MACROS` defined, and reports slow-corner setup timing in OpenROAD before and after buffering (not run in CI). `make synth-port`, `make synth-shared` and `make synth-range_matcher` run one unit, `make synth-matcher` is kept as a name for the last one, and `make synth-merger` runs the response merger alone. |
 | `make top-macros` | Builds the top-level testbench with `ARN_ASAP7_MACROS` defined and the register file models of `dv/macros/`, then runs the tests smoke (seed 1), random (seed 4) and latency (seed 20) on it (not run in CI, because the build takes several minutes). |
 | `make model` | The Murphi models of response ordering and commit under `dv/model/` (needs the `rumur` package, not run in CI). |
+
+## Formal proofs
+
+`make formal` runs four SymbiYosys proofs on one `arn_port` at the proof size (8 regions, 8 tags, 8 fault slots, 8 read lines, 2 order-list sets of 2 ways with 2 overflow entries, receive and write data buffers of 4, decision queue of 8), with every RAM wrapper on its behavioural model. The harnesses are in `dv/formal/`. The request link, the AXI5 subordinate, the response link and the region table are driven from free inputs under the specification's rules. A flit is held until it is taken. R beats and B responses come only for outstanding IDs, with RLAST on the last beat of each burst, and a B only after the last W beat of its burst. The active table changes only by a COMMIT, which the harness may issue in any cycle and which is refused while the next epoch is busy.
+
+Each proof follows one request that the solver picks. The harness numbers the headers in request order and places the number in the requester tag and in the cache and QoS fields, which the port echoes on the response and on AR or AW. Expected outcomes are computed in the harness from the specification's malformed-header checks and access decision, never from the RTL. Because a header accepted before a COMMIT may be compared under either table, a request counts as permitted when a table active between its acceptance and its AR or AW permits it.
+
+| Proof | Property | Kind | Depth | Result |
+| --- | --- | --- | --- | --- |
+| deny | A request reaches AR or AW only if it is well formed and a table active between its acceptance and the transfer permits it, on the channel of its opcode, with the header address on its first burst and the next page's base on its second, and with no more bursts than its geometry gives | bounded (smtbmc, bitwuzla) | 10 | pass |
+| response | Every response header belongs to an accepted request. The tracked request is answered at most once, with opcode, requester tag, source and stream echoed and status, reason and dcount as specified, and within the bound given in Flow control and freedom from deadlock. Response flits are framed as specified and hold valid and header fields while stalled, and RREADY and BREADY stay high | bounded (ABC `bmc3`) | 14 | pass |
+| order | No later ordered response of the tracked request's key leaves before it, in an earlier cycle or in an earlier slot of the same header flit | bounded (ABC `bmc3`) | 14 | pass |
+| owner | A tag, fault slot or read line is taken only while free and freed only while owned, never by both lanes in one cycle, and an AXI ID is reused only after the response of its previous request has left | bounded (ABC `bmc3`) | 13 | pass |
+
+The proofs are bounded, and the depths are short next to the pipeline. The first AR or AW can appear in step 9 and the first response in step 12, so the deny proof sees the first one or two requests issued, and the response and order proofs see the first response flits. None of them closes by induction. To keep the solvers within the time, each proof leaves this out:
+
+- Addresses lie in the lowest 16 pages and sources in 0 to 15. Only header slots 0 and 1 are used, so the second pair of a flit is not exercised, and a trace carries at most six requests.
+- Data flits and R data are zero. No property reads payload beyond the header fields, so the tools cut the data path.
+- The response proof checks the status and reason of a fabric or malformed response exactly, but for a denied request only that it is POISON or FAULT with an access reason, not which reason. The progress bound is checked for malformed requests and for permitted ones whose fabric responses are in, not for well-formed denied ones, because telling those apart needs the access decision, which only the deny proof carries.
+- The ownership proof checks AXI IDs at the link and tags, fault slots and read lines through a checker bound to the port's allocation and retirement interfaces (`arn_formal_owner_check`). The same rules run in simulation as concurrent assertions in `arn_port_checker`.
+
+Each property can fail. A one-line fault was applied to a copy of the RTL outside the repository and the proof run on it:
+
+| Proof | Fault applied to the copy | Assertion that failed | Step |
+| --- | --- | --- | --- |
+| deny | `arn_axi_bridge`: the AW queue no longer checks the permit bit (`aw_push[lane] = issue.valid[lane] && req[lane].opcode != OP_READ;`) | the tracked request reaches AW although no table permits it | 9 |
+| response | `arn_merger_flit_packer`: the response queue is never popped (`assign response_pop_count = '0;`) | the tracked request is answered a second time | 13 |
+| order | `arn_req_tracker`: every request is taken as unordered (`alloc_record[lane].ordered = 1'b0;`) | a later response of the tracked request's key leaves first | 12 |
+| owner | `arn_req_tracker`: both lanes get slots of the same parity (`slot_odd[1] = slot_odd[0];`) | one tag is allocated on both lanes in one cycle | 7 |
+
+The step is the cycle after reset in which the counterexample fails. These are deliberate test faults, and the faulty copies are not kept. The response fault was run on the harness before its progress bound was made to count from the handshake cycle, which does not change the assertion that failed. With the bound lowered from 11 to 10 in a copy of the response harness, the response proof fails in step 12, so a lone malformed request does use all 11 cycles.
+
+One run of `make formal JOBS=2` took 10 min 56 s (4 min 45 s of CPU time) on a shared machine with a load average above 40. Deny took 200 s, response 324 s, order 299 s and owner 328 s, most of it in Yosys building the models.
 
 ## Synthesis
 
@@ -96,7 +130,10 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - In the flood test port 0 takes 0.643 flits per cycle although a flit is offered in every cycle, which gives 1.43 violation records per cycle rather than two. The flood mix carries about 1.8 flits per four headers. A header flit with four headers holds the head of the receive buffer for two cycles, one per pair, and its data flits follow only after it, so one group takes about 2.8 cycles (1.8 / 2.8 = 0.643). The logger never holds a port back. Intake of flits with four headers and data therefore stays below one flit per cycle.
 - The drop counters saturate at 2^32 - 1. That is modelled in both logger testbenches but never reached in simulation, because it needs 2^29 cycles of eight drops.
 - Statistics wrap at 32 bits. The top level is never run to the wrap, which the `stats` unit testbench checks with 6-bit counters.
-- Coverage and the SymbiYosys proofs at 8 regions and 8 tags are not set up. The port invariants (one owner per tag, fault slot and read line, AXI only for permitted requests, no response without a request, responses in order per source and stream) run as assertions in simulation only.
+- Coverage is not set up.
+- The SymbiYosys proofs of `make formal` are bounded at depths of 10 to 14 cycles and close none of their properties by induction. Within those depths they see only the first requests to reach AXI and the first response flits, with addresses in 16 pages, sources 0 to 15, header slots 0 and 1 and at most six requests per trace (see Formal proofs). In the runs made here one step beyond these depths took minutes (ABC `bmc3` on the order proof, bitwuzla and yices on the deny proof), on a shared and heavily loaded machine.
+- The response progress bound of the specification (Flow control and freedom from deadlock) is checked only by the formal response proof, within its depth, and not for well-formed denied requests. It has no concurrent assertion in simulation. Exact agreement of the decision with the access rule is checked formally only by the deny proof, through AR and AW, and in simulation by the top-level reference model.
+- Yosys with `read_slang` turns a variable that is never driven into an independent free value at each place it is read, so an `anyseq` or `anyconst` attribute does not give one shared value. The formal harnesses therefore take every free choice from top-level inputs and pick the tracked request with a register that holds its own unset initial value.
 - The top-level test of tracker collisions times the RLAST and B pair from the specification's stage budget, so it cannot see that the two headers were being decided in exactly that cycle. The tracker unit testbench forces the case directly.
 - The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
 - The Murphi models (`make model`) do not model the overflow table. With one set it acts as more ways, which the models already allow. The pipeline model writes COMMIT only while exactly one header is in flight, to stay within five minutes, so no older-epoch counter exceeds one there, and the two-cycle wait of the region table before it sets COMMIT_DONE is modelled by neither model.
