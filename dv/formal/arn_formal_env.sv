@@ -59,7 +59,6 @@ module arn_formal_env
 
   logic [NUM_EPOCHS-1:0] epoch_busy;
   logic credit_return;
-  logic commit_accepted;
   stat_event_t stat_event;
 
   arn_formal_source source (
@@ -73,8 +72,7 @@ module arn_formal_env
       .slot_seq(rx_seq),
       .slot_hdr(rx_hdr),
       .data_fire(rx_data_fire),
-      .accepted(rx_accepted),
-      .data_owed()
+      .accepted(rx_accepted)
   );
 
   arn_formal_table table_model (
@@ -86,8 +84,7 @@ module arn_formal_env
       .table_out(table_bus),
       .epoch_busy(epoch_busy),
       .region(region),
-      .ident(ident),
-      .commit_accepted(commit_accepted)
+      .ident(ident)
   );
 
   arn_port #(

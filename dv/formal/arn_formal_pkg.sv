@@ -5,10 +5,9 @@ package arn_formal_pkg;
 
   localparam int unsigned FormalRegions = 8;
   localparam int unsigned SeqW = 8;
-  localparam int unsigned WideAddrW = ADDR_W + 1;
-
   // Addresses stay in the lowest pages and sources in the lowest IDs, to keep the
-  // comparators that the solvers must match small
+  // comparators that the solvers must match small. This also keeps every READ and WRITE
+  // clear of the top of the address space.
   localparam int unsigned PageBits = 4;
   localparam int unsigned SourceBits = 4;
 

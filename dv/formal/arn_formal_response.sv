@@ -145,6 +145,24 @@ module arn_formal_response
 
   assign data_done = accepted && data_seen >= data_end;
 
+  // Take the tracked header also in its handshake cycle, which the wait counts from
+  logic arriving;
+  req_hdr_t arriving_hdr;
+  logic [3:0] arriving_data;
+
+  always_comb begin
+    arriving = 1'b0;
+    arriving_hdr = '0;
+    arriving_data = '0;
+    for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
+      if (rx_header_fire && rx_used[slot] && rx_seq[slot] == tracked) begin
+        arriving = 1'b1;
+        arriving_hdr = rx_hdr[slot];
+        arriving_data = data_before + 4'(rx_hdr[slot].dcount);
+      end
+    end
+  end
+
   // Fabric responses of the tracked request, by the tag it showed on AXI
   logic issued;
   logic [TagW-1:0] tag;
@@ -293,8 +311,11 @@ module arn_formal_response
   logic eligible;
   logic [WaitW-1:0] waited;
 
-  assign eligible = accepted && data_done && older_answered == tracked && !responded
-      && (malformed != RSN_NONE || fabric_done);
+  assign eligible = older_answered == tracked && !responded
+      && ((accepted && data_done && (malformed != RSN_NONE || fabric_done))
+      || (arriving && arriving_data == '0 && malformed_reason(
+      arriving_hdr
+  ) != RSN_NONE));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

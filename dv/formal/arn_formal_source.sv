@@ -16,8 +16,7 @@ module arn_formal_source
     output logic [SLOTS_PER_FLIT-1:0][SeqW-1:0] slot_seq,
     output req_hdr_t [SLOTS_PER_FLIT-1:0] slot_hdr,
     output logic data_fire,
-    output logic [SeqW-1:0] accepted,
-    output logic [SeqW:0] data_owed
+    output logic [SeqW-1:0] accepted
 );
 
   localparam int unsigned SeqLimit = MaxRequests - UsedSlots + 1;
@@ -81,7 +80,6 @@ module arn_formal_source
       expect_header <= 1'b1;
       data_left <= '0;
       accepted <= '0;
-      data_owed <= '0;
     end else begin
       if (header_fire) begin
         accepted <= rank;
@@ -90,18 +88,6 @@ module arn_formal_source
       end else if (data_fire) begin
         data_left <= data_left - 1'b1;
         expect_header <= data_left == DataW'(1);
-      end
-      data_owed <= data_owed + (header_fire ? (SeqW + 1)'(data_declared) : '0)
-          - (data_fire ? (SeqW + 1)'(1) : '0);
-    end
-  end
-
-  // Keep READ and WRITE inside the address space
-  always_comb begin
-    for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
-      if (choice[slot].opcode inside {OP_READ, OP_WRITE}) begin
-        assume (WideAddrW'(choice[slot].addr) + WideAddrW'(choice[slot].length)
-            <= WideAddrW'(1) << ADDR_W);
       end
     end
   end

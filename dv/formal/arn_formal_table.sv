@@ -14,13 +14,13 @@ module arn_formal_table
     input logic [NUM_EPOCHS-1:0] epoch_busy,
 
     output region_t [FormalRegions-1:0] region,
-    output ident_t ident,
-    output logic commit_accepted
+    output ident_t ident
 );
 
   localparam ident_t IdentReset = '{source_low: '0, source_high: '1, partition_mask: '1};
 
   logic [EPOCH_W-1:0] epoch;
+  logic commit_accepted;
 
   // Refuse a commit while the next epoch is in use
   assign commit_accepted = rst_n && commit && !epoch_busy[epoch+1'b1];
