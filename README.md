@@ -28,7 +28,7 @@ The interface, register map and timing are specified in the Arnsberg-FW interfac
 
 ## Building and testing
 
-The flow needs Verilator 5.052, slang, Yosys with `read_slang`, eqy and a C compiler. The test command is:
+The flow needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, SymbiYosys with the bitwuzla solver (for `make formal`) and a C compiler. The test command is:
 
 ```
 make lint test elab mutants
@@ -74,7 +74,7 @@ Each property can fail. A one-line fault was applied to a copy of the RTL outsid
 | order | `arn_req_tracker`: every request is taken as unordered (`alloc_record[lane].ordered = 1'b0;`) | a later response of the tracked request's key leaves first | 12 |
 | owner | `arn_req_tracker`: both lanes get slots of the same parity (`slot_odd[1] = slot_odd[0];`) | one tag is allocated on both lanes in one cycle | 7 |
 
-The step is the cycle after reset in which the counterexample fails. These are deliberate test faults, and the faulty copies are not kept. The response fault was run on the harness before its progress bound was made to count from the handshake cycle, which does not change the assertion that failed. With the bound lowered from 11 to 10 in a copy of the response harness, the response proof fails in step 12, so a lone malformed request does use all 11 cycles.
+The step is the cycle after reset in which the counterexample fails. These are deliberate test faults, and the faulty copies are not kept. With the bound lowered from 11 to 10 in a copy of the response harness, the response proof fails in step 12, so a lone malformed request does use all 11 cycles.
 
 One run of `make formal JOBS=2` took 10 min 56 s (4 min 45 s of CPU time) on a shared machine with a load average above 40. Deny took 200 s, most of it in the solver, and response, order and owner took 324 s, 299 s and 328 s, of which Yosys spent about 3.5 minutes each building the AIG model for ABC.
 
