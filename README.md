@@ -76,7 +76,7 @@ Each property can fail. A one-line fault was applied to a copy of the RTL outsid
 
 The step is the cycle after reset in which the counterexample fails. These are deliberate test faults, and the faulty copies are not kept. With the bound lowered from 11 to 10 in a copy of the response harness, the response proof fails in step 12, so a lone malformed request does use all 11 cycles.
 
-One run of `make formal JOBS=2` took 10 min 56 s (4 min 45 s of CPU time) on a shared machine with a load average above 40. Deny took 200 s, most of it in the solver, and response, order and owner took 324 s, 299 s and 328 s, of which Yosys spent about 3.5 minutes each building the AIG model for ABC.
+The last run of `make formal JOBS=2` took 4 min 51 s (4 min 26 s of CPU time) on a shared machine with a load average of about 30. Deny took 106 s, most of it in the solver. Response, order and owner took 169 s, 148 s and 121 s, of which Yosys spent 80 to 110 s each building the AIG model for ABC. An earlier run, before the last change to the response harness, took 10 min 56 s at a load average above 40.
 
 ## Synthesis
 
