@@ -8,8 +8,8 @@ owner
 mode bmc
 vcd_sim on
 deny: depth 10
-response: depth 14
-order: depth 14
+response: depth 15
+order: depth 15
 owner: depth 13
 
 [engines]

@@ -54,8 +54,8 @@ Each proof follows one request that the solver picks. The harness numbers the he
 | Proof | Property | Kind | Depth | Result |
 | --- | --- | --- | --- | --- |
 | deny | A request reaches AR or AW only if it is well formed and a table active between its acceptance and the transfer permits it, on the channel of its opcode, with the header address on its first burst and the next page's base on its second, and with no more bursts than its geometry gives | bounded (smtbmc, bitwuzla) | 10 | pass |
-| response | Every response header belongs to an accepted request. The tracked request is answered at most once, with opcode, requester tag, source and stream echoed and status, reason and dcount as specified, and within the bound given in Flow control and freedom from deadlock. Response flits are framed as specified and hold valid and header fields while stalled, and RREADY and BREADY stay high | bounded (ABC `bmc3`) | 14 | pass |
-| order | No later ordered response of the tracked request's key leaves before it, in an earlier cycle or in an earlier slot of the same header flit | bounded (ABC `bmc3`) | 14 | pass |
+| response | Every response header belongs to an accepted request. The tracked request is answered at most once, with opcode, requester tag, source and stream echoed and status, reason and dcount as specified, and within the bound given in Flow control and freedom from deadlock. Response flits are framed as specified and hold valid and header fields while stalled, and RREADY and BREADY stay high | bounded (ABC `bmc3`) | 15 | pass |
+| order | No later ordered response of the tracked request's key leaves before it, in an earlier cycle or in an earlier slot of the same header flit | bounded (ABC `bmc3`) | 15 | pass |
 | owner | A tag, fault slot or read line is taken only while free and freed only while owned, never by both lanes in one cycle, and an AXI ID is reused only after the response of its previous request has left | bounded (ABC `bmc3`) | 13 | pass |
 
 The proofs are bounded, and the depths are short next to the pipeline. The first AR or AW can appear in step 9 and the first response in step 12, so the deny proof sees the first one or two requests issued, and the response and order proofs see the first response flits. None of them closes by induction. To keep the solvers within the time, each proof leaves this out:
@@ -76,7 +76,7 @@ Each property can fail. A one-line fault was applied to a copy of the RTL outsid
 
 The step is the cycle after reset in which the counterexample fails. These are deliberate test faults, and the faulty copies are not kept. With the bound lowered from 11 to 10 in a copy of the response harness, the response proof fails in step 12, so a lone malformed request does use all 11 cycles.
 
-The last run of `make formal JOBS=2` took 4 min 51 s (4 min 26 s of CPU time) on a shared machine with a load average of about 30. Deny took 106 s, most of it in the solver. Response, order and owner took 169 s, 148 s and 121 s, of which Yosys spent 80 to 110 s each building the AIG model for ABC. An earlier run, before the last change to the response harness, took 10 min 56 s at a load average above 40.
+The last run of `make formal JOBS=2` took 7 min 11 s (6 min 53 s of CPU time) on a shared machine with a load average of about 33. Deny took 92 s, most of it in the solver. Response, order and owner took 333 s, 257 s and 96 s, of which Yosys spent 60 to 110 s each building the AIG model for ABC, and the last step of response and of order took about two minutes each in ABC.
 
 ## Synthesis
 
@@ -131,7 +131,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The drop counters saturate at 2^32 - 1. That is modelled in both logger testbenches but never reached in simulation, because it needs 2^29 cycles of eight drops.
 - Statistics wrap at 32 bits. The top level is never run to the wrap, which the `stats` unit testbench checks with 6-bit counters.
 - Coverage is not set up.
-- The SymbiYosys proofs of `make formal` are bounded at depths of 10 to 14 cycles and close none of their properties by induction. Within those depths they see only the first requests to reach AXI and the first response flits, with addresses in 16 pages, sources 0 to 15, header slots 0 and 1 and at most six requests per trace (see Formal proofs). In the runs made here one step beyond these depths took minutes (ABC `bmc3` on the order proof, bitwuzla and yices on the deny proof), on a shared and heavily loaded machine.
+- The SymbiYosys proofs of `make formal` are bounded at depths of 10 to 15 cycles and close none of their properties by induction. Within those depths they see only the first requests to reach AXI and the first response flits, with addresses in 16 pages, sources 0 to 15, header slots 0 and 1 and at most six requests per trace (see Formal proofs). In the runs made here one step beyond these depths took minutes (ABC `bmc3` on the order proof, bitwuzla and yices on the deny proof), on a shared and heavily loaded machine.
 - The response progress bound of the specification (Flow control and freedom from deadlock) is checked only by the formal response proof, within its depth, and not for well-formed denied requests. It has no concurrent assertion in simulation. Exact agreement of the decision with the access rule is checked formally only by the deny proof, through AR and AW, and in simulation by the top-level reference model.
 - Yosys with `read_slang` turns a variable that is never driven into an independent free value at each place it is read, so an `anyseq` or `anyconst` attribute does not give one shared value. The formal harnesses therefore take every free choice from top-level inputs and pick the tracked request with a register that holds its own unset initial value.
 - The top-level test of tracker collisions times the RLAST and B pair from the specification's stage budget, so it cannot see that the two headers were being decided in exactly that cycle. The tracker unit testbench forces the case directly.
