@@ -60,7 +60,8 @@ Each proof follows one request that the solver picks. The harness numbers the he
 
 The proofs are bounded, and the depths are short next to the pipeline. The first AR or AW can appear in step 9 and the first response in step 12, so the deny proof sees the first one or two requests issued, and the response and order proofs see the first response flits. None of them closes by induction. To keep the solvers within the time, each proof leaves this out:
 
-- Addresses lie in the lowest 16 pages and sources in 0 to 15. Only header slots 0 and 1 are used, so the second pair of a flit is not exercised, and a trace carries at most six requests.
+- Addresses lie in the lowest 16 pages and sources in 0 to 15. Only header slots 0 and 1 are used, so the second pair of a flit is not exercised, and a trace carries at most six requests. The requester tag, cache and QoS fields carry the request number and are not free.
+- `arn_region_table` is not in the proofs. The harness takes its place on the table interface, delays the priority copies as the interface expects and refuses a COMMIT as the specification does.
 - Data flits and R data are zero. No property reads payload beyond the header fields, so the tools cut the data path.
 - The response proof checks the status and reason of a fabric or malformed response exactly, but for a denied request only that it is POISON or FAULT with an access reason, not which reason. The progress bound is checked for malformed requests and for permitted ones whose fabric responses are in, not for well-formed denied ones, because telling those apart needs the access decision, which only the deny proof carries.
 - The ownership proof checks AXI IDs at the link and tags, fault slots and read lines through a checker bound to the port's allocation and retirement interfaces (`arn_formal_owner_check`). The same rules run in simulation as concurrent assertions in `arn_port_checker`.
