@@ -15,12 +15,17 @@ SLANG_SMALL := -G NumRegions=8 -G NumTags=8 -G NumFaultSlots=8 -G NumReadLines=8
 
 UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 
+# Line and user (covergroup) coverage in every simulator, COVERAGE=0 to leave it out
+COVERAGE ?= 1
+COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COVERAGE_DIR = $(BUILD)/coverage
+
 VERILATOR_SIM := verilator --binary --timing --assert -j $(JOBS) \
 	-Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique
+	--x-assign unique --x-initial unique $(COVERAGE_FLAGS)
 SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab unit top-run mutants synth synth-matcher synth-merger top-macros model clean
+.PHONY: all lint test elab unit top-run coverage mutants synth synth-matcher synth-merger top-macros model clean
 .PRECIOUS: $(BUILD)/unit-%/sim
 
 all: lint test elab
@@ -60,7 +65,8 @@ $(BUILD)/unit-%/sim: $(wildcard rtl/*.sv) dv/unit/%/tb.f $$(wildcard dv/unit/$$*
 
 unit-%: $(BUILD)/unit-%/sim
 	@echo "== unit $*"
-	$(BUILD)/unit-$*/sim $(SIM_RUN_FLAGS)
+	@mkdir -p $(COVERAGE_DIR)
+	$(BUILD)/unit-$*/sim $(SIM_RUN_FLAGS) +verilator+coverage+file+$(COVERAGE_DIR)/unit-$*.dat
 
 # Top-level testbench
 $(BUILD)/top/sim: $(RTL_LIST) $(CHECKER_LIST) dv/tb/tb.f $(wildcard rtl/*.sv dv/tb/*.sv dv/tb/*.svh)
@@ -71,7 +77,9 @@ $(BUILD)/top/sim: $(RTL_LIST) $(CHECKER_LIST) dv/tb/tb.f $(wildcard rtl/*.sv dv/
 
 # Single top-level test, for example make top-run TEST=smoke SEED=3
 top-run: $(BUILD)/top/sim
-	$(BUILD)/top/sim $(SIM_RUN_FLAGS) +test=$(TEST) +seed=$(SEED)
+	@mkdir -p $(COVERAGE_DIR)
+	$(BUILD)/top/sim $(SIM_RUN_FLAGS) +test=$(TEST) +seed=$(SEED) \
+		+verilator+coverage+file+$(COVERAGE_DIR)/top-$(TEST)-$(SEED).dat
 
 # Top-level testbench on the register file models that ARN_ASAP7_MACROS maps to
 MACRO_MODELS := $(wildcard dv/macros/*.sv)
@@ -88,16 +96,21 @@ top-macros: $(BUILD)/top-macros/sim
 		test=$${entry%%:*}; seed=$${entry##*:}; \
 		echo "== top-level $$test seed $$seed on macro models"; \
 		$(BUILD)/top-macros/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
-			+test=$$test +seed=$$seed || exit 1; \
+			+test=$$test +seed=$$seed \
+			+verilator+coverage+file+$(BUILD)/top-macros/coverage-$$test-$$seed.dat || exit 1; \
 	done
 
 # Every unit and top-level test, known failures excepted
 test:
 	BUILD=$(BUILD) JOBS=$(JOBS) bash dv/run_tests.sh
 
-# One-line RTL faults against their tests
+# Line and branch coverage of the shipped RTL and the test plan's cover points, from make test
+coverage:
+	python3 dv/coverage/coverage.py $(BUILD)
+
+# One-line RTL faults against their tests, built without coverage
 mutants:
-	BUILD=$(BUILD) bash dv/mutants/run.sh
+	COVERAGE=0 BUILD=$(BUILD) bash dv/mutants/run.sh
 
 # Synthesis of each unit at full size on ASAP7 with slow-corner timing, outside CI
 SYN_UNITS := port shared range_matcher

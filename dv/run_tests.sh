@@ -60,6 +60,10 @@ expectation() {
 mkdir -p "$build/logs"
 rm -f "$build"/logs/*.verdict "$build"/logs/*.seconds
 
+# Coverage data, one file per run, read by make coverage
+mkdir -p "$build/coverage"
+rm -f "$build"/coverage/*.dat
+
 # Unit testbenches, one at a time because each build uses every job
 for list in dv/unit/*/tb.f; do
   [ -f "$list" ] || continue
@@ -86,7 +90,8 @@ if [ -f dv/tb/tests.txt ]; then
       done
       echo "   started $test $seed"
       run_one "top-$test-$seed" "$build/top/sim" +verilator+rand+reset+2 \
-        +verilator+seed+"$seed" +test="$test" +seed="$seed" &
+        +verilator+seed+"$seed" +test="$test" +seed="$seed" \
+        +verilator+coverage+file+"$build/coverage/top-$test-$seed.dat" &
       names+=("top-$test-$seed")
     done < dv/tb/tests.txt
     wait
