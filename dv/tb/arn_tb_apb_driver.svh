@@ -48,6 +48,7 @@ class arn_tb_apb_driver;
     last_slverr = slverr;
     vif.cb.psel <= 1'b0;
     vif.cb.penable <= 1'b0;
+    coverage.on_apb(write, addr, write ? wdata : rdata, vif.cb.irq);
 
     // Model side effects at the end of the access cycle
     if (write) begin
@@ -57,6 +58,7 @@ class arn_tb_apb_driver;
           model.commit(last_access_cycle);
           sb.on_commit();
         end
+        coverage.on_commit(!slverr, model.latest_version() % NUM_EPOCHS, busiest_port());
       end else begin
         check(!slverr, $sformatf("PSLVERR on a write to 0x%04h", addr));
         model.register_write(addr, wdata, strobe);
@@ -75,6 +77,12 @@ class arn_tb_apb_driver;
     end
     lock.put();
   endtask
+
+  function int unsigned busiest_port();
+    int unsigned busiest = 0;
+    foreach (sb.outstanding[p]) if (sb.outstanding[p] > busiest) busiest = sb.outstanding[p];
+    return busiest;
+  endfunction
 
   task write(bit [15:0] addr, bit [31:0] data, bit [3:0] strobe = 4'hF);
     bit [31:0] unused;

@@ -272,6 +272,9 @@ class arn_tb_axi_memory;
 
       if (vif.cb.rst_n) begin
         // Address and data handshakes of the cycle that just ended
+        if (vif.cb.arvalid && !arready_driven) coverage.cg_stall.sample(COV_AR);
+        if (vif.cb.awvalid && !awready_driven) coverage.cg_stall.sample(COV_AW);
+        if (vif.cb.wvalid && !wready_driven) coverage.cg_stall.sample(COV_W);
         if (vif.cb.arvalid && !ar_was_valid) ar_valid_since = now;
         ar_was_valid = vif.cb.arvalid;
         if (vif.cb.arvalid && arready_driven) begin
@@ -323,6 +326,7 @@ class arn_tb_axi_memory;
           r_current = null;
           resp = (txn.beat_index == txn.error_beat || txn.is_atomic) ? txn.resp : AXI_OKAY;
           sb.on_r(port, txn.addr.id, last_rdata, resp, last_rlast);
+          coverage.cg_axi_resp.sample(COV_R, resp);
           txn.beat_index++;
           if (txn.is_atomic || txn.beat_index == txn.addr.len + 1)
             reads = reads.find(t) with (t != txn);
@@ -340,6 +344,7 @@ class arn_tb_axi_memory;
             end
           end
           sb.on_b(port, txn.addr.id, txn.resp);
+          coverage.cg_axi_resp.sample(COV_B, txn.resp);
           writes_done = writes_done.find(t) with (t != txn);
           if (last_b_txn != null && last_b_txn != txn && last_b_txn.addr.id == txn.addr.id &&
               last_b_cycle + 1 == now)
@@ -395,6 +400,13 @@ class arn_tb_axi_memory;
         end
       end
       vif.cb.bvalid <= (b_current != null);
+
+      // Count a due response that the valid throttle held back
+      if (r_current == null && r_valid_percent < 100 && reads.size() != 0 && reads[0].due <= now)
+        coverage.cg_stall.sample(COV_R);
+      if (b_current == null && b_valid_percent < 100 && writes_done.size() != 0 &&
+          writes_done[0].due <= now)
+        coverage.cg_stall.sample(COV_B);
 
       arready_driven = chance(ar_ready_percent);
       awready_driven = !hold_aw && chance(aw_ready_percent);

@@ -20,6 +20,7 @@ class arn_tb_env;
     this.num_regions = num_regions;
     this.num_tags = num_tags;
     cfg = cfg_vif;
+    if (coverage == null) coverage = new();
     model = new(num_regions, num_tags);
     sb = new(model, num_tags);
     foreach (sources[p]) begin
@@ -60,6 +61,7 @@ class arn_tb_env;
   task reset_dut(int unsigned cycles);
     @(cfg.cb);
     cfg.cb.rst_req <= 1'b0;
+    coverage.reset(!quiet());
     repeat (cycles + 2) @(cfg.cb);
     foreach (sources[p]) begin
       sources[p].clear();

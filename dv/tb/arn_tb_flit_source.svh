@@ -439,6 +439,7 @@ class arn_tb_flit_source;
                 requests_sent++;
               end
               if (ordinal >= 2) pair_cycle = cycle;
+              if (ordinal != 0) coverage.cg_request_flit.sample(ordinal);
             end else begin
               sb.on_data_flit(entry.req, cycle);
             end

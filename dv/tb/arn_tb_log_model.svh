@@ -377,6 +377,7 @@ class arn_tb_log_model;
     timer_events += timer_event;
     drop_events += drop_event;
     if (timer_event && drop_event) full_timer_meets++;
+    coverage.on_log(entries.size() == LOG_DEPTH, drop_event, timer_event);
     if (timer_event && threshold_event) threshold_timer_meets++;
 
     // Apply register writes at the end of the access phase

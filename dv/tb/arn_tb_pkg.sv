@@ -5,6 +5,12 @@ package arn_tb_pkg;
 
   `include "arn_tb_common.svh"
   `include "arn_tb_request.svh"
+
+  // Cover points come last, because a covergroup ahead of a semaphore hides the std package
+  // from Verilator 5.052
+  typedef class arn_tb_coverage;
+  arn_tb_coverage coverage;
+
   `include "arn_tb_table.svh"
   `include "arn_tb_model.svh"
   `include "arn_tb_scoreboard.svh"
@@ -16,5 +22,6 @@ package arn_tb_pkg;
   `include "arn_tb_stats_model.svh"
   `include "arn_tb_env.svh"
   `include "arn_tb_test.svh"
+  `include "arn_tb_coverage.svh"
 
 endpackage

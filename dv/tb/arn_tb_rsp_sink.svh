@@ -72,6 +72,7 @@ class arn_tb_rsp_sink;
     end
     check(headers.size() != 0, $sformatf("port %0d: response header flit without a response",
                                          port));
+    coverage.cg_response_flit.sample(headers.size());
     if (data_expected == 0) deliver();
   endfunction
 
@@ -81,6 +82,7 @@ class arn_tb_rsp_sink;
       @(vif.cb);
       cycle = vif.cb.cycle;
       if (vif.cb.rst_n && vif.cb.tx_valid) begin
+        if (!ready_driven) coverage.cg_stall.sample(COV_TX);
         if (!was_valid) valid_since = cycle;
         was_valid = 1'b1;
         if (ready_driven) begin

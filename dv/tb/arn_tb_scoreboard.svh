@@ -125,7 +125,10 @@ class arn_tb_scoreboard;
                              req.describe()));
     by_tag[req.port][tag_key] = req;
     outstanding[req.port]++;
-    if (!req.hdr.unordered) order_queue[req.port][req.key()].push_back(req);
+    if (!req.hdr.unordered) begin
+      order_queue[req.port][req.key()].push_back(req);
+      if (order_queue[req.port][req.key()].size() == 1) coverage.on_key_live(req.port, req.key());
+    end
     add_waiting(req);
   endfunction
 
@@ -417,8 +420,12 @@ class arn_tb_scoreboard;
       check(head == req, $sformatf("port %0d: %s answered before older %s of its stream", port,
                                    req.describe(), head.describe()));
       stream_queue = stream_queue.find(r) with (r != req);
-      if (stream_queue.size() == 0) order_queue[port].delete(stream_key);
-      else order_queue[port][stream_key] = stream_queue;
+      if (stream_queue.size() == 0) begin
+        order_queue[port].delete(stream_key);
+        coverage.on_key_free(port, stream_key);
+      end else begin
+        order_queue[port][stream_key] = stream_queue;
+      end
     end
     remove_waiting(port, req);
 
@@ -466,6 +473,8 @@ class arn_tb_scoreboard;
       check(rsp.reason == req.expected_reason, $sformatf(
             "port %0d: %s has reason %0d, the test expects %0d", port, req.describe(), rsp.reason,
             req.expected_reason));
+
+    if (matched) coverage.on_response(req.slot, req.malformed != RSN_NONE, req.straddle, rsp, req.hdr);
 
     // Data flits
     if (matched) begin

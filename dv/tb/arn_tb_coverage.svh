@@ -1,0 +1,283 @@
+// Test plan cover points
+
+typedef enum int unsigned {
+  COV_AR,
+  COV_AW,
+  COV_W,
+  COV_R,
+  COV_B,
+  COV_TX
+} cov_channel_e;
+
+typedef enum int unsigned {
+  COV_PERMITTED,
+  COV_DENIED,
+  COV_MALFORMED
+} cov_verdict_e;
+
+typedef enum int unsigned {
+  COV_WAY,
+  COV_OVERFLOW,
+  COV_TABLE_FULL
+} cov_place_e;
+
+typedef enum int unsigned {
+  COV_LOG_FULL,
+  COV_LOG_DROP,
+  COV_LOG_FULL_TIMER
+} cov_log_e;
+
+class arn_tb_coverage;
+  // Order-list occupancy as the specification allocates it
+  int unsigned ways_used[NUM_PORTS][int unsigned];
+  bit key_in_overflow[NUM_PORTS][bit [SRC_W+STREAM_W-1:0]];
+  int unsigned overflow_used[NUM_PORTS];
+
+  bit [3:0] irq_enable;
+
+  // Response outcome by slot, status and reason
+  covergroup cg_outcome with function sample (int unsigned slot, int unsigned outcome);
+    cp_slot: coverpoint slot {bins slot[] = {[0 : SLOTS_PER_FLIT - 1]};}
+    cp_outcome: coverpoint outcome {
+      bins ok = {ST_OK * 16 + RSN_NONE};
+      bins fabric_slverr = {ST_FABRIC_ERROR * 16 + RSN_SLVERR};
+      bins fabric_decerr = {ST_FABRIC_ERROR * 16 + RSN_DECERR};
+      bins fault_opcode = {ST_FAULT * 16 + RSN_OPCODE};
+      bins fault_length = {ST_FAULT * 16 + RSN_LENGTH};
+      bins fault_align = {ST_FAULT * 16 + RSN_ALIGN};
+      bins fault_dcount = {ST_FAULT * 16 + RSN_DCOUNT};
+      bins poison_source = {ST_POISON * 16 + RSN_SOURCE};
+      bins poison_partition = {ST_POISON * 16 + RSN_PARTITION};
+      bins poison_no_match = {ST_POISON * 16 + RSN_NO_MATCH};
+      bins poison_straddle = {ST_POISON * 16 + RSN_STRADDLE};
+      bins poison_permission = {ST_POISON * 16 + RSN_PERMISSION};
+      bins fault_source = {ST_FAULT * 16 + RSN_SOURCE};
+      bins fault_partition = {ST_FAULT * 16 + RSN_PARTITION};
+      bins fault_no_match = {ST_FAULT * 16 + RSN_NO_MATCH};
+      bins fault_straddle = {ST_FAULT * 16 + RSN_STRADDLE};
+      bins fault_permission = {ST_FAULT * 16 + RSN_PERMISSION};
+    }
+    x_slot_outcome: cross cp_slot, cp_outcome;
+  endgroup
+
+  // Opcodes by verdict
+  covergroup cg_opcode with function sample (int unsigned opcode, int unsigned verdict);
+    cp_opcode: coverpoint opcode {
+      bins read = {OP_READ};
+      bins write = {OP_WRITE};
+      bins atomic_store = {OP_ATOMIC_STORE};
+      bins atomic_load = {OP_ATOMIC_LOAD};
+      bins atomic_swap = {OP_ATOMIC_SWAP};
+      bins atomic_compare = {OP_ATOMIC_COMPARE};
+    }
+    cp_verdict: coverpoint verdict {
+      bins permitted = {COV_PERMITTED};
+      bins denied = {COV_DENIED};
+      bins malformed = {COV_MALFORMED};
+    }
+    x_opcode_verdict: cross cp_opcode, cp_verdict;
+  endgroup
+
+  // Reserved opcodes, always malformed
+  covergroup cg_reserved with function sample (int unsigned opcode);
+    cp_reserved: coverpoint opcode {bins reserved[] = {[7 : 15]};}
+  endgroup
+
+  // Atomic operations that reach AXI
+  covergroup cg_amo with function sample (int unsigned opcode, int unsigned amo);
+    cp_opcode: coverpoint opcode {
+      bins atomic_store = {OP_ATOMIC_STORE};
+      bins atomic_load = {OP_ATOMIC_LOAD};
+    }
+    cp_amo: coverpoint amo {bins amo[] = {[0 : 7]};}
+    x_opcode_amo: cross cp_opcode, cp_amo;
+  endgroup
+
+  // Headers in one request or response header flit
+  covergroup cg_request_flit with function sample (int unsigned headers);
+    cp_headers: coverpoint headers {bins headers[] = {[1 : SLOTS_PER_FLIT]};}
+  endgroup
+
+  covergroup cg_response_flit with function sample (int unsigned headers);
+    cp_headers: coverpoint headers {bins headers[] = {[1 : SLOTS_PER_FLIT]};}
+  endgroup
+
+  // Page-straddling reads and writes
+  covergroup cg_straddle with function sample (int unsigned opcode, int unsigned verdict);
+    cp_opcode: coverpoint opcode {
+      bins read = {OP_READ};
+      bins write = {OP_WRITE};
+    }
+    cp_verdict: coverpoint verdict {
+      bins permitted = {COV_PERMITTED};
+      bins denied = {COV_DENIED};
+    }
+    x_opcode_verdict: cross cp_opcode, cp_verdict;
+  endgroup
+
+  // Commits by new epoch with requests in flight, the busiest port's count, and refusals
+  covergroup cg_commit with function sample (int unsigned epoch, int unsigned in_flight);
+    cp_epoch: coverpoint epoch {bins epoch[] = {[0 : NUM_EPOCHS - 1]};}
+    cp_in_flight: coverpoint in_flight {
+      bins some = {[1 : 999]};
+      bins most_tags = {[1000 : NUM_TAGS - 1]};
+      bins every_tag = {[NUM_TAGS : 32'hFFFF_FFFF]};
+    }
+  endgroup
+
+  covergroup cg_commit_refused with function sample (bit refused);
+    cp_refused: coverpoint refused {bins refused = {1};}
+  endgroup
+
+  // Order-list place of a newly live key
+  covergroup cg_order with function sample (int unsigned place);
+    cp_place: coverpoint place {
+      bins way = {COV_WAY};
+      bins overflow = {COV_OVERFLOW};
+      bins table_full = {COV_TABLE_FULL};
+    }
+  endgroup
+
+  // Violation log events
+  covergroup cg_log with function sample (int unsigned event_kind);
+    cp_event: coverpoint event_kind {
+      bins full = {COV_LOG_FULL};
+      bins drop = {COV_LOG_DROP};
+      bins full_and_timer = {COV_LOG_FULL_TIMER};
+    }
+  endgroup
+
+  // Interrupt sources read as set, and raising irq while enabled
+  covergroup cg_irq with function sample (int unsigned source, bit raised);
+    cp_source: coverpoint source {
+      bins threshold = {IRQ_THRESHOLD};
+      bins timer = {IRQ_TIMER};
+      bins drop = {IRQ_DROP};
+      bins commit_done = {IRQ_COMMIT_DONE};
+    }
+    cp_raised: coverpoint raised {bins irq = {1};}
+    x_source_raised: cross cp_source, cp_raised;
+  endgroup
+
+  // AXI response codes on R and B
+  covergroup cg_axi_resp with function sample (int unsigned channel, int unsigned resp);
+    cp_channel: coverpoint channel {
+      bins r = {COV_R};
+      bins b = {COV_B};
+    }
+    cp_resp: coverpoint resp {
+      bins okay = {AXI_OKAY};
+      bins exokay = {AXI_EXOKAY};
+      bins slverr = {AXI_SLVERR};
+      bins decerr = {AXI_DECERR};
+    }
+    x_channel_resp: cross cp_channel, cp_resp;
+  endgroup
+
+  // Stalls on every channel
+  covergroup cg_stall with function sample (int unsigned channel);
+    cp_channel: coverpoint channel {
+      bins ar = {COV_AR};
+      bins aw = {COV_AW};
+      bins w = {COV_W};
+      bins r = {COV_R};
+      bins b = {COV_B};
+      bins tx = {COV_TX};
+    }
+  endgroup
+
+  // Resets with and without traffic in flight
+  covergroup cg_reset with function sample (bit busy);
+    cp_busy: coverpoint busy {
+      bins idle = {0};
+      bins mid_traffic = {1};
+    }
+  endgroup
+
+  function new();
+    cg_outcome = new();
+    cg_opcode = new();
+    cg_reserved = new();
+    cg_amo = new();
+    cg_request_flit = new();
+    cg_response_flit = new();
+    cg_straddle = new();
+    cg_commit = new();
+    cg_commit_refused = new();
+    cg_order = new();
+    cg_log = new();
+    cg_irq = new();
+    cg_axi_resp = new();
+    cg_stall = new();
+    cg_reset = new();
+  endfunction
+
+  function void reset(bit busy);
+    cg_reset.sample(busy);
+    foreach (ways_used[p]) begin
+      ways_used[p].delete();
+      key_in_overflow[p].delete();
+      overflow_used[p] = 0;
+    end
+    irq_enable = '0;
+  endfunction
+
+  // Sample a checked response against its request
+  function void on_response(int unsigned slot, bit malformed, bit straddle, rsp_hdr_t rsp,
+                            req_hdr_t hdr);
+    int unsigned verdict;
+    cg_outcome.sample(slot, rsp.status * 16 + rsp.reason);
+    if (malformed) verdict = COV_MALFORMED;
+    else if (rsp.status inside {ST_OK, ST_FABRIC_ERROR}) verdict = COV_PERMITTED;
+    else verdict = COV_DENIED;
+    cg_opcode.sample(hdr.opcode, verdict);
+    if (malformed) cg_reserved.sample(hdr.opcode);
+    if (verdict == COV_PERMITTED) cg_amo.sample(hdr.opcode, hdr.amo);
+    if (straddle && !malformed) cg_straddle.sample(hdr.opcode, verdict);
+  endfunction
+
+  // Place a key whose first ordered request just arrived
+  function void on_key_live(int unsigned port, bit [SRC_W+STREAM_W-1:0] key);
+    int unsigned set = order_set(key[STREAM_W+:SRC_W], key[STREAM_W-1:0], NUM_ORDER_SETS);
+    if (!ways_used[port].exists(set)) ways_used[port][set] = 0;
+    if (ways_used[port][set] < NUM_ORDER_WAYS) begin
+      ways_used[port][set]++;
+      cg_order.sample(COV_WAY);
+    end else if (overflow_used[port] < NUM_ORDER_OVERFLOW) begin
+      overflow_used[port]++;
+      key_in_overflow[port][key] = 1'b1;
+      cg_order.sample(COV_OVERFLOW);
+    end else begin
+      cg_order.sample(COV_TABLE_FULL);
+    end
+  endfunction
+
+  // Free the entry of a key whose last ordered response left
+  function void on_key_free(int unsigned port, bit [SRC_W+STREAM_W-1:0] key);
+    int unsigned set = order_set(key[STREAM_W+:SRC_W], key[STREAM_W-1:0], NUM_ORDER_SETS);
+    if (key_in_overflow[port].exists(key)) begin
+      key_in_overflow[port].delete(key);
+      overflow_used[port]--;
+    end else if (ways_used[port].exists(set) && ways_used[port][set] != 0) begin
+      ways_used[port][set]--;
+    end
+  endfunction
+
+  function void on_commit(bit accepted, int unsigned epoch, int unsigned busiest);
+    if (!accepted) cg_commit_refused.sample(1'b1);
+    else if (busiest != 0) cg_commit.sample(epoch, busiest);
+  endfunction
+
+  // Register accesses as the APB requester saw them
+  function void on_apb(bit write, bit [15:0] addr, bit [31:0] data, bit irq);
+    if (write && addr == REG_IRQ_ENABLE) irq_enable = data[3:0];
+    if (!write && addr == REG_IRQ_STATUS)
+      for (int b = 0; b < 4; b++) if (data[b]) cg_irq.sample(b, irq && irq_enable[b]);
+  endfunction
+
+  function void on_log(bit full, bit drop, bit timer);
+    if (full) cg_log.sample(COV_LOG_FULL);
+    if (drop) cg_log.sample(COV_LOG_DROP);
+    if (drop && timer) cg_log.sample(COV_LOG_FULL_TIMER);
+  endfunction
+endclass
