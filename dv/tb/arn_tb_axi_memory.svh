@@ -26,6 +26,7 @@ class arn_tb_axi_memory;
   int unsigned r_valid_percent = 100;
   int unsigned b_valid_percent = 100;
   int unsigned error_percent = 0;
+  int unsigned exokay_percent = 0;
   bit hold_aw;
   bit w_after_aw;
   int unsigned extra_latency[longint unsigned];
@@ -109,6 +110,7 @@ class arn_tb_axi_memory;
   function void choose_error(arn_tb_axi_txn txn, int unsigned beats);
     txn.resp = AXI_OKAY;
     if (error_percent != 0 && chance(error_percent)) txn.resp = chance(50) ? AXI_SLVERR : AXI_DECERR;
+    else if (exokay_percent != 0 && chance(exokay_percent)) txn.resp = AXI_EXOKAY;
     txn.error_beat = $urandom % beats;
   endfunction
 
@@ -126,7 +128,7 @@ class arn_tb_axi_memory;
     if (txn.executed) return;
     txn.executed = 1'b1;
     txn.atomic_old = read_line(line_index);
-    if (txn.resp != AXI_OKAY) return;
+    if (!(txn.resp inside {AXI_OKAY, AXI_EXOKAY})) return;
     lines[line_index] = atomic_result(txn.atomic_old, txn.beats[0].data,
                                       txn.addr.addr % LINE_BYTES, 1 << txn.addr.size,
                                       atomic_opcode(txn.addr.atop), amo_e'(txn.addr.atop[2:0]));
@@ -252,7 +254,7 @@ class arn_tb_axi_memory;
     end
     last_rlast = txn.is_atomic || txn.beat_index == txn.addr.len;
     resp = (txn.beat_index == txn.error_beat || txn.is_atomic) ? txn.resp : AXI_OKAY;
-    if (resp != AXI_OKAY) last_rdata = random_line();
+    if (!(resp inside {AXI_OKAY, AXI_EXOKAY})) last_rdata = random_line();
     vif.cb.rid <= txn.addr.id;
     vif.cb.rdata <= last_rdata;
     vif.cb.rresp <= resp;
@@ -336,7 +338,7 @@ class arn_tb_axi_memory;
           b_current = null;
           if (txn.is_atomic) begin
             execute_atomic(txn);
-          end else if (txn.resp == AXI_OKAY) begin
+          end else if (txn.resp inside {AXI_OKAY, AXI_EXOKAY}) begin
             foreach (txn.beats[i]) begin
               line_index = txn.addr.addr / LINE_BYTES + i;
               lines[line_index] = merge_line(read_line(line_index), txn.beats[i].data,

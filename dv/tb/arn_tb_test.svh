@@ -212,6 +212,7 @@ class arn_tb_test;
       env.sources[p].max_outstanding = 3000;
       env.memories[p].latency_mean = 300;
       env.memories[p].error_percent = 2;
+      env.memories[p].exokay_percent = 5;
       env.sinks[p].ready_percent = 40;
     end
     run_traffic(2500, all_ports);
