@@ -56,12 +56,12 @@ def read_exclusions():
             if first is None:
                 globs.append(path)
             else:
-                lines.setdefault(path, []).append((int(first), int(last or first)))
+                lines.setdefault(path, []).append((int(first), int(last or first), reason.strip()))
     return globs, lines, covers
 
 
 def excluded_line(lines, path, number):
-    return any(first <= number <= last for first, last in lines.get(path, []))
+    return any(first <= number <= last for first, last, _ in lines.get(path, []))
 
 
 def read_points(path):
@@ -204,11 +204,25 @@ def main():
         else:
             missed_branches.append(f"{path}:{number}:{column} {comment}")
 
+    # Verilator counts procedural code of modules only, so a package or a file of assignments and
+    # instances has no counter
+    unmeasured = []
     for path in shipped:
-        if path not in lines_total and path not in branches_total:
-            with open(path) as source:
-                if re.search(r"^\s*module\b", source.read(), re.M):
-                    errors.append(f"{path}: shipped module with no coverage data")
+        if path in lines_total or path in branches_total:
+            continue
+        with open(path) as source:
+            text = source.read()
+        package = re.search(r"^\s*package\b", text, re.M)
+        procedural = re.search(r"^\s*(always\w*|initial|function)\b", text, re.M)
+        if package:
+            unmeasured.append(f"{path}: no counters, Verilator counts no package code")
+        elif not procedural:
+            unmeasured.append(f"{path}: no counters, continuous assignments and instances only")
+        elif path in excluded:
+            for first, last, reason in excluded[path]:
+                unmeasured.append(f"{path}:{first}-{last}: excluded, {reason}")
+        else:
+            errors.append(f"{path}: procedural code without coverage data")
     errors.extend(stale)
 
     # Test plan cover points
@@ -244,6 +258,7 @@ def main():
     out.append(f"branch coverage {percent(bh, bt):.1f}% ({bh} of {bt}), target {BRANCH_TARGET:.0f}%")
     hit_bins = sum(1 for count in bins.values() if count)
     out.append(f"cover points {hit_bins} of {len(bins)} hit, {len(covers)} listed as not reachable")
+    out.extend(unmeasured)
     out.append("")
     out.extend("missed line " + item for item in missed_lines)
     out.extend("missed branch " + item for item in missed_branches)
