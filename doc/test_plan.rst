@@ -1,0 +1,141 @@
+=========
+Test plan
+=========
+
+Arnsberg-FW is verified in simulation at two levels. The hardest units have
+testbenches of their own under ``dv/unit/``, and the whole block runs in the
+top-level testbench under ``dv/tb/``. There a transaction-level reference model
+of the interface specification predicts every response, AXI transfer, log entry
+and counter, and a scoreboard compares them with what the block does. Each port
+is driven by a flit source, an AXI5 memory model with random latency,
+reordering, errors and backpressure, and a response sink with random
+``tx_ready``, and one APB4 requester writes and reads the registers. The
+top-level tests and their seeds are listed in ``dv/tb/tests.txt``.
+
+Coverage
+========
+
+``make test`` builds every simulator with Verilator line and user coverage
+(``--coverage-line --coverage-user``), and each unit testbench and top-level
+run writes its own data file, ``build/coverage/<run>.dat``. ``make coverage``
+then merges them and checks the figures below. Data from unit and top-level
+runs count alike. You can build with ``COVERAGE=0`` to leave coverage out, and
+``make coverage`` then fails, because the runs leave no data. Note that the
+same seed draws other stimulus with and without coverage, so you must
+reproduce a failing run with the setting it ran with.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Measure
+     - Target
+     - Counted from
+   * - Lines of the shipped RTL
+     - 90%
+     - ``DA`` records of ``coverage.info``
+   * - Branches of the shipped RTL
+     - 90%
+     - ``if``, ``elsif``, ``else``, ``case``, ``cond_then`` and ``cond_else``
+       counters of the merged data
+   * - Cover points
+     - every bin
+     - Covergroups of ``dv/tb/arn_tb_coverage.svh``
+
+The shipped RTL is every file in ``rtl/`` apart from the bound checker modules
+(``rtl/*_checker.sv``) and the interfaces (``rtl/*_if.sv``). Any other line
+left out is listed, with its reason, in ``dv/coverage/exclusions.txt``, and so
+is a cover point bin that no test can reach. An excluded line or bin that is
+hit fails the check, so the list cannot go stale. A run without a data file
+also fails it, unless the run is a known failure, which stops before it writes
+its data. ``build/coverage/summary.txt`` lists every missed line, branch and
+bin, and ``build/coverage/annotated/`` holds the sources with their counts.
+
+Cover points
+============
+
+The cover points are covergroups sampled by the testbench monitors: the
+scoreboard once it has checked a response, the flit source and the response
+sink for header flits, the AXI memory model for handshakes, the APB requester
+for register accesses, the log model for log events, and the environment at
+reset. Verilator 5.052 returns 0 from ``get_coverage()`` and ignores
+``binsof``, so every bin is read from the merged data, and each cross holds
+only combinations that the specification allows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Covergroup
+     - Bins
+     - Tests that hit its bins
+   * - ``cg_outcome``
+     - Each of the four slots of a header flit by each response outcome: OK,
+       FABRIC_ERROR with SLVERR and DECERR, FAULT with each malformed reason,
+       and POISON and FAULT with each denial reason (68 bins)
+     - ``random`` (seed 6), ``log_coalesce`` (seed 605)
+   * - ``cg_opcode``
+     - READ, WRITE and the four atomic opcodes, each permitted, denied and
+       malformed
+     - ``random`` (seed 4)
+   * - ``cg_reserved``
+     - Each reserved opcode 7 to 15, answered as malformed
+     - ``log_coalesce`` (seed 605)
+   * - ``cg_amo``
+     - ATOMIC_STORE and ATOMIC_LOAD, permitted, with each of the eight ``amo``
+       operations
+     - ``all_ports`` (seed 2)
+   * - ``cg_request_flit``
+     - Request header flits with one, two, three and four headers
+     - ``all_ports`` (seed 2)
+   * - ``cg_response_flit``
+     - Response header flits with one, two, three and four headers
+     - ``all_ports`` (seed 2)
+   * - ``cg_straddle``
+     - Page-straddling READ and WRITE, each permitted and denied
+     - ``order_set_pressure`` (seed 816)
+   * - ``cg_commit``
+     - Accepted COMMIT with requests in flight, by the new epoch (0 to 3), and
+       by the busiest port's requests in flight (1 to 999, 1,000 to 1,023,
+       every tag)
+     - ``commit_sweep`` (seed 11), ``commit_inflight`` (seed 9)
+   * - ``cg_commit_refused``
+     - COMMIT refused
+     - ``commit_refused`` (seed 27)
+   * - ``cg_order``
+     - A key that becomes live takes a way of its set, an overflow entry, or
+       finds the table full
+     - ``order_full_churn`` (seed 818)
+   * - ``cg_log``
+     - Log full, a record dropped, and a drop in the cycle that the coalescing
+       timer expires
+     - ``log_full_timer`` (seed 602)
+   * - ``cg_irq``
+     - THRESHOLD, TIMER, DROP and COMMIT_DONE each read as set from IRQ_STATUS
+       while enabled, with ``irq`` high
+     - ``log_coalesce`` (seed 605), ``commit_inflight`` (seed 9)
+   * - ``cg_axi_resp``
+     - OKAY, EXOKAY, SLVERR and DECERR on R and on B
+     - ``stress`` (seed 21)
+   * - ``cg_stall``
+     - AR, AW, W and ``tx_flit`` valid while not ready, and a due R beat or B
+       response held back by the memory model
+     - ``order_set_pressure`` (seed 816)
+   * - ``cg_reset``
+     - Reset while idle and while traffic is in flight
+     - ``log_reset`` (seed 606)
+
+The last column names runs that together hit every bin that was hit, picked
+one at a time by the most bins still open, as ``make coverage`` found them.
+``build/coverage/summary.txt`` gives the same list after every run.
+
+One bin is not reached. No test commits with all 1,024 tags of a port in use,
+because ``commit_inflight`` keeps 24 tags free for the reads that probe the new
+table, so ``cg_commit.cp_in_flight.every_tag`` is listed in
+``dv/coverage/exclusions.txt``.
+
+The R and B channels cannot be backpressured, because the block holds RREADY
+and BREADY high. Their stall bins count a due response that the memory model
+held back. The order-list bins come from the testbench's own allocation of
+ways and overflow entries, made by the rules of the specification as each
+ordered key becomes live and freed when its last response leaves.

@@ -14,7 +14,7 @@ Arnsberg-FW is a four-port ingress security firewall for a load-store scale-up l
              +---------------------------------------------------------------------------+
 ```
 
-The interface, register map and timing are specified in the Arnsberg-FW interface specification, and the findings of the design review, with the test that covers each, in the Arnsberg-FW design review. Both are in the doc folder. Software sees the block through the register header `sw/arn_firewall_regs.h`.
+The interface, register map and timing are specified in the Arnsberg-FW interface specification, and the findings of the design review, with the test that covers each, in the Arnsberg-FW design review. The test plan gives the cover points and the tests that hit them. All three are in the doc folder. Software sees the block through the register header `sw/arn_firewall_regs.h`.
 
 ## Features
 
@@ -37,12 +37,15 @@ make lint test elab mutants
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size build and on the proof-size build (8 regions, 8 tags), and a C compile of the register header. Waivers and their reasons are in `rtl/lint_waivers.vlt`. |
-| `make test` | Every unit testbench under `dv/unit/` and every top-level test listed in `dv/tb/tests.txt`, with assertions on and random initial state. Top-level tests run several at a time, and each reports its wall time. |
+| `make test` | Every unit testbench under `dv/unit/` and every top-level test listed in `dv/tb/tests.txt`, with assertions on and random initial state. Top-level tests run several at a time, and each reports its wall time. The simulators are built with line and covergroup coverage, and each run writes its own data file to `build/coverage/`. `COVERAGE=0` builds them without coverage. |
+| `make coverage` | Merges the data files that `make test` left with `verilator_coverage` and writes `coverage.info` (lcov), annotated sources and `summary.txt` to `build/coverage/`. It fails below 90% of the lines or of the branches of the shipped RTL, on a cover point of the test plan that was never hit and is not excluded, and on a run without data. Checker modules (`rtl/*_checker.sv`) and interfaces (`rtl/*_if.sv`) are left out, and every exclusion is listed with its reason in `dv/coverage/exclusions.txt`. |
 | `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net. |
 | `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs the test named for it (a unit testbench, or a top-level test on its first seed). A fault must be caught, proved equivalent by eqy (`dv/mutants/equivalent.tsv`) or waived with a reason (`dv/mutants/waivers.tsv`, at most two). |
 | `make synth` | Synthesizes the port, the shared units and the range matcher one at a time at full size with the OpenROAD flow on ASAP7, with `ARN_ASAP7_MACROS` defined, and reports slow-corner setup timing in OpenROAD before and after buffering (not run in CI). `make synth-port`, `make synth-shared` and `make synth-range_matcher` run one unit, `make synth-matcher` is kept as a name for the last one, and `make synth-merger` runs the response merger alone. |
 | `make top-macros` | Builds the top-level testbench with `ARN_ASAP7_MACROS` defined and the register file models of `dv/macros/`, then runs the tests smoke (seed 1), random (seed 4) and latency (seed 20) on it (not run in CI, because the build takes several minutes). |
 | `make model` | The Murphi models of response ordering and commit under `dv/model/` (needs the `rumur` package, not run in CI). |
+
+Verilator 5.052 has no branch coverage option of its own. With `--coverage-line` it gives a counter to every statement block, to each way of an `if`, to every `case` arm and to each side of a `?:`, and types some of the arm counters `branch` and the rest `line`. `make coverage` counts as a line each `DA` record of `coverage.info`, hit when any counter on that line was hit, and as a branch each counter of an `if`, `else`, `elsif`, `case`, `cond_then` or `cond_else` arm in the merged data, summed over instances. The `BRDA` records that `verilator_coverage --write-info` writes are not used. It makes one for every counter of a source line that holds more than one, so two statements on one line count as two branches and a `case` arm on a line of its own as none, and without `--annotate-min 1` its `BRH` counts a record as hit only from 10 hits. Continuous assignments and package functions get no counter, so `arn_firewall.sv`, `arn_src_check.sv` and `arn_pkg.sv` have none, and `summary.txt` says so.
 
 ## Synthesis
 
@@ -79,6 +82,9 @@ Every input and output is constrained at 20% of the 2,083 ps period. The reset i
 | Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 0 ps or more | +44.8 ps, no failing endpoint (-6,672 ps as synthesized), 224,320 cells, 20,833 flops, 250 register files, 96,480 um2 | `make synth-merger` |
 | One port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 0 ps or more | +39.3 ps, no failing endpoint (-6,671 ps as synthesized), 646,469 cells, 67,181 flops, 289 register files, 158,198 um2. The run before the merger's pick was restructured had -567.8 ps and 1,275 failing endpoints, every one in that pick | `make synth-port` |
 | Block, four ports and the shared units, added from the unit runs above | no target | 2,760,215 cells, 308,336 flops, 1,188 register files, 669,860 um2 | `make synth` |
+| Line coverage of the shipped RTL, unit and top-level runs together | 90% | 99.3% (1,947 of 1,961 lines) | `make coverage` |
+| Branch coverage of the shipped RTL, unit and top-level runs together | 90% | 97.6% (618 of 633 branches) | `make coverage` |
+| Cover points of the test plan | every bin hit or listed with its reason | 211 of 212 bins hit, 1 listed | `make coverage` |
 | Top-level tests smoke, random and latency with `ARN_ASAP7_MACROS` defined, on the register file models | every run passes | 3 of 3 passed, with the same latency as the default build | `make top-macros` |
 
 ## Known issues
@@ -96,9 +102,15 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - In the flood test port 0 takes 0.643 flits per cycle although a flit is offered in every cycle, which gives 1.43 violation records per cycle rather than two. The flood mix carries about 1.8 flits per four headers. A header flit with four headers holds the head of the receive buffer for two cycles, one per pair, and its data flits follow only after it, so one group takes about 2.8 cycles (1.8 / 2.8 = 0.643). The logger never holds a port back. Intake of flits with four headers and data therefore stays below one flit per cycle.
 - The drop counters saturate at 2^32 - 1. That is modelled in both logger testbenches but never reached in simulation, because it needs 2^29 cycles of eight drops.
 - Statistics wrap at 32 bits. The top level is never run to the wrap, which the `stats` unit testbench checks with 6-bit counters.
-- Coverage and the SymbiYosys proofs at 8 regions and 8 tags are not set up. The port invariants (one owner per tag, fault slot and read line, AXI only for permitted requests, no response without a request, responses in order per source and stream) run as assertions in simulation only.
+- The SymbiYosys proofs at 8 regions and 8 tags are not set up. The port invariants (one owner per tag, fault slot and read line, AXI only for permitted requests, no response without a request, responses in order per source and stream) run as assertions in simulation only.
 - The top-level test of tracker collisions times the RLAST and B pair from the specification's stage budget, so it cannot see that the two headers were being decided in exactly that cycle. The tracker unit testbench forces the case directly.
 - The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
 - The Murphi models (`make model`) do not model the overflow table. With one set it acts as more ways, which the models already allow. The pipeline model writes COMMIT only while exactly one header is in flight, to stay within five minutes, so no older-epoch counter exceeds one there, and the two-cycle wait of the region table before it sets COMMIT_DONE is modelled by neither model.
 - Mutant M24 (reset value of the second delayed priority copy) survives and is waived in `dv/mutants/waivers.tsv`, because the value is overwritten before any request can read it.
 - Mutant M43 (one more read-line index copied into the allocation record) survives and is waived in `dv/mutants/waivers.tsv`, because the response flit packer reads only as many line entries as the data count. The two waivers are the most the mutant rules allow.
+- Verilator 5.052 never counts an `if` or `case` arm that returns from a function, so `make coverage` shows these arms as missed: `atomic_op` in `arn_axi_bridge`, `pick` in `arn_range_matcher`, `ident_word` in `arn_region_table`, `lines_needed` in `arn_req_tracker` and `final_reason` in `arn_tracker_tag_state` (14 lines and 13 branches). They are not excluded and count against the figures. The counters of the function bodies and of the arms not taken show that the `if` arms run, and every permitted atomic opcode reaches `atomic_op` (cover point `cg_opcode`).
+- In `arn_range_matcher` the implicit `else` of the region index check in the group tree is never taken, because 128 and 8 regions are multiples of the group size. It counts as a missed branch, and so does the saturation of the drop counters in `arn_viol_logger`, which no simulation reaches.
+- The flop model of `arn_ram_sp` is elaborated by no test, because the design instantiates no single-port RAM and the `ram_macro` unit testbench builds the wrapper only with `ARN_ASAP7_MACROS` defined. Its lines are excluded in `dv/coverage/exclusions.txt`.
+- No test commits with all 1,024 tags of a port in use. The top-level test `commit_inflight` commits with 1,000 reads in flight and keeps 24 tags for the reads that probe the new table, so the cover point bin `cg_commit.cp_in_flight.every_tag` is listed as not reached.
+- A simulator built with coverage draws other random stimulus for the same seed than one built with `COVERAGE=0` (the top-level test `smoke` at seed 1 answers 283 requests with OK and 17 with FAULT without coverage, and 280 and 20 with it), so a run is reproduced only with the same setting. `make mutants` builds without coverage.
+- RREADY and BREADY are always high, so the R and B bins of the stall cover point count a due response that the AXI memory model held back, not backpressure from the block. The order-list bins come from the testbench's own allocation per the specification, not from the RTL.
