@@ -93,7 +93,7 @@ only combinations that the specification allows.
      - ``all_ports`` (seed 2)
    * - ``cg_straddle``
      - Page-straddling READ and WRITE, each permitted and denied
-     - ``order_set_pressure`` (seed 816)
+     - ``log_flood`` (seed 601)
    * - ``cg_commit``
      - Accepted COMMIT with requests in flight, by the new epoch (0 to 3), and
        by the busiest port's requests in flight (1 to 999, 1,000 to 1,023,
@@ -120,7 +120,7 @@ only combinations that the specification allows.
    * - ``cg_stall``
      - AR, AW, W and ``tx_flit`` valid while not ready, and a due R beat or B
        response held back by the memory model
-     - ``order_set_pressure`` (seed 816)
+     - ``log_flood`` (seed 601)
    * - ``cg_reset``
      - Reset while idle and while traffic is in flight
      - ``log_reset`` (seed 606)
