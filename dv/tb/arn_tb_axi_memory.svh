@@ -26,6 +26,7 @@ class arn_tb_axi_memory;
   int unsigned r_valid_percent = 100;
   int unsigned b_valid_percent = 100;
   int unsigned error_percent = 0;
+  int unsigned exokay_percent = 0;
   bit hold_aw;
   bit w_after_aw;
   int unsigned extra_latency[longint unsigned];
@@ -109,6 +110,7 @@ class arn_tb_axi_memory;
   function void choose_error(arn_tb_axi_txn txn, int unsigned beats);
     txn.resp = AXI_OKAY;
     if (error_percent != 0 && chance(error_percent)) txn.resp = chance(50) ? AXI_SLVERR : AXI_DECERR;
+    else if (exokay_percent != 0 && chance(exokay_percent)) txn.resp = AXI_EXOKAY;
     txn.error_beat = $urandom % beats;
   endfunction
 
@@ -126,7 +128,7 @@ class arn_tb_axi_memory;
     if (txn.executed) return;
     txn.executed = 1'b1;
     txn.atomic_old = read_line(line_index);
-    if (txn.resp != AXI_OKAY) return;
+    if (!(txn.resp inside {AXI_OKAY, AXI_EXOKAY})) return;
     lines[line_index] = atomic_result(txn.atomic_old, txn.beats[0].data,
                                       txn.addr.addr % LINE_BYTES, 1 << txn.addr.size,
                                       atomic_opcode(txn.addr.atop), amo_e'(txn.addr.atop[2:0]));
@@ -252,7 +254,7 @@ class arn_tb_axi_memory;
     end
     last_rlast = txn.is_atomic || txn.beat_index == txn.addr.len;
     resp = (txn.beat_index == txn.error_beat || txn.is_atomic) ? txn.resp : AXI_OKAY;
-    if (resp != AXI_OKAY) last_rdata = random_line();
+    if (!(resp inside {AXI_OKAY, AXI_EXOKAY})) last_rdata = random_line();
     vif.cb.rid <= txn.addr.id;
     vif.cb.rdata <= last_rdata;
     vif.cb.rresp <= resp;
@@ -272,6 +274,9 @@ class arn_tb_axi_memory;
 
       if (vif.cb.rst_n) begin
         // Address and data handshakes of the cycle that just ended
+        if (vif.cb.arvalid && !arready_driven) coverage.cg_stall.sample(COV_AR);
+        if (vif.cb.awvalid && !awready_driven) coverage.cg_stall.sample(COV_AW);
+        if (vif.cb.wvalid && !wready_driven) coverage.cg_stall.sample(COV_W);
         if (vif.cb.arvalid && !ar_was_valid) ar_valid_since = now;
         ar_was_valid = vif.cb.arvalid;
         if (vif.cb.arvalid && arready_driven) begin
@@ -323,6 +328,7 @@ class arn_tb_axi_memory;
           r_current = null;
           resp = (txn.beat_index == txn.error_beat || txn.is_atomic) ? txn.resp : AXI_OKAY;
           sb.on_r(port, txn.addr.id, last_rdata, resp, last_rlast);
+          coverage.cg_axi_resp.sample(COV_R, resp);
           txn.beat_index++;
           if (txn.is_atomic || txn.beat_index == txn.addr.len + 1)
             reads = reads.find(t) with (t != txn);
@@ -332,7 +338,7 @@ class arn_tb_axi_memory;
           b_current = null;
           if (txn.is_atomic) begin
             execute_atomic(txn);
-          end else if (txn.resp == AXI_OKAY) begin
+          end else if (txn.resp inside {AXI_OKAY, AXI_EXOKAY}) begin
             foreach (txn.beats[i]) begin
               line_index = txn.addr.addr / LINE_BYTES + i;
               lines[line_index] = merge_line(read_line(line_index), txn.beats[i].data,
@@ -340,6 +346,7 @@ class arn_tb_axi_memory;
             end
           end
           sb.on_b(port, txn.addr.id, txn.resp);
+          coverage.cg_axi_resp.sample(COV_B, txn.resp);
           writes_done = writes_done.find(t) with (t != txn);
           if (last_b_txn != null && last_b_txn != txn && last_b_txn.addr.id == txn.addr.id &&
               last_b_cycle + 1 == now)
@@ -395,6 +402,13 @@ class arn_tb_axi_memory;
         end
       end
       vif.cb.bvalid <= (b_current != null);
+
+      // Count a due response that the valid throttle held back
+      if (r_current == null && r_valid_percent < 100 && reads.size() != 0 && reads[0].due <= now)
+        coverage.cg_stall.sample(COV_R);
+      if (b_current == null && b_valid_percent < 100 && writes_done.size() != 0 &&
+          writes_done[0].due <= now)
+        coverage.cg_stall.sample(COV_B);
 
       arready_driven = chance(ar_ready_percent);
       awready_driven = !hold_aw && chance(aw_ready_percent);

@@ -501,6 +501,7 @@ class arn_tb_flit_source;
                 measured_headers += ordinal;
               end
               if (ordinal >= 2) pair_cycle = cycle;
+              if (ordinal != 0) coverage.cg_request_flit.sample(ordinal);
             end else begin
               sb.on_data_flit(entry.req, cycle);
             end

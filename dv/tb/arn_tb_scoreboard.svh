@@ -107,13 +107,16 @@ class arn_tb_scoreboard;
       set_live_peak[port] = set_live[port][set_index];
     if (set_ways[port][set_index] < NUM_ORDER_WAYS) begin
       set_ways[port][set_index]++;
+      coverage.on_order_place(COV_WAY);
     end else if (overflow_used[port] < NUM_ORDER_OVERFLOW) begin
       in_overflow[port][key] = 1'b1;
       overflow_used[port]++;
       if (overflow_used[port] > overflow_peak[port]) overflow_peak[port] = overflow_used[port];
+      coverage.on_order_place(COV_OVERFLOW);
     end else begin
       unlisted[port][key] = 1'b1;
       full_table_keys[port]++;
+      coverage.on_order_place(COV_TABLE_FULL);
     end
   endfunction
 
@@ -537,6 +540,8 @@ class arn_tb_scoreboard;
       check(rsp.reason == req.expected_reason, $sformatf(
             "port %0d: %s has reason %0d, the test expects %0d", port, req.describe(), rsp.reason,
             req.expected_reason));
+
+    if (matched) coverage.on_response(req.slot, req.malformed != RSN_NONE, req.straddle, rsp, req.hdr);
 
     // Data flits
     if (matched) begin
