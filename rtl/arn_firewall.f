@@ -36,9 +36,9 @@ rtl/arn_axi_bridge.sv
 rtl/arn_merger_event_lane.sv
 rtl/arn_merger_event_queue.sv
 rtl/arn_merger_wide_fifo.sv
+rtl/arn_merger_lane_ram.sv
 rtl/arn_merger_slot_ram.sv
 rtl/arn_merger_slot_state.sv
-rtl/arn_merger_order_ram.sv
 rtl/arn_merger_order_table.sv
 rtl/arn_merger_flit_packer.sv
 rtl/arn_rsp_merger.sv

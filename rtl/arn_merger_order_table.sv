@@ -49,10 +49,11 @@ module arn_merger_order_table
   localparam int unsigned FoldW = 8;
   localparam int unsigned WayDataW = KeyW + SlotW;
 
-  // Set ways, with keys and tails in the order RAM
+  // Set ways, with keys and tails in one RAM per way
   logic [NumOrderSets-1:0][NumOrderWays-1:0] way_valid;
   logic [NumOrderSets-1:0] bypass_pending;
   logic [1:0][SetW-1:0] read_set;
+  logic [NumOrderWays-1:0][1:0] way_write;
   logic [1:0][NumOrderWays-1:0][WayDataW-1:0] way_read;
 
   // Set writes decided in the previous cycle, applied one cycle late
@@ -64,7 +65,7 @@ module arn_merger_order_table
   logic [1:0][SlotW-1:0] update_slot;
   logic [1:0][WayDataW-1:0] update_data;
 
-  // Set writes applied in the previous cycle, after the RAM read of the current rows
+  // Set writes applied in the previous cycle, the read cycle of the current rows
   logic [1:0] landed_listed;
   logic [1:0][SetW-1:0] landed_set;
   logic [1:0][WayW-1:0] landed_way;
@@ -166,26 +167,38 @@ module arn_merger_order_table
     for (int lane = 0; lane < 2; lane++) begin
       read_set[lane] = set_of(read_source[lane], read_stream[lane]);
       update_data[lane] = {update_key[lane], update_slot[lane]};
+      for (int way = 0; way < NumOrderWays; way++) begin
+        way_write[way][lane] = update_listed[lane] && (update_way[lane] == WayW'(way));
+      end
     end
   end
 
-  arn_merger_order_ram #(
-      .Width(WayDataW),
-      .NumOrderSets(NumOrderSets),
-      .NumOrderWays(NumOrderWays)
-  ) order_ram (
-      .clk(clk),
-      .rst_n(rst_n),
-      .write_enable(update_listed),
-      .write_set(update_set),
-      .write_way(update_way),
-      .write_data(update_data),
-      .read_set(read_set),
-      .read_data(way_read)
-  );
+  // One RAM per way, every way of the set read at once
+  for (genvar way = 0; way < NumOrderWays; way++) begin : g_way
+    logic [1:0][WayDataW-1:0] way_data;
 
-  // Build both rows. The RAM read of the previous cycle misses the writes that landed in it
-  // and those landing now, so both are laid over the row, older first and lane 1 last.
+    arn_merger_lane_ram #(
+        .Width(WayDataW),
+        .Depth(NumOrderSets)
+    ) order_ram (
+        .clk(clk),
+        .rst_n(rst_n),
+        .write_enable(way_write[way]),
+        .write_addr(update_set),
+        .write_data(update_data),
+        .read_enable(2'b11),
+        .read_addr(read_set),
+        .read_data(way_data)
+    );
+
+    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+      assign way_read[lane][way] = way_data[lane];
+    end
+  end
+
+  // Build both rows. The RAM read of the previous cycle returns undefined data for the ways
+  // written in it and misses the writes landing now, so both are laid over the row, older
+  // first and lane 1 last.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       key[lane] = {alloc_source[lane], alloc_stream[lane]};

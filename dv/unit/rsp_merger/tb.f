@@ -11,12 +11,12 @@ rtl/arn_fifo_checker.sv
 rtl/arn_merger_event_lane.sv
 rtl/arn_merger_event_queue.sv
 rtl/arn_merger_wide_fifo.sv
+rtl/arn_merger_lane_ram.sv
+rtl/arn_merger_lane_ram_checker.sv
 rtl/arn_merger_slot_ram.sv
 rtl/arn_merger_slot_ram_checker.sv
-rtl/arn_merger_order_ram.sv
 rtl/arn_merger_order_table.sv
 rtl/arn_merger_order_table_checker.sv
-rtl/arn_merger_order_ram_checker.sv
 rtl/arn_merger_slot_state.sv
 rtl/arn_merger_flit_packer.sv
 rtl/arn_rsp_merger.sv
