@@ -127,7 +127,7 @@ two per word, and written through the register file bit mask.
      - 64 x 128x64
      - 323,584
    * - Slot successor
-     - ``arn_merger_slot_ram``
+     - ``arn_merger_lane_ram``
      - 2,048 x 11, four copies
      - 16 x 128x64
      - 90,112
@@ -167,12 +167,12 @@ two per word, and written through the register file bit mask.
      - flops
      - 6,144
    * - Order-list keys and tails
-     - ``arn_merger_order_ram``
+     - ``arn_merger_lane_ram``
      - 8 ways x 256 sets x 29, four copies each
      - 32 x 128x64
      - 237,568
    * - Order-list valid, mark and lane bits, overflow table
-     - ``arn_merger_order_table``
+     - ``arn_merger_order_table``, ``arn_merger_lane_ram``
      - 256 x 8 valid, 256 marks, 256 x 8 lanes, 32 x 30 overflow entries
      - flops
      - 5,312
@@ -186,6 +186,24 @@ out of flops it used 257.
 
 The shared violation log, 8 banks of 256 x 128 bits, takes 32 more register
 files of 128x64, so the block uses 1,188.
+
+The slot successor and the order-list keys and tails are written by two lanes
+and read by two ports in every cycle, and the two writes of one cycle can fall
+anywhere in the array. Both are built from ``arn_merger_lane_ram``, which
+keeps one bank per write lane, one copy of each bank per read port, and a
+table in flops of the lane that last wrote each entry. The order-list table
+has one such RAM per way. The RAM behaves as follows at its ports:
+
+* A read returns its data in the next cycle, the newest value written before
+  the read cycle. When both lanes write one entry in the same cycle, lane 1
+  wins.
+* The lane table is read in the cycle after the RAM read, from the held read
+  address, so an entry written in its own read cycle returns undefined data.
+  The user must lay that write over the value read.
+* An entry not written since reset returns undefined data.
+
+The bound checker of ``arn_merger_lane_ram`` compares every read outside the
+last two cases with a shadow memory.
 
 No layout has been run. The read data buffer and the slot context are the
 structures that a full-size layout is least likely to hold, because together
@@ -209,11 +227,9 @@ must give the two allocations of a cycle slots of opposite parity, because the
 bound slot RAM checker fails on any other pair.
 
 The next-pointer RAM is written at the tail of an order list, and two tails
-written in one cycle can have the same parity. It keeps one bank per write
-lane, one copy per read port, and a table of the lane that last wrote each
-slot. The table is read in the cycle after the RAM read, from the held read
-address, so a slot written in its own read cycle returns undefined data. The
-merger forwards such a write instead of using the value read.
+written in one cycle can have the same parity, so it is a lane-banked RAM
+(``arn_merger_lane_ram``) rather than a parity-banked one. The merger forwards
+a next pointer written in the pick cycle instead of using the value read.
 
 The table gives the storage of one port at the default sizes. RAM bits are
 the arrays behind ``arn_ram_1r1w``, and flops are every other register of the
@@ -1100,9 +1116,13 @@ The keys and tails of the ways are held in register files, and the valid bits,
 the set marks and the overflow table in flops. The response merger registers
 each pair of allocations from the tracker into a lookup stage and reads the two
 sets in the cycle before, so a request is looked up one cycle after the merger
-accepts it. The read misses the ways written in its own cycle and those
-decided in it, so the merger lays these writes over the ways it read, and every
-lookup sees all earlier decisions. The merger accepts a new pair in every cycle while
+accepts it. The read returns undefined data for the ways written in its own
+cycle and misses the ways decided in it, so the merger lays both groups of
+writes over the ways it read, the older group first and lane 1 last. Every
+lookup therefore sees all earlier decisions. The bound checker of each lane
+RAM skips exactly the ways written in their read cycle, and the bound checker
+of the order-list table compares every valid way of the overlaid row with the
+decisions made before it. The merger accepts a new pair in every cycle while
 the lookups succeed.
 
 A set conflict has no effect while the overflow table has a free entry. This
