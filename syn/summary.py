@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Synthesis summary of one unit"""
 
+import os
 import re
 import sys
 
@@ -44,22 +45,47 @@ def read_slack(path):
     return [match.group(1) if match else "?" for match in (raw, wns, tns, failing)]
 
 
+def read_endpoints(path):
+    # Every line of the table must be an endpoint, or the report is not what this script expects
+    lines = open(path).read().splitlines()
+    rule = next((index for index, line in enumerate(lines) if line.startswith("----")), None)
+    if rule is None:
+        sys.exit(f"summary: no endpoint table in {path}")
+    endpoints = []
+    for line in lines[rule + 1:]:
+        if not line.strip():
+            break
+        match = re.match(r"^(\S+) \((\S+)\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((?:MET|VIOLATED)\)$", line)
+        if not match:
+            sys.exit(f"summary: unparsed endpoint line in {path}: {line}")
+        endpoints.append((float(match.group(5)), match.group(1), match.group(2)))
+    return endpoints
+
+
 def main():
     stat_path, sta_path = sys.argv[1:3]
+    endpoints_path = os.path.join(os.path.dirname(sta_path), "endpoints.txt")
     cells, total, area, modules = read_stat(stat_path)
     flops = sum(count for name, count in cells.items() if name.startswith(FLOP_PREFIXES))
+    macros = {name: count for name, count in cells.items() if name.startswith("fake")}
     raw, wns, tns, failing = read_slack(sta_path)
+    endpoints = read_endpoints(endpoints_path)
 
     # Print the unit totals
-    print(f"cells            {total}")
-    print(f"flops            {flops}")
-    for name, count in sorted(cells.items()):
-        if name.startswith("fake"):
-            print(f"macros           {count} {name}")
-    print(f"area             {area} um2")
-    print(f"worst slack      {raw} ps as synthesized, {wns} ps with high-fanout nets buffered")
+    print(f"worst slack      {wns} ps with high-fanout nets buffered, {raw} ps as synthesized")
     print(f"total slack      {tns} ps")
     print(f"failing ends     {failing}")
+    print(f"cells            {total}")
+    print(f"flops            {flops}")
+    print(f"register files   {sum(macros.values())}")
+    for name, count in sorted(macros.items()):
+        print(f"                 {count} {name}")
+    print(f"area             {area} um2")
+
+    # Print the ten worst endpoints after buffering
+    print(f"  {'slack ps':>9s}  endpoint")
+    for slack, pin, cell in endpoints[:10]:
+        print(f"  {slack:9.1f}  {pin} ({cell})")
 
     # Print the kept modules, each without its submodules
     if modules:
@@ -71,6 +97,10 @@ def main():
     # Fail when a figure could not be read
     if "?" in (raw, wns, tns, failing) or total is None or area is None:
         sys.exit("summary: a figure is missing from the synthesis or timing report")
+    if len(endpoints) < 10:
+        sys.exit(f"summary: {len(endpoints)} endpoints in {endpoints_path}, ten expected")
+    if abs(endpoints[0][0] - float(wns)) > 0.1:
+        sys.exit(f"summary: worst endpoint {endpoints[0][0]} ps disagrees with worst slack {wns} ps")
 
 
 if __name__ == "__main__":
