@@ -76,24 +76,24 @@ Every input and output is constrained at 20% of the 2,083 ps period. The reset i
 | Violation flood, 100,000 cycles: port 0 violates on every request while ports 1 to 3 run the throughput mix | 97% of offered load on ports 1 to 3, no entry lost before the log fills | Ports 1 to 3 at 100%. All 2,048 entries logged in order with the model's fields, every later record counted in its reason's drop counter. The same holds with all four ports flooding at up to eight records per cycle | `make test` (top-level test `log_flood`) |
 | Range matcher alone, 128 regions, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +182.5 ps | `make synth-range_matcher` |
 | Shared units (registers, region table, logger, statistics), worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +845.3 ps | `make synth-shared` |
-| Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +44.8 ps, measured before the order-list RAM was rebuilt from `arn_merger_lane_ram` | `make synth-merger` |
+| Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | -13.7 ps, 8 failing endpoints | `make synth-merger` |
 | One port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +39.3 ps, measured before the order-list RAM was rebuilt from `arn_merger_lane_ram` | `make synth-port` |
 | Block, four ports and the shared units, added from the unit runs above | no target | 2,760,215 cells, 308,336 flops, 1,188 register files, 669,860 um2 | `make synth` |
 | Top-level tests smoke, random and latency with `ARN_ASAP7_MACROS` defined, on the register file models | every run passes | 3 of 3 passed, with the same latency as the default build | `make top-macros` |
 
 ### Synthesis per unit
 
-Each column is one run of the make target in its header, timed at the slow corner after pre-placement buffering as described under Synthesis. The merger and port columns come from the runs before the order-list RAM was rebuilt from `arn_merger_lane_ram`, and their endpoint lists were not kept.
+Each column is one run of the make target in its header, timed at the slow corner after pre-placement buffering as described under Synthesis. The port column comes from the run before the order-list RAM was rebuilt from `arn_merger_lane_ram`, and its endpoint list was not kept.
 
 | Figure | `make synth-range_matcher` | `make synth-shared` | `make synth-merger` | `make synth-port` |
 | --- | --- | --- | --- | --- |
-| Worst setup slack after buffering | +182.5 ps | +845.3 ps | +44.8 ps | +39.3 ps |
-| Worst setup slack as synthesized | +316.2 ps | +857.6 ps | -6,672 ps | -6,671 ps |
-| Failing endpoints after buffering | 0 | 0 | 0 | 0 |
-| Cells | 123,113 | 174,339 | 224,320 | 646,469 |
-| Flops | 1,918 | 39,612 | 20,833 | 67,181 |
+| Worst setup slack after buffering | +182.5 ps | +845.3 ps | -13.7 ps | +39.3 ps |
+| Worst setup slack as synthesized | +316.2 ps | +857.6 ps | -6,759.2 ps | -6,671 ps |
+| Failing endpoints after buffering | 0 | 0 | 8 | 0 |
+| Cells | 123,113 | 174,339 | 223,619 | 646,469 |
+| Flops | 1,918 | 39,612 | 20,945 | 67,181 |
 | Register files | 0 | 32 | 250 | 289 |
-| Area | 14,303 um2 | 37,069 um2 | 96,480 um2 | 158,198 um2 |
+| Area | 14,303 um2 | 37,069 um2 | 96,507 um2 | 158,198 um2 |
 
 The ten worst endpoints after buffering are these:
 
@@ -119,6 +119,16 @@ The ten worst endpoints after buffering are these:
 | Shared units | +911.6 ps | `region_table/shadow_region[12794]$_SDFFE_PN0P_/D` |
 | Shared units | +911.6 ps | `region_table/shadow_region[13042]$_SDFFE_PN0P_/D` |
 | Shared units | +911.6 ps | `region_table/shadow_region[13254]$_SDFFE_PN0P_/D` |
+| Response merger | -13.7 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[0].g_column[0].g_deep.macro/ren_in` |
+| Response merger | -13.7 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[0].g_column[1].g_deep.macro/ren_in` |
+| Response merger | -13.7 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[1].g_column[0].g_deep.macro/ren_in` |
+| Response merger | -13.7 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[1].g_column[1].g_deep.macro/ren_in` |
+| Response merger | -13.7 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[2].g_column[0].g_deep.macro/ren_in` |
+| Response merger | -13.7 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[2].g_column[1].g_deep.macro/ren_in` |
+| Response merger | -13.7 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[3].g_column[0].g_deep.macro/ren_in` |
+| Response merger | -13.7 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[3].g_column[1].g_deep.macro/ren_in` |
+| Response merger | +2.3 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[4].g_column[0].g_deep.macro/ren_in` |
+| Response merger | +2.3 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[4].g_column[1].g_deep.macro/ren_in` |
 
 The run of the port before the merger's pick was restructured had -567.8 ps and 1,275 failing endpoints, every one in that pick.
 
@@ -127,7 +137,8 @@ The run of the port before the merger's pick was restructured had -567.8 ps and 
 Each line is a feature not built, a target not yet measured, or a weakness found so far.
 
 - The port and the merger meet timing after synthesis and pre-placement buffering, but with a thin margin, and no timing here includes wires, so placement will take part of it. The port's worst path has +39.3 ps. In the merger alone the path from the response queue count through the pick budget and the pick to the context RAM read ports has +44.8 ps, the next-pointer RAM read ports +76.2 ps and the allocation event queue +81.1 ps. Two restructurings of the pick were tried, and registering the pick budget made it worse (-365.6 ps) and was undone. `make pnr` and the gate-level check of the netlist are not set up.
-- Of the four synthesized units only the shared units meet the 300 ps wire allowance after buffering. The range matcher has +182.5 ps, down from +316.2 ps as synthesized, and its worst path runs from the `priority_stage1` input through the group priority compare into `second_group`. Its ten worst endpoints are all in `second_group` and `first_hit`. No RTL change of the range matcher has been tried for it. The merger and the port figures were measured before the order-list RAM was rebuilt, and the rerun of both after that change has not finished.
+- After the order-list RAM was rebuilt from `arn_merger_lane_ram`, the merger alone misses timing by 13.7 ps at 8 endpoints, all read enables of one context RAM copy, on the path from the response queue count through the pick budget and the pick. Before that change the same path had +44.8 ps. The path passes through none of the rebuilt modules, and the cause of the loss has not been found.
+- Of the four synthesized units only the shared units meet the 300 ps wire allowance after buffering. The range matcher has +182.5 ps, down from +316.2 ps as synthesized, and its worst path runs from the `priority_stage1` input through the group priority compare into `second_group`. Its ten worst endpoints are all in `second_group` and `first_hit`. No RTL change of the range matcher has been tried for it. The port figure was measured before the order-list RAM was rebuilt, and its rerun after that change has not finished.
 - With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the runs of `make top-macros` they occur in the packed arrays (slot successor, event queues, read-line sets, order-list keys and tails), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write. In the order-list copies the write can also hit the entry being read, and the merger then uses the write laid over the row instead of the value read. They also occur in the log banks, where the logger reads the entry again in the next cycle before it counts it, so the value returned in the collision cycle is never used.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
 - A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port. No layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
