@@ -73,7 +73,14 @@ Every input and output is constrained at 20% of the 2,083 ps period. The reset i
 | The same with every request of a port on one source and one ordered stream | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_one_stream`) |
 | The same with 64-byte writes only on one ordered stream | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_one_stream_writes`) |
 | The same with source and stream drawn across the whole key space | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_key_space`) |
+| The same conditions with 64-byte reads and writes, two of each in every header flit of four headers, responses taken in every cycle | 97% of offered load | 75.2% on ports 0 and 1 (known issue) | `make test` (top-level test `intake_one_line`) |
+| The same traffic with a flit offered in every cycle | 0.97 flits per cycle accepted | 0.751 flits per cycle on ports 2 and 3 (known issue) | `make test` (top-level test `intake_one_line`) |
+| The throughput mix with four headers in every header flit | 97% of offered load | 100% on every port, with 4.2 data flits per header flit | `make test` (top-level test `throughput_full_flits`) |
+| Key space at scale, 30,000 cycles of the throughput mix with four headers per header flit over all source and stream pairs, fabric latency 1,400 to 2,200 cycles | no target | 1,110 to 1,114 requests in flight at most per port, 1,000 or more in 83% to 93% of cycles, up to 15 live keys in one order-list set, all 32 overflow entries in use at the peak by the specification's allocation rule | `make test` (top-level test `key_space_scale`) |
 | Violation flood, 100,000 cycles: port 0 violates on every request while ports 1 to 3 run the throughput mix | 97% of offered load on ports 1 to 3, no entry lost before the log fills | Ports 1 to 3 at 100%. All 2,048 entries logged in order with the model's fields, every later record counted in its reason's drop counter. The same holds with all four ports flooding at up to eight records per cycle | `make test` (top-level test `log_flood`) |
+| Intake of the flooding port 0 with a flit offered in every cycle | no target | 0.643 flits per cycle, 4 headers and 0.79 data flits per header flit | `make test` (top-level test `log_flood`) |
+| Commit to the first decision under the new table, header flits with two reads in every cycle or four in every second cycle | 8 cycles | 3 cycles, taken from the stage budget. The first ARVALID under the new table follows the COMMIT access by 7 cycles | `make test` (top-level test `commit_latency`) |
+| COMMIT_DONE behind the last response header of the old table, 1,024 reads in flight at the commit | after the last response | 2 cycles | `make test` (top-level test `commit_inflight`) |
 | Range matcher alone, 128 regions, worst setup slack after synthesis at the slow corner, 480 MHz (timed before the buffering step was added) | 0 ps or more | +316 ps, 123,113 cells | `make synth-matcher` |
 | Shared units (registers, region table, logger, statistics), worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 0 ps or more | +845.3 ps (+857.6 ps as synthesized), 174,339 cells, 39,612 flops, 32 register files, 37,069 um2 | `make synth-shared` |
 | Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 0 ps or more | +44.8 ps, no failing endpoint (-6,672 ps as synthesized), 224,320 cells, 20,833 flops, 250 register files, 96,480 um2 | `make synth-merger` |
@@ -93,6 +100,8 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - `arn_merger_order_ram` builds its two-write, two-read memory from write-lane banks, read copies and a table of the last writing lane, the same structure that `arn_merger_slot_ram` has for the next-pointer RAM. The order RAM could be eight instances of the slot RAM, one per way, and is kept separate for now.
 - When the set of a key and all 32 overflow entries of the order-list table hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port from taking decisions until an entry frees. Faults on idle keys of such a set are answered without a list, one at a time three or four cycles apart, so a third queued fault can take more than 14 cycles.
 - The top-level test `throughput_key_space` reaches at most 242 requests in flight and at most 9 active keys in one set at the 400-cycle latency, one more than the ways of a set. The overflow table is exercised mainly by `set_conflict_isolation`, `full_set_fault_latency` and the merger unit testbench.
+- A decision that waits for an order-list entry cannot be seen at the ports. In `key_space_scale` the testbench allocates entries by the specification's rule, which fills the overflow table and finds it full for up to 5 new keys per port, and sorts the cycles in which the link has no credit by the resource that its model sees within 24 of its end. Every such cycle (about 2,200 to 2,600 per port) falls where tags or read lines are that close to running out, and none where all of them and the overflow table are free. The model's tag and line counts start at the first AR or AW and end at the response header, so they lag the port's own by a few cycles.
+- The top-level test `intake_one_line` fails and is listed in `dv/known_failures.txt`. With two 64-byte reads and two 64-byte writes in every header flit, each header flit holds the head of the receive buffer for two cycles and its two data flits follow, so a port takes 3 flits in 4 cycles (0.751 flits per cycle) against 0.97 with a flit offered in every cycle and 97% of 0.81.
 - In the flood test port 0 takes 0.643 flits per cycle although a flit is offered in every cycle, which gives 1.43 violation records per cycle rather than two. The flood mix carries about 1.8 flits per four headers. A header flit with four headers holds the head of the receive buffer for two cycles, one per pair, and its data flits follow only after it, so one group takes about 2.8 cycles (1.8 / 2.8 = 0.643). The logger never holds a port back. Intake of flits with four headers and data therefore stays below one flit per cycle.
 - The drop counters saturate at 2^32 - 1. That is modelled in both logger testbenches but never reached in simulation, because it needs 2^29 cycles of eight drops.
 - Statistics wrap at 32 bits. The top level is never run to the wrap, which the `stats` unit testbench checks with 6-bit counters.
