@@ -66,7 +66,6 @@
     int unsigned held_order[NUM_PORTS];
     int unsigned held_free[NUM_PORTS];
     int unsigned peak_lines[NUM_PORTS];
-    longint unsigned start;
     bit running = 1'b1;
 
     order_table();
@@ -93,7 +92,6 @@
     // Count cycles at scale, and sort the cycles without a credit by the resource that the
     // model sees close to its end. Tags and lines held by decided requests that have not yet
     // reached AXI are not seen, hence the margin.
-    start = env.now();
     fork
       while (running) begin
         env.wait_cycles(1);
