@@ -114,6 +114,12 @@ Every input and output is constrained at 20% of the 2,083 ps period. The reset i
 | The same with every request of a port on one source and one ordered stream | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_one_stream`) |
 | The same with 64-byte writes only on one ordered stream | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_one_stream_writes`) |
 | The same with source and stream drawn across the whole key space | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_key_space`) |
+| The same conditions with 64-byte reads and writes, two of each in every header flit of four headers, responses taken in every cycle | 97% of offered load | 100% on ports 0 and 1 | `make test` (top-level test `intake_one_line`) |
+| The same traffic with a flit offered in every cycle | 0.97 flits per cycle accepted | 1.000 flits per cycle on ports 2 and 3 | `make test` (top-level test `intake_one_line`) |
+| The throughput mix with four headers in every header flit | 97% of offered load | 100% on every port, with 4.2 data flits per header flit | `make test` (top-level test `throughput_full_flits`) |
+| Key space at scale, 30,000 cycles of the throughput mix with four headers per header flit over all source and stream pairs, fabric latency 1,400 to 2,200 cycles | no target | 1,108 to 1,113 requests in flight at most per port, 1,000 or more in 85% to 92% of cycles, up to 15 live keys in one order-list set, 30 to 32 of the 32 overflow entries in use at the peak by the specification's allocation rule, 91% to 95% of offered load (tags and read lines run out at this latency) | `make test` (top-level test `key_space_scale`) |
+| Commit to the first decision under the new table, header flits with two reads in every cycle or four in every second cycle | 8 cycles | 3 cycles, taken from the stage budget. The first ARVALID under the new table follows the COMMIT access by 7 cycles | `make test` (top-level test `commit_latency`) |
+| COMMIT_DONE behind the last response header of the old table, 1,024 reads in flight at the commit | after the last response | 2 cycles | `make test` (top-level test `commit_inflight`) |
 | Violation flood, 100,000 cycles: port 0 violates on every request while ports 1 to 3 run the throughput mix | 97% of offered load on ports 1 to 3, no entry lost before the log fills | Ports 1 to 3 at 100%. All 2,048 entries logged in order with the model's fields, every later record counted in its reason's drop counter. The same holds with all four ports flooding at up to eight records per cycle. Port 0, offered a flit in every cycle, takes 0.809 flits per cycle and gives 1.797 violation records per cycle, bound by its two header checks per cycle and, for header flits with two or more data flits, by one flit per cycle | `make test` (top-level test `log_flood`) |
 | Intake of header flits with four 64-byte headers, two of them writes, and their data flits offered in every cycle, behind the unpacker or a consumer that checks headers as it does | one flit per cycle by the specification's intake limits | 1.000 flits per cycle, every header flit at the cycle the limits give | `make unit-hdr_unpack` (phase `intake_rate_4h_2w`), `make unit-flit_rx` (phase `unpacker_rate_4h_2w`) |
 | Range matcher alone, 128 regions, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +182.5 ps | `make synth-range_matcher` |
@@ -189,11 +195,12 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port. No layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
 - The order-list keys and tails of each port take 32 register files, because each of the 8 ways is held in four copies (two write lanes by two read lanes) with a 2,048-bit table of the lane that last wrote each way. The valid bits, set marks and overflow table stay in flops (5,312 bits). A pair that waits for an order-list entry looks up only every second cycle, because its sets are read again before each lookup, so a stall lasts up to one cycle longer.
 - When the set of a key and all 32 overflow entries of the order-list table hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port from taking decisions until an entry frees. Faults on idle keys of such a set are answered without a list, one at a time three or four cycles apart, so a third queued fault can take more than 14 cycles.
-- The top-level test `throughput_key_space` reaches at most 242 requests in flight and at most 9 active keys in one set at the 400-cycle latency, one more than the ways of a set. The overflow table is exercised mainly by `set_conflict_isolation`, `full_set_fault_latency` and the merger unit testbench.
+- The top-level test `throughput_key_space` reaches at most 242 requests in flight and at most 9 active keys in one set at the 400-cycle latency. The overflow table at the port's sized load is exercised by `key_space_scale` (1,000 or more requests in flight, 30,000 cycles rather than 100,000 to save test time), and beside it by `set_conflict_isolation`, `full_set_fault_latency` and the merger unit testbench.
 - When WREADY stays low and the 64-entry write data buffer is full, the data flit at the head of the receive buffer holds back every flit behind it, so the FAULT or POISON of a later denied or malformed header waits for W. The specification lists this stop condition with its progress argument. No test holds WREADY low with faults queued behind a full buffer.
 - AW waits for the write's own data, so a permitted write whose data flits follow those of other headers in its header flit is presented no earlier than the cycle after its last data flit. Behind three three-line writes that is later than 10 cycles after the header flit. The latency target is measured on lone requests and on reads behind denied one-line writes (`latency`), never on such a write.
-- No top-level test measures a fault as the third or fourth header of a flit on an idle key (12 cycles by the stage budget), the intake rate of header flits whose slots are reads or writes at random (0.98 flits per cycle by the specification), or checks that a commit switches tables at one point in each port's request order. The `hdr_unpack` and `flit_rx` unit testbenches measure the intake rate of fixed mixes.
+- No top-level test measures a fault as the third or fourth header of a flit on an idle key (12 cycles by the stage budget) or the intake rate of header flits whose slots are reads or writes at random (0.98 flits per cycle by the specification). The top-level test `commit_latency` checks that a commit switches tables at one point in each port's request order. The `hdr_unpack` and `flit_rx` unit testbenches measure the intake rate of fixed mixes.
 - The drop counters saturate at 2^32 - 1, which the top level never reaches, because it needs 2^29 cycles of eight drops. The `viol_logger` unit testbench runs a second logger with 5-bit drop counters (parameter `DropCountW` of `arn_viol_logger`) beside the full-width one, checks both against its model in every cycle, and fails unless the narrow counters saturate and are held at their maximum.
+- A decision that waits for an order-list entry cannot be seen at the ports. In `key_space_scale` the testbench allocates entries by the specification's rule, which fills the overflow table and finds it full for up to 5 new keys per port, and sorts the cycles in which the link has no credit by the resource that its model sees within 24 of its end. Every such cycle (about 2,200 to 2,600 per port) falls where tags or read lines are that close to running out, and none where all of them and the overflow table are free. The model's tag and line counts start at the first AR or AW and end at the response header, so they lag the port's own by a few cycles.
 - Statistics wrap at 32 bits. The top level is never run to the wrap, which the `stats` unit testbench checks with 6-bit counters.
 - The SymbiYosys proofs of `make formal` are bounded at depths of 10 to 15 cycles and close none of their properties by induction. Within those depths they see only the first requests to reach AXI and the first response flits, with addresses in 16 pages, sources 0 to 15, header slots 0 and 1 and at most six requests per trace (see Formal proofs). In the runs made here one step beyond these depths took minutes (ABC `bmc3` on the order proof, bitwuzla and yices on the deny proof), on a shared and heavily loaded machine.
 - The response progress bound of the specification (Flow control and freedom from deadlock) is checked only by the formal response proof, within its depth, and not for well-formed denied requests. It has no concurrent assertion in simulation. Exact agreement of the decision with the access rule is checked formally only by the deny proof, through AR and AW, and in simulation by the top-level reference model.
