@@ -20,6 +20,13 @@ VERILATOR_SIM := verilator --binary --timing --assert -j $(JOBS) \
 	--x-assign unique --x-initial unique
 SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Compile the simulators through ccache when it is installed, so that builds of
+# the same sources in other folders (mutant copies) reuse the objects
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
 .PHONY: all lint test elab unit top-run mutants synth synth-matcher synth-merger top-macros model clean
 .PRECIOUS: $(BUILD)/unit-%/sim
 
