@@ -6,21 +6,23 @@ build=$(realpath -m "${BUILD:-build}")/mutants
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 equivalent=dv/mutants/equivalent.tsv
-parallel=${MUTANT_JOBS:-4}
+workers=${MUTANT_JOBS:-$(nproc)}
 
 [ -f "$table" ] || { echo "no mutant table"; exit 1; }
 mkdir -p "$build"
 
-# Run one mutant and leave its verdict in a file
-run_mutant() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local work="$build/$id"
-  rm -rf "$work"
-  mkdir -p "$work"
-  cp -r rtl dv Makefile "$work/"
+# Share one compiler cache with the test step, so that a mutant build recompiles
+# only the C++ files that its changed line reaches
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$(dirname "$build")/ccache}
+else
+  echo "ccache not found: every mutant build compiles in full"
+fi
 
-  # Apply the fault on its line, or report the row as stale
-  if ! python3 - "$work/$file" "$line" "$old" "$new" <<'PY'; then
+# Apply one fault on its line, or fail when the line no longer holds the old text
+apply_fault() {
+  python3 - "$@" <<'PY'
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
@@ -30,9 +32,20 @@ indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstr
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
+}
+
+# Run one mutant in a shared tree and leave its verdict in its own folder
+run_mutant() {
+  local tree=$1 id=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local work="$build/$id"
+  rm -rf "$work"
+  mkdir -p "$work"
+
+  if ! apply_fault "$tree/$file" "$line" "$old" "$new"; then
     echo "stale" > "$work/verdict"
     return
   fi
+  cp -r "$tree/rtl" "$work/rtl"
 
   # Build the test's simulator, then run it: unit-NAME is a unit testbench, top-NAME a
   # top-level test run on its first seed in the test list
@@ -43,56 +56,110 @@ PY
     target="top-run TEST=$name SEED=$seed"
     sim=build/top/sim
   fi
-  if ! make -C "$work" -s "$sim" BUILD=build JOBS=2 > "$work/build.txt" 2>&1; then
+  local TIMEFORMAT='%0R s, cpu %0U+%0S s' status
+  rm -f "$tree/$sim"
+  { time make -C "$tree" -s "$sim" BUILD=build JOBS=2 > "$work/build.txt" 2>&1; } 2> "$work/build.time"
+  status=$?
+  echo "build $(cat "$work/build.time")" > "$work/seconds"
+  if [ "$status" -ne 0 ]; then
     echo "no-build" > "$work/verdict"
     return
   fi
   # shellcheck disable=SC2086
-  timeout 900 make -C "$work" -s $target BUILD=build JOBS=2 > "$work/run.txt" 2>&1
-  case $? in
+  { time timeout 900 make -C "$tree" -s $target BUILD=build JOBS=2 > "$work/run.txt" 2>&1; } 2> "$work/run.time"
+  status=$?
+  echo "run $(cat "$work/run.time"), exit $status" >> "$work/seconds"
+  case $status in
     0) echo "survived" > "$work/verdict" ;;
     124) echo "timeout" > "$work/verdict" ;;
     *) echo "killed" > "$work/verdict" ;;
   esac
+
+  # Prove a listed survivor equivalent while the other trees keep building
+  local module
+  module=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$equivalent" 2>/dev/null)
+  if [ "$status" -eq 0 ] && [ -n "$module" ]; then
+    { time BUILD="$(dirname "$build")" bash dv/mutants/equiv.sh "$id" "$module" > "$work/equiv.txt" 2>&1; } 2> "$work/equiv.time"
+    status=$?
+    echo "eqy $(cat "$work/equiv.time")" >> "$work/seconds"
+    if [ "$status" -eq 0 ]; then
+      echo "equivalent" > "$work/verdict"
+    else
+      echo "not-equivalent" > "$work/verdict"
+    fi
+  fi
 }
 
-# Run the table, a few mutants at a time
-while IFS=$'\t' read -r id file line kind old new test; do
-  [ "$id" = id ] && continue
-  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
-    wait -n
+# Run a share of one test's mutants in sequence in one copied tree, putting the
+# source line back after each
+run_tree() {
+  local tree=$1
+  shift
+  rm -rf "$tree"
+  mkdir -p "$tree"
+  cp -r rtl dv Makefile "$tree/"
+  local row id file line kind old new test
+  for row in "$@"; do
+    IFS=$'\t' read -r id file line kind old new test <<< "$row"
+    echo "-- $id $file:$line ($kind) against $test"
+    run_mutant "$tree" "$id" "$file" "$line" "$old" "$new" "$test"
+    echo "   $id $(cat "$build/$id/verdict"), $(paste -sd ' ' "$build/$id/seconds" 2>/dev/null)"
+    cp "$file" "$tree/$file"
   done
-  echo "-- $id $file:$line ($kind) against $test"
-  run_mutant "$id" "$file" "$line" "$old" "$new" "$test" &
-done < "$table"
+}
+
+# Split each test's rows into trees of at most share rows, the top-level trees first
+# because their builds are the longest
+mapfile -t rows < <(tail -n +2 "$table" | grep -v '^$')
+share=$(( (${#rows[@]} + workers - 1) / workers ))
+[ "$share" -ge 1 ] || share=1
+mapfile -t tests < <(printf '%s\n' "${rows[@]}" | cut -f 7 | sort | uniq -c \
+  | awk '{ print ($2 ~ /^top-/ ? 0 : 1), $1, $2 }' | sort -k1,1n -k2,2nr | awk '{ print $3 }')
+echo "== ${#rows[@]} mutants, $workers trees at a time, at most $share in a tree"
+
+for test in "${tests[@]}"; do
+  mapfile -t mine < <(printf '%s\n' "${rows[@]}" | awk -F'\t' -v test="$test" '$7 == test')
+  for ((first = 0; first < ${#mine[@]}; first += share)); do
+    while [ "$(jobs -rp | wc -l)" -ge "$workers" ]; do
+      wait -n
+    done
+    run_tree "$build/tree-$test-$first" "${mine[@]:first:share}" &
+  done
+done
 wait
 
 # Report every verdict
 killed=0
 failed=0
 waived=0
-while IFS=$'\t' read -r id file line kind old new test; do
-  [ "$id" = id ] && continue
+echo
+echo "== mutant verdicts"
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id file line kind old new test <<< "$row"
   verdict=$(cat "$build/$id/verdict" 2>/dev/null || echo missing)
-  module=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$equivalent" 2>/dev/null)
-  if [ "$verdict" = survived ] && [ -n "$module" ]; then
-    if bash dv/mutants/equiv.sh "$id" "$module" > /dev/null; then
+  case $verdict in
+    killed) killed=$((killed + 1)) ;;
+    equivalent)
       verdict="survived, proved equivalent by eqy"
       killed=$((killed + 1))
-    else
+      ;;
+    not-equivalent)
       verdict="survived, eqy found no proof"
       failed=$((failed + 1))
-    fi
-  elif [ "$verdict" = survived ] && grep -q "^$id	" "$waivers" 2>/dev/null; then
-    verdict="survived, waived"
-    waived=$((waived + 1))
-  elif [ "$verdict" = killed ]; then
-    killed=$((killed + 1))
-  else
-    failed=$((failed + 1))
-  fi
+      ;;
+    survived)
+      if grep -q "^$id	" "$waivers" 2>/dev/null; then
+        verdict="survived, waived"
+        waived=$((waived + 1))
+      else
+        failed=$((failed + 1))
+      fi
+      ;;
+    *) failed=$((failed + 1)) ;;
+  esac
   echo "$id $verdict ($file:$line, $test)"
-done < "$table"
+  sed 's/^/   /' "$build/$id/seconds" 2>/dev/null
+done
 
 echo "waived: $waived (at most 2 allowed)"
 [ "$waived" -le 2 ] || failed=$((failed + 1))
