@@ -3,8 +3,8 @@
 set -u
 
 build=${BUILD:-build}
-jobs=${JOBS:-$(nproc)}
-parallel=$(( jobs > 1 ? jobs / 2 : 1 ))
+slots=${JOBS:-$(nproc)}
+[ "$slots" -ge 1 ] || slots=1
 passed=0
 failed=0
 expected_fail=0
@@ -15,13 +15,10 @@ run_one() {
   local name=$1
   shift
   local log="$build/logs/$name.log"
-  local started=$SECONDS
-  if "$@" > "$log" 2>&1; then
-    echo pass > "$log.verdict"
-  else
-    echo fail > "$log.verdict"
-  fi
-  echo "$((SECONDS - started))" > "$log.seconds"
+  local TIMEFORMAT='%0R s, cpu %0U+%0S s' verdict=pass
+  { time "$@" > "$log" 2>&1; } 2> "$log.seconds" || verdict=fail
+  echo "$verdict" > "$log.verdict"
+  echo "   finished $name: $verdict ($(cat "$log.seconds"))"
 }
 
 # Report one test against its expectation
@@ -31,7 +28,7 @@ report_one() {
   local verdict seconds
   verdict=$(cat "$log.verdict" 2>/dev/null || echo missing)
   seconds=$(cat "$log.seconds" 2>/dev/null || echo "?")
-  echo "-- $name (${seconds} s)"
+  echo "-- $name (${seconds})"
   if [ "$verdict" = pass ]; then
     if [ "$expect" = xfail ]; then
       echo "   passed, but listed as a known failure: update the known-issues list"
@@ -57,44 +54,88 @@ expectation() {
   if grep -qx "$1" dv/known_failures.txt 2>/dev/null; then echo xfail; else echo pass; fi
 }
 
+# Free the slots of finished tasks
+declare -A task_slots=()
+used=0
+reap() {
+  local running pid
+  running=" $(jobs -rp | tr '\n' ' ') "
+  for pid in "${!task_slots[@]}"; do
+    if [[ "$running" != *" $pid "* ]]; then
+      used=$((used - task_slots[$pid]))
+      unset "task_slots[$pid]"
+    fi
+  done
+}
+
+# Start a task in the background once enough job slots are free
+start_task() {
+  local need=$1
+  shift
+  reap
+  while [ "$used" -gt 0 ] && [ $((used + need)) -gt "$slots" ]; do
+    wait -n
+    reap
+  done
+  "$@" &
+  task_slots[$!]=$need
+  used=$((used + need))
+}
+
 mkdir -p "$build/logs"
 rm -f "$build"/logs/*.verdict "$build"/logs/*.seconds
 
-# Unit testbenches, one at a time because each build uses every job
+# Start these top-level tests first, longest first, so that none of them starts near the end
+long_tests="throughput log_flood stats_traffic stress random"
+
+# Top-level build first, because it and the longest test after it set the total time
+top_jobs=$(( slots > 2 ? slots / 2 : 1 ))
+unit_jobs=$(( slots > 2 ? 2 : 1 ))
+top_pid=
+if [ -f dv/tb/tests.txt ]; then
+  echo "== build top-level testbench ($top_jobs jobs)"
+  start_task "$top_jobs" run_one top-build make --no-print-directory -s "$build/top/sim" \
+    BUILD="$build" JOBS="$top_jobs"
+  top_pid=$!
+fi
+
+# Unit testbenches beside it, each built with a few jobs
+units=()
 for list in dv/unit/*/tb.f; do
   [ -f "$list" ] || continue
   unit=$(basename "$(dirname "$list")")
   echo "== unit-$unit"
-  run_one "unit-$unit" make --no-print-directory -s unit-"$unit" BUILD="$build" JOBS="$jobs"
-  report_one "unit-$unit" "$(expectation "unit-$unit")"
+  start_task "$unit_jobs" run_one "unit-$unit" make --no-print-directory -s unit-"$unit" \
+    BUILD="$build" JOBS="$unit_jobs"
+  units+=("unit-$unit")
 done
 
-# Top-level tests, several at a time
-if [ -f dv/tb/tests.txt ]; then
-  echo "== build top-level testbench"
-  if ! make --no-print-directory -s "$build/top/sim" BUILD="$build" JOBS="$jobs"; then
+# Top-level tests, one job each, the longest first
+names=()
+if [ -n "$top_pid" ]; then
+  wait "$top_pid"
+  reap
+  if [ "$(cat "$build/logs/top-build.log.verdict")" != pass ]; then
     echo "top-level testbench did not build"
+    tail -n 40 "$build/logs/top-build.log"
     failed=$((failed + 1))
     failures+=("top-level build")
   else
-    echo "== top-level tests, $parallel at a time"
-    names=()
     while read -r test seed; do
-      case "$test" in '' | \#*) continue ;; esac
-      while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
-        wait -n
-      done
-      echo "   started $test $seed"
-      run_one "top-$test-$seed" "$build/top/sim" +verilator+rand+reset+2 \
-        +verilator+seed+"$seed" +test="$test" +seed="$seed" &
+      echo "== top-$test-$seed"
+      start_task 1 run_one "top-$test-$seed" make --no-print-directory -s top-run \
+        BUILD="$build" TEST="$test" SEED="$seed"
       names+=("top-$test-$seed")
-    done < dv/tb/tests.txt
-    wait
-    for name in "${names[@]}"; do
-      report_one "$name" "$(expectation "$name")"
-    done
+    done < <(awk -v first="$long_tests" 'BEGIN { count = split(first, names, " "); for (i = 1; i <= count; i++) rank[names[i]] = i }
+      /^[^#]/ && NF >= 2 { print ($1 in rank ? rank[$1] : 1000), NR, $1, $2 }' dv/tb/tests.txt | sort -k1,1n -k2,2n | cut -d " " -f 3-)
   fi
 fi
+wait
+
+echo
+for name in "${units[@]}" "${names[@]}"; do
+  report_one "$name" "$(expectation "$name")"
+done
 
 echo
 for name in "${failures[@]}"; do
