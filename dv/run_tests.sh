@@ -16,6 +16,7 @@ run_one() {
   shift
   local log="$build/logs/$name.log"
   local TIMEFORMAT='%0R s, cpu %0U+%0S s' verdict=pass
+  echo "   started $name"
   { time "$@" > "$log" 2>&1; } 2> "$log.seconds" || verdict=fail
   echo "$verdict" > "$log.verdict"
   echo "   finished $name: $verdict ($(cat "$log.seconds"))"
@@ -88,12 +89,13 @@ rm -f "$build"/logs/*.verdict "$build"/logs/*.seconds
 # Start these top-level tests first, longest first, so that none of them starts near the end
 long_tests="throughput log_flood stats_traffic stress random"
 
+echo "== $slots jobs"
+
 # Top-level build first, because it and the longest test after it set the total time
 top_jobs=$(( slots > 2 ? slots / 2 : 1 ))
 unit_jobs=$(( slots > 2 ? 2 : 1 ))
 top_pid=
 if [ -f dv/tb/tests.txt ]; then
-  echo "== build top-level testbench ($top_jobs jobs)"
   start_task "$top_jobs" run_one top-build make --no-print-directory -s "$build/top/sim" \
     BUILD="$build" JOBS="$top_jobs"
   top_pid=$!
@@ -104,7 +106,6 @@ units=()
 for list in dv/unit/*/tb.f; do
   [ -f "$list" ] || continue
   unit=$(basename "$(dirname "$list")")
-  echo "== unit-$unit"
   start_task "$unit_jobs" run_one "unit-$unit" make --no-print-directory -s unit-"$unit" \
     BUILD="$build" JOBS="$unit_jobs"
   units+=("unit-$unit")
@@ -122,7 +123,6 @@ if [ -n "$top_pid" ]; then
     failures+=("top-level build")
   else
     while read -r test seed; do
-      echo "== top-$test-$seed"
       start_task 1 run_one "top-$test-$seed" make --no-print-directory -s top-run \
         BUILD="$build" TEST="$test" SEED="$seed"
       names+=("top-$test-$seed")
