@@ -28,7 +28,7 @@ The interface, register map and timing are specified in the Arnsberg-FW interfac
 
 ## Building and testing
 
-The flow needs Verilator 5.052, slang, Yosys with `read_slang`, eqy and a C compiler. The test command is:
+The flow needs Verilator 5.052, slang, Yosys with `read_slang`, eqy and a C compiler. When ccache is installed, every simulator is compiled through it, with the cache in `build/ccache` (or `CCACHE_DIR`). The test command is:
 
 ```
 make lint test elab mutants
@@ -37,9 +37,9 @@ make lint test elab mutants
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size build and on the proof-size build (8 regions, 8 tags), and a C compile of the register header. Waivers and their reasons are in `rtl/lint_waivers.vlt`. |
-| `make test` | Every unit testbench under `dv/unit/` and every top-level test listed in `dv/tb/tests.txt`, with assertions on and random initial state. Top-level tests run several at a time, and each reports its wall time. |
+| `make test` | Every unit testbench under `dv/unit/` and every top-level test listed in `dv/tb/tests.txt`, with assertions on and random initial state. The unit testbenches are built and run beside the top-level build, and the top-level tests then run one per job, the longest first. `JOBS` sets the number of jobs (every core by default). Each test reports its wall and CPU time. |
 | `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net. |
-| `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs the test named for it (a unit testbench, or a top-level test on its first seed). A fault must be caught, proved equivalent by eqy (`dv/mutants/equivalent.tsv`) or waived with a reason (`dv/mutants/waivers.tsv`, at most two). |
+| `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs the test named for it (a unit testbench, or a top-level test on its first seed). A fault must be caught, proved equivalent by eqy (`dv/mutants/equivalent.tsv`) or waived with a reason (`dv/mutants/waivers.tsv`, at most two). A build error or a run past 900 s is never counted as caught. The faults of one test are applied one after another to a shared copy of the tree, the source line is put back after each, and through ccache each rebuild compiles only the C++ files that the changed line reaches. `MUTANT_JOBS` sets how many copies run at a time (every core by default), and each fault reports its build, run and proof times. |
 | `make synth` | Synthesizes the port, the shared units and the range matcher one at a time at full size with the OpenROAD flow on ASAP7, with `ARN_ASAP7_MACROS` defined, and reports slow-corner setup timing in OpenROAD before and after buffering (not run in CI). `make synth-port`, `make synth-shared` and `make synth-range_matcher` run one unit, `make synth-matcher` is kept as a name for the last one, and `make synth-merger` runs the response merger alone. |
 | `make top-macros` | Builds the top-level testbench with `ARN_ASAP7_MACROS` defined and the register file models of `dv/macros/`, then runs the tests smoke (seed 1), random (seed 4) and latency (seed 20) on it (not run in CI, because the build takes several minutes). |
 | `make model` | The Murphi models of response ordering and commit under `dv/model/` (needs the `rumur` package, not run in CI). |
