@@ -86,18 +86,21 @@ start_task() {
 mkdir -p "$build/logs"
 rm -f "$build"/logs/*.verdict "$build"/logs/*.seconds
 
-# Start these top-level tests first, longest first, so that none of them starts near the end
-long_tests="throughput log_flood stats_traffic stress random"
+# Start the top-level tests with long traffic runs first, so that none of them starts near the end
+long_tests="reset_stats log_flood throughput throughput_key_space throughput_one_stream
+  throughput_one_stream_writes order_set_pressure stress random"
 
 echo "== $slots jobs"
 
-# Top-level build first, because it and the longest test after it set the total time
-top_jobs=$(( slots > 2 ? slots / 2 : 1 ))
+# Top-level build first, because it and the longest test after it set the total time. It
+# compiles with every job but holds only half the slots, so that the unit testbenches fill
+# the cores that its largest files leave idle.
+top_slots=$(( slots > 1 ? slots / 2 : 1 ))
 unit_jobs=$(( slots > 2 ? 2 : 1 ))
 top_pid=
 if [ -f dv/tb/tests.txt ]; then
-  start_task "$top_jobs" run_one top-build make --no-print-directory -s "$build/top/sim" \
-    BUILD="$build" JOBS="$top_jobs"
+  start_task "$top_slots" run_one top-build make --no-print-directory -s "$build/top/sim" \
+    BUILD="$build" JOBS="$slots"
   top_pid=$!
 fi
 
@@ -111,7 +114,7 @@ for list in dv/unit/*/tb.f; do
   units+=("unit-$unit")
 done
 
-# Top-level tests, one job each, the longest first
+# Top-level tests, one job each, the long ones first
 names=()
 if [ -n "$top_pid" ]; then
   wait "$top_pid"

@@ -37,7 +37,7 @@ make lint test elab mutants
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size build and on the proof-size build (8 regions, 8 tags), and a C compile of the register header. Waivers and their reasons are in `rtl/lint_waivers.vlt`. |
-| `make test` | Every unit testbench under `dv/unit/` and every top-level test listed in `dv/tb/tests.txt`, with assertions on and random initial state. The unit testbenches are built and run beside the top-level build, and the top-level tests then run one per job, the longest first. `JOBS` sets the number of jobs (every core by default). Each test reports its wall and CPU time. |
+| `make test` | Every unit testbench under `dv/unit/` and every top-level test listed in `dv/tb/tests.txt`, with assertions on and random initial state. The unit testbenches are built and run beside the top-level build, and the top-level tests then run one per job, those with long traffic runs first. `JOBS` sets the number of jobs (every core by default). Each test reports its wall and CPU time. |
 | `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net. |
 | `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs the test named for it (a unit testbench, or a top-level test on its first seed). A fault must be caught, proved equivalent by eqy (`dv/mutants/equivalent.tsv`) or waived with a reason (`dv/mutants/waivers.tsv`, at most two). A build error or a run past 900 s is never counted as caught. The faults of one test are applied one after another to a shared copy of the tree, the source line is put back after each, and through ccache each rebuild compiles only the C++ files that the changed line reaches. `MUTANT_JOBS` sets how many copies run at a time (every core by default), and each fault reports its build, run and proof times. |
 | `make synth` | Synthesizes the port, the shared units and the range matcher one at a time at full size with the OpenROAD flow on ASAP7, with `ARN_ASAP7_MACROS` defined, and reports slow-corner setup timing in OpenROAD before and after buffering (not run in CI). `make synth-port`, `make synth-shared` and `make synth-range_matcher` run one unit, `make synth-matcher` is kept as a name for the last one, and `make synth-merger` runs the response merger alone. |
