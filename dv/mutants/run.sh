@@ -75,19 +75,28 @@ run_mutant() {
     *) echo "killed" > "$work/verdict" ;;
   esac
 
-  # Prove a listed survivor equivalent while the other trees keep building
+  # Prove a listed survivor equivalent beside the tree, which goes on with its next mutant
   local module
   module=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$equivalent" 2>/dev/null)
   if [ "$status" -eq 0 ] && [ -n "$module" ]; then
-    { time BUILD="$(dirname "$build")" bash dv/mutants/equiv.sh "$id" "$module" > "$work/equiv.txt" 2>&1; } 2> "$work/equiv.time"
-    status=$?
-    echo "eqy $(cat "$work/equiv.time")" >> "$work/seconds"
-    if [ "$status" -eq 0 ]; then
-      echo "equivalent" > "$work/verdict"
-    else
-      echo "not-equivalent" > "$work/verdict"
-    fi
+    echo "proving" > "$work/verdict"
+    prove "$id" "$module" &
   fi
+}
+
+# Prove one survivor equivalent to the design from its own copy of the sources
+prove() {
+  local id=$1 module=$2
+  local work="$build/$id" TIMEFORMAT='%0R s, cpu %0U+%0S s' status
+  { time BUILD="$(dirname "$build")" bash dv/mutants/equiv.sh "$id" "$module" > "$work/equiv.txt" 2>&1; } 2> "$work/equiv.time"
+  status=$?
+  echo "eqy $(cat "$work/equiv.time")" >> "$work/seconds"
+  if [ "$status" -eq 0 ]; then
+    echo "equivalent" > "$work/verdict"
+  else
+    echo "not-equivalent" > "$work/verdict"
+  fi
+  echo "   $id $(cat "$work/verdict"), $(tail -n 1 "$work/seconds")"
 }
 
 # Run a share of one test's mutants in sequence in one copied tree, putting the
@@ -106,6 +115,7 @@ run_tree() {
     echo "   $id $(cat "$build/$id/verdict"), $(paste -sd ' ' "$build/$id/seconds" 2>/dev/null)"
     cp "$file" "$tree/$file"
   done
+  wait
 }
 
 # Split each test's rows into trees of at most share rows, the top-level trees first
