@@ -23,6 +23,6 @@ printf '[strategy sat]\nuse sat\ndepth 5\n' >> "$job/equiv.eqy"
 
 echo "proving $id equivalent in $module"
 cd "$job"
-eqy -f -j 2 equiv.eqy > eqy.log 2>&1
+eqy -f -j "$(nproc)" equiv.eqy > eqy.log 2>&1
 tail -n 1 eqy.log
 grep -q "DONE (PASS" eqy.log
