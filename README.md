@@ -32,7 +32,7 @@ The interface, register map and timing are specified in the Arnsberg-FW interfac
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, SymbiYosys with the bitwuzla solver (for `make formal`) and a C compiler. When ccache is installed, every simulator is compiled through it, with the cache in `build/ccache` (or `CCACHE_DIR`). The test command is:
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
 | Target | What it runs |
