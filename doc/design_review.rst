@@ -10,7 +10,8 @@ Cases 13 to 16 came from a code review of the response path, cases 17 to
 20 were worked through when the violation logger was specified, and cases 21
 and 22 came from the first synthesis of a whole port. Case 23 came from a code
 review of the port's intake, and cases 24 to 33 from a review of the intake
-change that fixed it. The last
+change that fixed it. Case 34 came from the synthesis figures of a whole port.
+The last
 column names the test that shows the fix holds. Top-level tests are
 listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
 
@@ -369,7 +370,9 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - Low (missing rule)
      - The specification states that compare cycles follow request order on
        each port.
-     - No test checks a single switch point per port
+     - Top-level test ``commit_latency``, which checks that every header of
+       a port after the first one checked against the new table is checked
+       against it too
    * - 33
      - The intake section said a flit frees its receive buffer entry when it
        leaves the head. The receiver frees it when the flit moves to the head,
@@ -379,3 +382,15 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - The specification states the receiver's rule.
      - The ``buffer_full`` phase of the ``flit_rx`` unit testbench and the
        credit assertions of its checker
+   * - 34
+     - The full-size port met 480 MHz after synthesis and pre-placement
+       buffering by +39 ps and the merger by +45 ps, without wires. A port is
+       never placed at full size here, so placement could take that margin and
+       more.
+     - Medium (timing)
+     - A wire allowance: the worst setup slack after buffering at the slow
+       corner must be at least 300 ps for the port, the merger, the range
+       matcher and the shared units, or zero or more after global placement
+       of the unit at full size with estimated wire parasitics.
+     - ``make synth-port``, ``make synth-merger``,
+       ``make synth-range_matcher`` and ``make synth-shared``
