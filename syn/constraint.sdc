@@ -3,10 +3,14 @@
 current_design $::env(DESIGN_NAME)
 
 set clk_period 2083
-set io_delay [expr {$clk_period * 0.2}]
+set io_delay_max [expr {$clk_period * 0.2}]
+set io_delay_min [expr {$clk_period * 0.05}]
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Inputs and outputs are registered in the neighbouring unit
-set_input_delay $io_delay -clock clk [delete_from_list [all_inputs] [get_ports clk]]
-set_output_delay $io_delay -clock clk [all_outputs]
+# Time every input and output against a register in the neighbouring unit
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max $io_delay_max -clock clk $data_inputs
+set_input_delay -min $io_delay_min -clock clk $data_inputs
+set_output_delay -max $io_delay_max -clock clk [all_outputs]
+set_output_delay -min 0 -clock clk [all_outputs]
