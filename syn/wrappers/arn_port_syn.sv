@@ -5,7 +5,16 @@ module arn_port_syn
 #(
     parameter int unsigned PortIndex = 0,
     parameter int unsigned NumRegions = NUM_REGIONS,
-    localparam int unsigned TagW = $clog2(NUM_TAGS)
+    parameter int unsigned NumTags = NUM_TAGS,
+    parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS,
+    parameter int unsigned NumReadLines = NUM_READ_LINES,
+    parameter int unsigned NumOrderSets = NUM_ORDER_SETS,
+    parameter int unsigned NumOrderWays = NUM_ORDER_WAYS,
+    parameter int unsigned NumOrderOverflow = NUM_ORDER_OVERFLOW,
+    parameter int unsigned RxDepth = RX_DEPTH,
+    parameter int unsigned WdbDepth = WDB_DEPTH,
+    parameter int unsigned DqDepth = DQ_DEPTH,
+    localparam int unsigned TagW = $clog2(NumTags)
 ) (
     input logic clk,
     input logic rst_n,
@@ -145,12 +154,21 @@ module arn_port_syn
     assign table_bus.ident[p] = (p == PortIndex) ? ident : '0;
   end
 
-  assign viol_valid = viol.valid;
+  assign viol_valid  = viol.valid;
   assign viol_record = viol.record;
 
   arn_port #(
-      .PortIndex (PortIndex),
-      .NumRegions(NumRegions)
+      .PortIndex(PortIndex),
+      .NumRegions(NumRegions),
+      .NumTags(NumTags),
+      .NumFaultSlots(NumFaultSlots),
+      .NumReadLines(NumReadLines),
+      .NumOrderSets(NumOrderSets),
+      .NumOrderWays(NumOrderWays),
+      .NumOrderOverflow(NumOrderOverflow),
+      .RxDepth(RxDepth),
+      .WdbDepth(WdbDepth),
+      .DqDepth(DqDepth)
   ) port_inst (
       .clk(clk),
       .rst_n(rst_n),

@@ -3,9 +3,15 @@
 module arn_rsp_merger_syn
   import arn_pkg::*;
 #(
-    localparam int unsigned TagW = $clog2(NUM_TAGS),
-    localparam int unsigned FaultW = $clog2(NUM_FAULT_SLOTS),
-    localparam int unsigned LineIdxW = $clog2(NUM_READ_LINES),
+    parameter int unsigned NumTags = NUM_TAGS,
+    parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS,
+    parameter int unsigned NumReadLines = NUM_READ_LINES,
+    parameter int unsigned NumOrderSets = NUM_ORDER_SETS,
+    parameter int unsigned NumOrderWays = NUM_ORDER_WAYS,
+    parameter int unsigned NumOrderOverflow = NUM_ORDER_OVERFLOW,
+    localparam int unsigned TagW = $clog2(NumTags),
+    localparam int unsigned FaultW = $clog2(NumFaultSlots),
+    localparam int unsigned LineIdxW = $clog2(NumReadLines),
     localparam int unsigned IndexW = (TagW > FaultW) ? TagW : FaultW
 ) (
     input logic clk,
@@ -49,9 +55,20 @@ module arn_rsp_merger_syn
     output logic [FLIT_W-1:0] tx_flit
 );
 
-  arn_alloc_if alloc ();
-  arn_done_if done ();
-  arn_retire_if retire ();
+  arn_alloc_if #(
+      .TagW(TagW),
+      .FaultW(FaultW),
+      .LineIdxW(LineIdxW)
+  ) alloc ();
+  arn_done_if #(
+      .TagW(TagW),
+      .LineIdxW(LineIdxW)
+  ) done ();
+  arn_retire_if #(
+      .TagW(TagW),
+      .FaultW(FaultW),
+      .LineIdxW(LineIdxW)
+  ) retire ();
   arn_epoch_if epoch ();
   arn_flit_if link_tx ();
 
@@ -95,7 +112,14 @@ module arn_rsp_merger_syn
   assign tx_flit = link_tx.flit;
   assign link_tx.ready = tx_ready;
 
-  arn_rsp_merger rsp_merger (
+  arn_rsp_merger #(
+      .NumTags(NumTags),
+      .NumFaultSlots(NumFaultSlots),
+      .NumReadLines(NumReadLines),
+      .NumOrderSets(NumOrderSets),
+      .NumOrderWays(NumOrderWays),
+      .NumOrderOverflow(NumOrderOverflow)
+  ) rsp_merger (
       .clk(clk),
       .rst_n(rst_n),
       .alloc(alloc),
