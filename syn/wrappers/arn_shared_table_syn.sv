@@ -1,0 +1,135 @@
+// Shared units without the logger, synthesis wrapper
+
+module arn_shared_table_syn
+  import arn_pkg::*;
+#(
+    parameter  int unsigned NumRegions = NUM_REGIONS,
+    localparam int unsigned NumPorts   = NUM_PORTS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 configuration
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic [APB_STRB_W-1:0] pstrb,
+    input logic [2:0] pprot,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic pready,
+    output logic pslverr,
+    output logic irq,
+
+    // Active table towards the ports
+    output region_t [NumRegions-1:0] region,
+    output ident_t [NumPorts-1:0] ident,
+    output logic [EPOCH_W-1:0] table_epoch,
+    output logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage1,
+    output logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage2,
+    input logic [NumPorts-1:0][NUM_EPOCHS-1:0] epoch_busy,
+
+    // Port statistics events
+    input stat_event_t [NumPorts-1:0] stat_event,
+
+    // Log from the logger
+    output logic log_pop,
+    output logic log_clear_log,
+    output logic log_clear_drops,
+    output logic [LOG_COUNT_W-1:0] log_threshold,
+    output logic [COAL_TIMER_W-1:0] log_timer,
+    input logic [LOG_COUNT_W-1:0] log_count,
+    input log_entry_t log_oldest,
+    input logic log_first_valid,
+    input log_entry_t log_first,
+    input logic [NUM_VIOL_REASONS-1:0][DROP_COUNT_W-1:0] log_drop_count,
+    input logic log_threshold_event,
+    input logic log_timer_event,
+    input logic log_drop_event
+);
+
+  arn_table_if #(
+      .NumRegions(NumRegions),
+      .NumPorts  (NumPorts)
+  ) table_bus ();
+  arn_apb_if apb ();
+  arn_cfg_if table_cfg ();
+  arn_log_if log ();
+  arn_stats_if stats ();
+
+  logic commit_accepted;
+  logic commit_drained;
+
+  // APB
+  assign apb.psel = psel;
+  assign apb.penable = penable;
+  assign apb.pwrite = pwrite;
+  assign apb.paddr = paddr;
+  assign apb.pwdata = pwdata;
+  assign apb.pstrb = pstrb;
+  assign apb.pprot = pprot;
+  assign prdata = apb.prdata;
+  assign pready = apb.pready;
+  assign pslverr = apb.pslverr;
+
+  // Table
+  assign region = table_bus.region;
+  assign ident = table_bus.ident;
+  assign table_epoch = table_bus.epoch;
+  assign priority_stage1 = table_bus.priority_stage1;
+  assign priority_stage2 = table_bus.priority_stage2;
+
+  // Log
+  assign log_pop = log.pop;
+  assign log_clear_log = log.clear_log;
+  assign log_clear_drops = log.clear_drops;
+  assign log_threshold = log.threshold;
+  assign log_timer = log.timer;
+  assign log.count = log_count;
+  assign log.oldest = log_oldest;
+  assign log.first_valid = log_first_valid;
+  assign log.first = log_first;
+  assign log.drop_count = log_drop_count;
+  assign log.threshold_event = log_threshold_event;
+  assign log.timer_event = log_timer_event;
+  assign log.drop_event = log_drop_event;
+
+  arn_regs #(
+      .NumRegions(NumRegions),
+      .NumPorts  (NumPorts)
+  ) regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb(apb),
+      .table_cfg(table_cfg),
+      .log(log),
+      .stats(stats),
+      .commit_accepted(commit_accepted),
+      .commit_drained(commit_drained),
+      .irq(irq)
+  );
+
+  arn_region_table #(
+      .NumRegions(NumRegions),
+      .NumPorts  (NumPorts)
+  ) region_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(table_cfg),
+      .table_out(table_bus),
+      .epoch_busy(epoch_busy),
+      .commit_accepted(commit_accepted),
+      .commit_drained(commit_drained)
+  );
+
+  arn_stats #(
+      .NumPorts(NumPorts)
+  ) stats_counters (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stat_event(stat_event),
+      .stats(stats)
+  );
+
+endmodule
