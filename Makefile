@@ -20,7 +20,7 @@ VERILATOR_SIM := verilator --binary --timing --assert -j $(JOBS) \
 	--x-assign unique --x-initial unique
 SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab unit top-run mutants synth synth-matcher synth-merger top-macros model clean
+.PHONY: all lint test elab unit top-run mutants synth synth-matcher synth-merger top-macros model pnr clean
 .PRECIOUS: $(BUILD)/unit-%/sim
 
 all: lint test elab
@@ -126,6 +126,19 @@ synth-%:
 		openroad -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta/$*/sta.log 2>&1 || (cat $(SYN_WORK)/sta/$*/sta.log; exit 1)
 	@cat $(SYN_WORK)/sta/$*/sta.log
 	python3 syn/summary.py $(SYN_WORK)/reports/asap7/$*/base/synth_stat.txt $(SYN_WORK)/sta/$*/sta.log
+
+# Layout of each unit at reduced size on ASAP7, outside CI
+PNR_UNITS := merger_small logger table_small front_small
+PNR_WORK = $(abspath $(BUILD))/pnr
+PNR_CORES ?= 3
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	python3 syn/layout_summary.py $(PNR_WORK) $(PNR_UNITS)
+
+pnr-%:
+	@echo "== layout $*"
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) SYN_UNIT=$* \
+		WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
 
 # Protocol models, outside CI
 MODELS := arn_order arn_pipeline

@@ -26,8 +26,27 @@ export SYNTH_HIERARCHICAL = 1
 export ABC_AREA = 1
 else ifeq ($(SYN_UNIT),range_matcher)
 export DESIGN_NAME = arn_range_matcher_syn
+
+# Layout units at reduced sizes, each under 40,000 cells after synthesis
+else ifeq ($(SYN_UNIT),front_small)
+export DESIGN_NAME = arn_port_front_syn
+export VERILOG_TOP_PARAMS = NumRegions 8 NumTags 8 NumFaultSlots 8 NumReadLines 8 RxDepth 4 WdbDepth 4 \
+	DqDepth 8
+else ifeq ($(SYN_UNIT),merger_small)
+export DESIGN_NAME = arn_rsp_merger_syn
+export VERILOG_TOP_PARAMS = NumTags 8 NumFaultSlots 8 NumReadLines 8 NumOrderSets 2 NumOrderWays 2 \
+	NumOrderOverflow 2
+else ifeq ($(SYN_UNIT),table_small)
+export DESIGN_NAME = arn_shared_table_syn
+export VERILOG_TOP_PARAMS = NumRegions 8
+else ifeq ($(SYN_UNIT),logger)
+export DESIGN_NAME = arn_viol_logger_syn
+else ifeq ($(SYN_UNIT),matcher_small)
+export DESIGN_NAME = arn_range_matcher_syn
+export VERILOG_TOP_PARAMS = NumRegions 16
 else
-$(error SYN_UNIT must be port, shared, rsp_merger or range_matcher)
+$(error SYN_UNIT must be port, shared, rsp_merger, range_matcher, front_small,\
+	merger_small, table_small, logger or matcher_small)
 endif
 
 export DESIGN_NICKNAME = $(SYN_UNIT)
@@ -53,3 +72,6 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.5
+
+# Count routed nets and report every corner on its own after the final extraction
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
