@@ -20,7 +20,8 @@ VERILATOR_SIM := verilator --binary --timing --assert -j $(JOBS) \
 	--x-assign unique --x-initial unique
 SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab unit top-run mutants synth synth-matcher synth-merger top-macros model pnr clean
+.PHONY: all lint test elab unit top-run mutants synth synth-matcher synth-merger top-macros model pnr gate-netlist \
+	gate-smoke gate-xcheck clean
 .PRECIOUS: $(BUILD)/unit-%/sim
 
 all: lint test elab
@@ -139,6 +140,46 @@ pnr-%:
 	@echo "== layout $*"
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) SYN_UNIT=$* \
 		WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
+
+# Flat netlist of the top at proof size, simulated at gate level, outside CI
+GATE_DIR = $(abspath $(BUILD))/gate
+GATE_PARAMS := NumRegions 8 NumTags 8 NumFaultSlots 8 NumReadLines 8 NumOrderSets 2 NumOrderWays 2 \
+	NumOrderOverflow 2 RxDepth 4 WdbDepth 4 DqDepth 8
+GATE_TB_PARAMS := -GNumRegions=8 -GNumTags=8 -GNumFaultSlots=8 -GNumReadLines=8 -GNumOrderSets=2 \
+	-GNumOrderWays=2 -GRxDepth=4 -GWdbDepth=4 -GDqDepth=8
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+TB_FILES := $(filter dv/tb/%,$(shell cat dv/tb/tb.f))
+
+$(GATE_DIR)/arn_firewall.v: $(RTL_LIST) $(wildcard rtl/*.sv) syn/gate.tcl
+	@echo "== gate-level netlist at proof size"
+	@mkdir -p $(GATE_DIR)
+	GATE_DIR=$(GATE_DIR) GATE_PARAMS="$(GATE_PARAMS)" PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+		yosys -c syn/gate.tcl > $(GATE_DIR)/synth.log 2>&1 || (tail -40 $(GATE_DIR)/synth.log; exit 1)
+	@grep -E "cells$$|Chip area" $(GATE_DIR)/stat.txt
+
+gate-netlist: $(GATE_DIR)/arn_firewall.v
+
+# The netlist has its sizes built in, so the testbench's size parameters find no match in it
+$(GATE_DIR)/smoke/sim: $(GATE_DIR)/arn_firewall.v $(MACRO_MODELS) $(wildcard dv/tb/*.sv dv/tb/*.svh)
+	@echo "== build top-level testbench on the netlist"
+	@mkdir -p $(GATE_DIR)/smoke
+	$(VERILATOR_SIM) -Wno-PINNOTFOUND +define+ARN_GATE_NETLIST -Mdir $(GATE_DIR)/smoke -o sim --top-module arn_tb_top \
+		$(GATE_TB_PARAMS) +incdir+dv/tb rtl/arn_pkg.sv $(GATE_DIR)/arn_firewall_sim.v $(MACRO_MODELS) \
+		$(TB_FILES) > $(GATE_DIR)/smoke/build.log 2>&1 || (tail -40 $(GATE_DIR)/smoke/build.log; exit 1)
+
+gate-smoke: $(GATE_DIR)/smoke/sim
+	@echo "== top-level smoke on the netlist"
+	$(GATE_DIR)/smoke/sim +verilator+rand+reset+2 +verilator+seed+1 +test=smoke +seed=1
+
+gate-xcheck: $(GATE_DIR)/arn_firewall.v
+	@echo "== reset from X on the netlist"
+	@mkdir -p $(GATE_DIR)/xcheck
+	iverilog -g2012 -o $(GATE_DIR)/xcheck/sim -s arn_gate_xcheck_tb dv/gate/arn_gate_xcheck_tb.sv \
+		$(GATE_DIR)/arn_firewall.v $(MACRO_MODELS) $(GATE_CELLS) > $(GATE_DIR)/xcheck/build.log 2>&1 \
+		|| (tail -40 $(GATE_DIR)/xcheck/build.log; exit 1)
+	vvp -n $(GATE_DIR)/xcheck/sim | tee $(GATE_DIR)/xcheck/run.log
+	@grep -q "^xcheck passed" $(GATE_DIR)/xcheck/run.log
 
 # Protocol models, outside CI
 MODELS := arn_order arn_pipeline

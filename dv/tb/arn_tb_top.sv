@@ -277,11 +277,24 @@ module arn_tb_top;
   );
 
   // Violation records and statistics events at each port boundary
+`ifndef ARN_GATE_NETLIST
   for (genvar p = 0; p < NumPorts; p++) begin : g_probe
     assign probe.viol_valid[p] = dut.viol[p].valid;
     assign probe.viol_record[p] = dut.viol[p].record;
     assign probe.stat_event[p] = dut.stat_event[p];
   end
+`else
+  // The netlist keeps these nets flat, under the escaped names of the interface members
+  assign probe.viol_valid[0] = dut.\viol[0].valid ;
+  assign probe.viol_valid[1] = dut.\viol[1].valid ;
+  assign probe.viol_valid[2] = dut.\viol[2].valid ;
+  assign probe.viol_valid[3] = dut.\viol[3].valid ;
+  assign probe.viol_record[0] = dut.\viol[0].record ;
+  assign probe.viol_record[1] = dut.\viol[1].record ;
+  assign probe.viol_record[2] = dut.\viol[2].record ;
+  assign probe.viol_record[3] = dut.\viol[3].record ;
+  assign probe.stat_event = dut.stat_event;
+`endif
 
   // Run the selected test
   initial begin
