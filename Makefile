@@ -137,7 +137,11 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 	python3 syn/layout_summary.py $(PNR_WORK) $(PNR_UNITS)
 
 pnr-%:
-	@echo "== layout $*"
+	@echo "== layout $*: synthesis"
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) SYN_UNIT=$* \
+		WORK_HOME=$(PNR_WORK) synth
+	python3 syn/layout_summary.py --synth $(PNR_WORK) $*
+	@echo "== layout $*: floorplan to final report"
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) SYN_UNIT=$* \
 		WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
 

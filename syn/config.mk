@@ -1,4 +1,4 @@
-# Arnsberg-FW units at full size on ASAP7, one unit per run (SYN_UNIT)
+# Arnsberg-FW units on ASAP7, one unit per run (SYN_UNIT)
 
 SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
 REPO_DIR := $(abspath $(SYN_DIR)/..)

@@ -7,6 +7,9 @@ import re
 import sys
 
 
+CELL_LIMIT = 40000
+
+
 def fail(message):
     sys.exit(f"layout summary: {message}")
 
@@ -47,7 +50,17 @@ def read_signoff(path):
     return figures
 
 
+def check_synth(work, unit):
+    cells = read_synth_cells(os.path.join(work, "reports", "asap7", unit, "base", "synth_stat.txt"))
+    print(f"layout summary: {unit} has {cells} cells after synthesis")
+    if cells > CELL_LIMIT:
+        fail(f"{unit} is above {CELL_LIMIT} cells and is not laid out")
+
+
 def main():
+    if sys.argv[1] == "--synth":
+        check_synth(sys.argv[2], sys.argv[3])
+        return
     work = sys.argv[1]
     units = sys.argv[2:]
     header = ("unit", "synth cells", "cells", "area um2", "util %", "routed nets", "DRC",
@@ -71,7 +84,7 @@ def main():
 
         routed = signoff["nets"] - signoff["unrouted"]
         slacks = [signoff[(corner, check)] for corner in ("WC", "BC") for check in ("setup", "hold")]
-        if signoff["unrouted"] or drc or min(slacks) < 0 or synth_cells > 40000:
+        if signoff["unrouted"] or drc or min(slacks) < 0 or synth_cells > CELL_LIMIT:
             passed = False
         rows.append((unit, str(synth_cells), str(cells), f"{area:.0f}", f"{utilization:.1f}",
                      f"{routed}/{signoff['nets']}", str(drc)) + tuple(f"{slack:.1f}" for slack in slacks))
