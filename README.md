@@ -42,6 +42,9 @@ make lint test elab mutants
 | `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs the test named for it (a unit testbench, or a top-level test on its first seed). A fault must be caught, proved equivalent by eqy (`dv/mutants/equivalent.tsv`) or waived with a reason (`dv/mutants/waivers.tsv`, at most two). |
 | `make synth` | Synthesizes the port, the shared units and the range matcher one at a time at full size with the OpenROAD flow on ASAP7, with `ARN_ASAP7_MACROS` defined, and reports slow-corner setup timing in OpenROAD before and after buffering (not run in CI). `make synth-port`, `make synth-shared` and `make synth-range_matcher` run one unit, `make synth-matcher` is kept as a name for the last one, and `make synth-merger` runs the response merger alone. |
 | `make top-macros` | Builds the top-level testbench with `ARN_ASAP7_MACROS` defined and the register file models of `dv/macros/`, then runs the tests smoke (seed 1), random (seed 4) and latency (seed 20) on it (not run in CI, because the build takes several minutes). |
+| `make pnr` | Places and routes each layout unit at reduced size with the OpenROAD flow on ASAP7 and prints the table of the Layout section (not run in CI). `make pnr-<unit>` runs one unit. |
+| `make gate-xcheck` | Synthesizes the top at the proof size into a flat ASAP7 netlist (`make gate-netlist`) and checks in Icarus Verilog, from X, that every control output is known after reset (not run in CI). |
+| `make gate-smoke` | Runs the top-level test smoke on the same netlist in Verilator (not run in CI). |
 | `make model` | The Murphi models of response ordering and commit under `dv/model/` (needs the `rumur` package, not run in CI). |
 
 ## Synthesis
@@ -59,7 +62,55 @@ The block figures are four times the port plus the shared units. The port, merge
 
 Timing is reported twice, on the netlist as it leaves synthesis and after OpenROAD's `repair_design -pre_placement` has buffered its high-fanout nets, without placement or wire load (`syn/sta.tcl`). ABC buffers only inside each kept module, so a register that drives several modules reaches timing with hundreds of loads on one wire, and the first figure is then set by that slew alone. The buffered figure is the one compared with the target. Neither includes wires.
 
-Every input and output is constrained at 20% of the 2,083 ps period. The reset input is excluded from timing until placement buffers its net. Every array above 4,096 bits maps onto register files, so every unit runs with the flow's default `SYNTH_MEMORY_MAX_BITS` of 4,096. The port, merger and shared units are mapped with ABC's area script (`ABC_AREA`), which usually leaves less slack than the speed script that the range matcher uses.
+Every input and output has a maximum delay of 20% of the 2,083 ps period. Inputs have a minimum delay of 20% as well, because the neighbouring register launches after the same clock tree, and outputs a minimum delay of zero. Only the hold checks of `make pnr` use the minimum delays. The reset input is excluded from timing in `syn/sta.tcl` until placement buffers its net, and `make pnr` times it like any other input. Every array above 4,096 bits maps onto register files, so every unit runs with the flow's default `SYNTH_MEMORY_MAX_BITS` of 4,096. The port, merger and shared units are mapped with ABC's area script (`ABC_AREA`), which usually leaves less slack than the speed script that the range matcher uses.
+
+## Layout
+
+`make pnr` places and routes the block one unit at a time with the stock OpenROAD flow on ASAP7, from the same flow configuration and constraint file as `make synth`. A layout run may hold at most 40,000 cells after synthesis. The block at full size is about 2.8 million cells, and even one port at the proof size of `make lint` (8 regions, 8 tags) stays large, because its 1,024-bit flit and data paths do not shrink with the table sizes. The shared units together are 50,419 cells at 8 regions. The units are therefore cut finer than for `make synth`, and each runs at reduced sizes:
+
+| Unit (`SYN_UNIT`) | Top module | What it contains | Sizes | Cells after synthesis |
+| --- | --- | --- | --- | --- |
+| `merger_small` | `arn_rsp_merger_syn` | The response merger of one port with every `arn_merger_*` module, and its read data buffer on 16 `fakeregfile_64x64` macros | 8 tags, 8 fault slots, 8 read lines, 2 order-list sets of 2 ways, 2 overflow entries | 25,882 |
+| `logger` | `arn_viol_logger_syn` | The violation logger with its eight banks on 32 `fakeregfile_128x64` macros | Full size | 19,042 |
+| `table_small` | `arn_shared_table_syn` | The registers, the region table and the statistics counters | 8 regions | 28,872 |
+| `front_small` | `arn_port_front_syn` | One port ahead of its merger: `arn_flit_rx`, `arn_hdr_unpack`, `arn_range_matcher` with `arn_src_check`, `arn_req_tracker` and `arn_axi_bridge` with their submodules | 8 regions, 8 tags, 8 fault slots, 8 read lines, receive and write data buffers of 4 flits, decision queue of 8 | 88,003 |
+
+`make pnr` runs `merger_small`, `logger`, `table_small` and `front_small` in that order. Each run stops after synthesis when its unit is above 40,000 cells, which `front_small` is, so `make pnr` fails there until the front of the port is cut into smaller runs. When every run has finished, `syn/layout_summary.py` reads the flow's reports of each and fails on a missing report or figure, on an unrouted net, on a routing DRC violation, on negative setup or hold slack at either corner and on a unit above 40,000 cells. The per-corner slack and the routed net count come from `syn/signoff.tcl`, which the flow runs after its final extraction.
+
+The reduced sizes keep some critical paths at their full-size depth and shorten others:
+
+- The merger keeps the structure of its pick, whose number of sources does not depend on the sizes, and its 1,024-bit flit packing. The slot and order-list indices are 4 and 1 bits wide instead of 11 and 8, and the slot and order-list RAMs are flops, not register files. The path from the pick to the context RAM read ports, the worst one at full size, is therefore shallower here than in the block.
+- The logger has no size parameter and is placed at full size.
+- The table unit keeps the APB decode and the commit logic, but the region table and the register read multiplexer hold 8 regions instead of 128.
+- In the front unit the range matcher keeps the per-region compare of page, source range, partition and permissions, but its priority tree has 3 levels instead of 7. The 128-region tree has been timed only by `make synth-matcher`, without wires. The receive buffer holds 4 flits in flops instead of 64 in register files, the write data buffer 4 entries instead of 64, and the tag, fault-slot and read-line indices are 3 bits wide instead of 10.
+
+The top module `arn_firewall` only connects the units, and the boundary registers of `arn_port` (violation records and statistics events) are not in any layout run. `arn_ram_sp` is not used in the block.
+
+Every run uses `CORE_UTILIZATION` 40 and `PLACE_DENSITY` 0.5, places its register files with a 2 um halo, and is timed at the WC corner (slow) and the BC corner (fast). After placement the reset input is timed like every other input, and no timing exception is set.
+
+No layout run has finished, so `syn/layout_summary.py` has no table to print yet. The first attempt at `merger_small` and `logger` used a minimum input delay of 5% of the period (104 ps). Both placed, and both stopped in clock tree synthesis when hold repair reached the flow's buffer limit (RSZ-0060). The figures below are from the flow's metrics and its clock tree log (`make pnr-merger_small`, `make pnr-logger`). The slack after detailed placement is the flow's worst over both corners, with ideal clocks and estimated wires.
+
+| Unit | Cells after synthesis | Instances after placement | Setup slack after placement | Hold slack after placement | Clock tree synthesis |
+| --- | --- | --- | --- | --- | --- |
+| `merger_small` | 25,882 | 29,368 | +281.5 ps | +37.9 ps | 1,528 endpoints failed hold. After 5,967 hold buffers the worst hold slack was -171.0 ps (total -117,958 ps), on the write data pins of the read data buffer, which are driven straight from the `done_data` inputs |
+| `logger` | 19,042 | 24,859 | +698.1 ps | +2.1 ps | 2,196 endpoints failed hold. After 5,046 hold buffers the worst hold slack was -182.8 ps (total -126,937 ps), on the entry registers that take the violation records from the inputs |
+
+No setup violation was found at clock tree synthesis in either unit. The second attempt raises the minimum input delay to 20% of the period. Its runs of `merger_small` and `logger` had reached macro placement when these figures were written, and `table_small` has not been started, because at most two layouts run at a time.
+
+## Gate-level simulation
+
+`make gate-netlist` synthesizes `arn_firewall` at the proof size with Yosys (`syn/gate.tcl`), flattened and mapped onto the ASAP7 RVT cells with the register files as black boxes, and writes two netlists into `build/gate`. `arn_firewall.v` holds the cells. `arn_firewall_sim.v` is the same netlist with each cell replaced by the function of its LIB entry, because Verilator cannot run the user-defined primitives of the platform's cell models. The netlist has 424,934 cells, of which 89,346 are flops, and 164 register files.
+
+`make gate-xcheck` runs `dv/gate/arn_gate_xcheck_tb.sv` in Icarus Verilog on `arn_firewall.v` with the platform's RVT cell models, `empty.v` and the register file models of `dv/macros/`. Every flop and register file starts at X. The testbench holds reset for 4 cycles with every input idle and every downstream ready high, then checks in each of the next 200 cycles that none of the 43 control outputs is X or Z. These are every valid, ready and credit output of the four ports, `pready`, `pslverr` and `irq`.
+
+`make gate-smoke` builds the top-level testbench on `arn_firewall_sim.v` with the register file models and runs the test smoke with seed 1 in Verilator, with random initial state. Two things differ from the RTL build:
+
+- The netlist takes no parameters, so the testbench passes its sizes on the command line (`-G`) and the parameter overrides of its `arn_firewall` instance are accepted without a match (`-Wno-PINNOTFOUND`).
+- The logger and statistics models sample the violation records and statistics events at each port boundary through `dut.viol[p]` and `dut.stat_event`. Yosys keeps these nets in the flat netlist under their escaped names (`\viol[0].valid`), and the testbench reads them there when `ARN_GATE_NETLIST` is defined.
+
+The testbench's own checks are unchanged. The bound checker modules of `rtl/arn_checkers.f` have no module to bind to in a flat netlist and are left out.
+
+`make gate-xcheck` passes (see Measured results). To show that it can fail, its testbench was also run once by hand against a stand-in top whose `pslverr` stays X, and it reported all 200 cycles as failing. `make gate-smoke` has not completed. Its Verilator build of the 424,934-cell netlist grew past 8 GB within 10 minutes, still in Verilator's front end, on a machine that was already swapping, and was stopped. No gate-level result of the smoke test exists.
 
 ## Measured results
 
@@ -80,15 +131,16 @@ Every input and output is constrained at 20% of the 2,083 ps period. The reset i
 | One port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 0 ps or more | +39.3 ps, no failing endpoint (-6,671 ps as synthesized), 646,469 cells, 67,181 flops, 289 register files, 158,198 um2. The run before the merger's pick was restructured had -567.8 ps and 1,275 failing endpoints, every one in that pick | `make synth-port` |
 | Block, four ports and the shared units, added from the unit runs above | no target | 2,760,215 cells, 308,336 flops, 1,188 register files, 669,860 um2 | `make synth` |
 | Top-level tests smoke, random and latency with `ARN_ASAP7_MACROS` defined, on the register file models | every run passes | 3 of 3 passed, with the same latency as the default build | `make top-macros` |
+| Control outputs of the top known after reset, flat ASAP7 netlist at the proof size started from X in Icarus Verilog | every cycle after reset | 43 outputs known in each of 200 cycles after 4 cycles of reset | `make gate-xcheck` |
 
 ## Known issues
 
 Each line is a feature not built, a target not yet measured, or a weakness found so far.
 
-- The port and the merger meet timing after synthesis and pre-placement buffering, but with a thin margin, and no timing here includes wires, so placement will take part of it. The port's worst path has +39.3 ps. In the merger alone the path from the response queue count through the pick budget and the pick to the context RAM read ports has +44.8 ps, the next-pointer RAM read ports +76.2 ps and the allocation event queue +81.1 ps. Two restructurings of the pick were tried, and registering the pick budget made it worse (-365.6 ps) and was undone. `make pnr` and the gate-level check of the netlist are not set up.
+- The port and the merger meet timing after synthesis and pre-placement buffering, but with a thin margin, and no timing here includes wires, so placement will take part of it. The port's worst path has +39.3 ps. In the merger alone the path from the response queue count through the pick budget and the pick to the context RAM read ports has +44.8 ps, the next-pointer RAM read ports +76.2 ps and the allocation event queue +81.1 ps. Two restructurings of the pick were tried, and registering the pick budget made it worse (-365.6 ps) and was undone. The merger's layout run is at reduced sizes, where this path is shallower (see Layout).
 - With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the runs of `make top-macros` they occur in the packed arrays (slot successor, event queues, read-line sets, order-list keys and tails), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write. In the order-list copies the write can also hit the entry being read, and the merger then uses the write laid over the row instead of the value read. They also occur in the log banks, where the logger reads the entry again in the next cycle before it counts it, so the value returned in the collision cycle is never used.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
-- A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port. No layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
+- A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port. No full-size layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
 - The order-list keys and tails of each port take 32 register files, because each of the 8 ways is held in four copies (two write lanes by two read lanes) with a 2,048-bit table of the lane that last wrote each way. The valid bits, set marks and overflow table stay in flops (5,312 bits). A pair that waits for an order-list entry looks up only every second cycle, because its sets are read again before each lookup, so a stall lasts up to one cycle longer.
 - `arn_merger_order_ram` builds its two-write, two-read memory from write-lane banks, read copies and a table of the last writing lane, the same structure that `arn_merger_slot_ram` has for the next-pointer RAM. The order RAM could be eight instances of the slot RAM, one per way, and is kept separate for now.
 - When the set of a key and all 32 overflow entries of the order-list table hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port from taking decisions until an entry frees. Faults on idle keys of such a set are answered without a list, one at a time three or four cycles apart, so a third queued fault can take more than 14 cycles.
@@ -102,3 +154,8 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The Murphi models (`make model`) do not model the overflow table. With one set it acts as more ways, which the models already allow. The pipeline model writes COMMIT only while exactly one header is in flight, to stay within five minutes, so no older-epoch counter exceeds one there, and the two-cycle wait of the region table before it sets COMMIT_DONE is modelled by neither model.
 - Mutant M24 (reset value of the second delayed priority copy) survives and is waived in `dv/mutants/waivers.tsv`, because the value is overwritten before any request can read it.
 - Mutant M43 (one more read-line index copied into the allocation record) survives and is waived in `dv/mutants/waivers.tsv`, because the response flit packer reads only as many line entries as the data count. The two waivers are the most the mutant rules allow.
+- `make pnr` does not yet cover every unit. The front of the port (`front_small`) is 88,003 cells after synthesis at the proof size, above the 40,000-cell limit, so it stops after synthesis and `make pnr` fails there. It has to be cut into smaller runs, for example the range matcher, the tracker with the AXI bridge, and the receive path. The boundary registers of `arn_port` and the connections in `arn_firewall` are in no layout run.
+- No layout run has reached routing. In the first attempt `merger_small` and `logger` failed hold at clock tree synthesis on their input paths (-171.0 ps and -182.8 ps after the flow's buffer limit). The second attempt, with a minimum input delay of 20% of the period, has no result yet, and `table_small` has never been laid out. No routed net count, DRC count or post-route slack exists for any unit.
+- The range matcher's priority tree over 128 regions has been timed only after synthesis (`make synth-matcher`), never placed.
+- `make gate-smoke` has not completed. Its Verilator build of the 424,934-cell netlist grew past 8 GB within 10 minutes and was stopped, so the smoke test has never run at gate level.
+- OpenSTA warns that the XOR and XNOR cells of the platform's fast (BC) library have timing arcs that its slow library lacks (STA-1111). Their effect on the BC hold figures of `make pnr` has not been checked.
