@@ -95,7 +95,14 @@ No layout run has finished, so `syn/layout_summary.py` has no table to print yet
 | `merger_small` | 25,882 | 29,368 | +281.5 ps | +37.9 ps | 1,528 endpoints failed hold. After 5,967 hold buffers the worst hold slack was -171.0 ps (total -117,958 ps), on the write data pins of the read data buffer, which are driven straight from the `done_data` inputs |
 | `logger` | 19,042 | 24,859 | +698.1 ps | +2.1 ps | 2,196 endpoints failed hold. After 5,046 hold buffers the worst hold slack was -182.8 ps (total -126,937 ps), on the entry registers that take the violation records from the inputs |
 
-No setup violation was found at clock tree synthesis in either unit. The second attempt raises the minimum input delay to 20% of the period. Its runs of `merger_small` and `logger` had reached macro placement when these figures were written, and `table_small` has not been started, because at most two layouts run at a time.
+No setup violation was found at clock tree synthesis in either unit. The second attempt raises the minimum input delay to 20% of the period. Both units then passed clock tree synthesis and had started global routing when these figures were written. `table_small` has not been started, because at most two layouts run at a time.
+
+| Unit | Instances after clock tree synthesis | Setup slack | Hold slack | Hold repair |
+| --- | --- | --- | --- | --- |
+| `merger_small` | 29,830 | +269.3 ps | +17.2 ps | None needed |
+| `logger` | 27,694 | +320.9 ps | 0.0 ps | 2,472 buffers on 820 endpoints |
+
+These are the flow's worst slacks over both corners after clock tree synthesis, with estimated wires (`make pnr-merger_small`, `make pnr-logger`).
 
 ## Gate-level simulation
 
@@ -155,7 +162,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - Mutant M24 (reset value of the second delayed priority copy) survives and is waived in `dv/mutants/waivers.tsv`, because the value is overwritten before any request can read it.
 - Mutant M43 (one more read-line index copied into the allocation record) survives and is waived in `dv/mutants/waivers.tsv`, because the response flit packer reads only as many line entries as the data count. The two waivers are the most the mutant rules allow.
 - `make pnr` does not yet cover every unit. The front of the port (`front_small`) is 88,003 cells after synthesis at the proof size, above the 40,000-cell limit, so it stops after synthesis and `make pnr` fails there. It has to be cut into smaller runs, for example the range matcher, the tracker with the AXI bridge, and the receive path. The boundary registers of `arn_port` and the connections in `arn_firewall` are in no layout run.
-- No layout run has reached routing. In the first attempt `merger_small` and `logger` failed hold at clock tree synthesis on their input paths (-171.0 ps and -182.8 ps after the flow's buffer limit). The second attempt, with a minimum input delay of 20% of the period, has no result yet, and `table_small` has never been laid out. No routed net count, DRC count or post-route slack exists for any unit.
+- No layout run has reached routing. In the first attempt `merger_small` and `logger` failed hold at clock tree synthesis on their input paths (-171.0 ps and -182.8 ps after the flow's buffer limit). In the second attempt, with a minimum input delay of 20% of the period, both passed clock tree synthesis with positive setup and hold slack and had started global routing, with no routed result yet. `table_small` has never been laid out. No routed net count, DRC count or post-route slack exists for any unit.
 - The range matcher's priority tree over 128 regions has been timed only after synthesis (`make synth-matcher`), never placed.
 - `make gate-smoke` has not completed. Its Verilator build of the 424,934-cell netlist grew past 8 GB within 10 minutes and was stopped, so the smoke test has never run at gate level.
 - OpenSTA warns that the XOR and XNOR cells of the platform's fast (BC) library have timing arcs that its slow library lacks (STA-1111). Their effect on the BC hold figures of `make pnr` has not been checked.
