@@ -15,7 +15,7 @@ module arn_merger_event_lane #(
     output logic [SlotW-1:0] head_slot
 );
 
-  localparam int unsigned StageDepth = 2;
+  localparam int unsigned StageDepth = 3;
   localparam int unsigned StageCountW = $clog2(StageDepth + 1);
   localparam int unsigned LevelW = StageCountW + 1;
 
@@ -44,8 +44,9 @@ module arn_merger_event_lane #(
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  // Stage occupancy once this cycle settles
-  assign stage_level = LevelW'(stage_count) + LevelW'(read_pending) - LevelW'(pop);
+  // Stage occupancy before this cycle's pop. The pop comes late from the pick, so it is left out
+  // and the stage holds one entry more to keep one pop per cycle going.
+  assign stage_level = LevelW'(stage_count) + LevelW'(read_pending);
 
   // Bypass the RAM while it holds nothing, so an event is visible next cycle
   assign bypass = push && (stored == '0) && !read_pending && (stage_level < LevelW'(StageDepth));

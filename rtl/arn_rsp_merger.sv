@@ -101,14 +101,24 @@ module arn_rsp_merger
 
   // Pick stage
   localparam int unsigned NumPatterns = 4;
+  localparam int unsigned CreditDepth = 4;
+  localparam int unsigned NumCandidates = 10;
+  localparam int unsigned FreshCandidate = 2;
+  localparam int unsigned SuccessorCandidate = 8;
 
-  logic [1:0] budget;
+  logic [CreditDepth:1] credit_next;
+  logic [NumPatterns-1:0][CreditDepth:1] credit;
+  logic [NumPatterns-1:0][1:0] budget;
   logic [NumPatterns-1:0][1:0] option_valid;
   logic [NumPatterns-1:0][1:0] option_successor;
   logic [NumPatterns-1:0][1:0] option_entry;
   logic [NumPatterns-1:0][1:0][SlotW-1:0] option_slot;
   logic [NumPatterns-1:0][NumQueues-1:0][1:0] option_pop_count;
-  logic [NumPatterns-1:0][1:0] option_fresh_count;
+  logic [NumCandidates-1:0][SlotW-1:0] candidate_slot;
+  logic [NumPatterns-1:0][NumSources-1:0][NumCandidates-1:0] first_choice;
+  logic [NumPatterns-1:0][NumSources-1:0][NumCandidates-1:0] second_choice;
+  logic [NumPatterns-1:0][NumCandidates-1:0] first_pick;
+  logic [NumPatterns-1:0][NumCandidates-1:0] second_pick;
   logic [NumPatterns-1:0][1:0] option_fresh_taken;
   logic [NumPatterns-1:0][1:0] option_successor_picked;
   logic [1:0] pick_valid;
@@ -402,13 +412,37 @@ module arn_rsp_merger
     );
   end
 
-  // Pick up to two eligible slots, rotating the first source. Emissions still pending hold their
-  // room even when they are dropped, so the budget waits on no RAM read.
+  // Register the room left beside the emissions in flight as thermometer flags, one copy per
+  // pattern. Pushes and pops of this cycle are left out, so the flags never exceed the room of
+  // the next cycle, and the pick starts from flops.
   always_comb begin
     logic [RoomW:0] free_entries;
     free_entries = (RoomW + 1)'(room) - (RoomW + 1)'(emit_pending[0])
         - (RoomW + 1)'(emit_pending[1]);
-    budget = (free_entries >= (RoomW + 1)'(2)) ? 2'd2 : 2'(free_entries);
+    for (int level = 1; level <= CreditDepth; level++) begin
+      credit_next[level] = free_entries >= (RoomW + 1)'(level);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit <= '0;
+    end else begin
+      credit <= {NumPatterns{credit_next}};
+    end
+  end
+
+  // Spend the registered room less the picks of the last cycle, now in emission. Emissions
+  // still pending hold their room even when they are dropped, so the budget waits on no RAM
+  // read.
+  always_comb begin
+    for (int pattern = 0; pattern < NumPatterns; pattern++) begin
+      logic [1:0] level;
+      level = emit_pending[1] ? {credit[pattern][4], credit[pattern][3]} :
+          emit_pending[0] ? {credit[pattern][3], credit[pattern][2]} :
+          {credit[pattern][2], credit[pattern][1]};
+      budget[pattern] = {level[1], level[0] && !level[1]};
+    end
   end
 
   // The successor of a slot in the emission stage competes for the pick in that same cycle,
@@ -416,56 +450,107 @@ module arn_rsp_merger
   // and it is queued only when it is done and not picked. Everything but the successors comes
   // from flops, so the pick is worked out for every pattern of successors beside the RAM read,
   // and the successors only choose among the results.
+  //
+  // Candidates are numbered by source: allocation queue 0-1, allocation events 2-3, done queue
+  // 4-5, successor queue 6-7, successors 8-9. Within a source a later entry is valid only with
+  // the earlier one, so the first two valid candidates in source order are the pick.
+  function automatic int candidate_first(int source);
+    case (source)
+      0: return 0;
+      1: return 4;
+      2: return 6;
+      int'(SuccessorSource): return SuccessorCandidate;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int candidate_count(int source);
+    return (source == int'(AllocSource)) ? 4 : 2;
+  endfunction
+
+  // Slots of the queued candidates
+  always_comb begin
+    candidate_slot = '0;
+    candidate_slot[0] = queue_slot[0][0];
+    candidate_slot[1] = queue_slot[0][1];
+    candidate_slot[FreshCandidate] = fresh_slot[0];
+    candidate_slot[FreshCandidate+1] = fresh_slot[1];
+    candidate_slot[4] = queue_slot[1][0];
+    candidate_slot[5] = queue_slot[1][1];
+    candidate_slot[6] = queue_slot[2][0];
+    candidate_slot[7] = queue_slot[2][1];
+  end
+
+  // Find the first and second valid candidate for every pattern and rotation. Each test is a
+  // flat AND-OR of the valid bits ahead, so no count ripples through the sources.
   always_comb begin
     for (int pattern = 0; pattern < NumPatterns; pattern++) begin
-      logic [1:0] picked;
-      option_valid[pattern] = '0;
-      option_successor[pattern] = '0;
-      option_entry[pattern] = '0;
-      option_slot[pattern] = '0;
-      option_pop_count[pattern] = '0;
-      option_fresh_count[pattern] = '0;
-      option_fresh_taken[pattern] = '0;
-      option_successor_picked[pattern] = '0;
-      picked = '0;
-      for (int step = 0; step < NumSources; step++) begin
-        int source;
-        source = int'(first_source) + step;
-        if (source >= NumSources) begin
-          source = source - NumSources;
-        end
-        for (int entry = 0; entry < 2; entry++) begin
-          if (source == SuccessorSource) begin
-            if (picked < budget && pattern[entry]) begin
-              option_valid[pattern][picked[0]] = 1'b1;
-              option_successor[pattern][picked[0]] = 1'b1;
-              option_entry[pattern][picked[0]] = entry[0];
-              option_successor_picked[pattern][entry] = 1'b1;
-              picked = picked + 1'b1;
-            end
-          end else if (picked < budget && queue_valid[source][entry]
-              && option_pop_count[pattern][source] == 2'(entry)) begin
-            option_valid[pattern][picked[0]] = 1'b1;
-            option_slot[pattern][picked[0]] = queue_slot[source][entry];
-            option_pop_count[pattern][source] = option_pop_count[pattern][source] + 1'b1;
-            picked = picked + 1'b1;
+      logic [NumCandidates-1:0] valid;
+      valid = {2'(pattern), queue_valid[2], queue_valid[1], fresh_valid, queue_valid[0]};
+      for (int rotation = 0; rotation < NumSources; rotation++) begin
+        int order[NumCandidates];
+        int position;
+        position = 0;
+        for (int step = 0; step < NumSources; step++) begin
+          int source;
+          source = rotation + step;
+          if (source >= NumSources) begin
+            source = source - NumSources;
+          end
+          for (int member = 0; member < candidate_count(source); member++) begin
+            order[position] = candidate_first(source) + member;
+            position++;
           end
         end
-
-        // Allocation events follow the older entries of their queue
-        if (source == AllocSource) begin
-          for (int entry = 0; entry < 2; entry++) begin
-            if (picked < budget && fresh_valid[entry]
-                && option_fresh_count[pattern] == 2'(entry)) begin
-              option_valid[pattern][picked[0]] = 1'b1;
-              option_slot[pattern][picked[0]] = fresh_slot[entry];
-              option_fresh_count[pattern] = option_fresh_count[pattern] + 1'b1;
-              option_fresh_taken[pattern][entry] = 1'b1;
-              picked = picked + 1'b1;
+        for (int rank = 0; rank < NumCandidates; rank++) begin
+          logic one_ahead;
+          logic two_ahead;
+          one_ahead = 1'b0;
+          two_ahead = 1'b0;
+          for (int earlier = 0; earlier < rank; earlier++) begin
+            one_ahead = one_ahead || valid[order[earlier]];
+            for (int between = earlier + 1; between < rank; between++) begin
+              two_ahead = two_ahead || (valid[order[earlier]] && valid[order[between]]);
             end
           end
+          first_choice[pattern][rotation][order[rank]] = valid[order[rank]] && !one_ahead;
+          second_choice[pattern][rotation][order[rank]] = valid[order[rank]] && one_ahead
+              && !two_ahead;
         end
       end
+    end
+  end
+
+  // Take the rotation of this cycle and spend the budget
+  always_comb begin
+    for (int pattern = 0; pattern < NumPatterns; pattern++) begin
+      logic [NumCandidates-1:0] picked;
+      first_pick[pattern] = first_choice[pattern][first_source]
+          & {NumCandidates{budget[pattern] != 2'd0}};
+      second_pick[pattern] = second_choice[pattern][first_source]
+          & {NumCandidates{budget[pattern] == 2'd2}};
+      picked = first_pick[pattern] | second_pick[pattern];
+
+      option_valid[pattern] = {second_pick[pattern] != '0, first_pick[pattern] != '0};
+      option_successor[pattern][0] = first_pick[pattern][SuccessorCandidate+:2] != '0;
+      option_successor[pattern][1] = second_pick[pattern][SuccessorCandidate+:2] != '0;
+      option_entry[pattern][0] = first_pick[pattern][SuccessorCandidate+1];
+      option_entry[pattern][1] = second_pick[pattern][SuccessorCandidate+1];
+      option_slot[pattern] = '0;
+      for (int candidate = 0; candidate < SuccessorCandidate; candidate++) begin
+        option_slot[pattern][0] |= {SlotW{first_pick[pattern][candidate]}}
+            & candidate_slot[candidate];
+        option_slot[pattern][1] |= {SlotW{second_pick[pattern][candidate]}}
+            & candidate_slot[candidate];
+      end
+
+      // Allocation events follow the older entries of their queue
+      for (int queue = 0; queue < NumQueues; queue++) begin
+        option_pop_count[pattern][queue] = 2'(picked[candidate_first(queue)]) +
+            2'(picked[candidate_first(queue)+1]);
+      end
+      option_fresh_taken[pattern] = picked[FreshCandidate+:2];
+      option_successor_picked[pattern] = picked[SuccessorCandidate+:2];
     end
   end
 

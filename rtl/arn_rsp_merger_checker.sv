@@ -9,6 +9,7 @@ module arn_rsp_merger_checker
     parameter int unsigned RoomW = 5,
     parameter int unsigned NumOrderOverflow = NUM_ORDER_OVERFLOW,
     parameter int unsigned NumOrderSets = NUM_ORDER_SETS,
+    parameter int unsigned NumPatterns = 4,
     localparam int unsigned SlotW = $clog2(NumTags + NumFaultSlots),
     localparam int unsigned SetW = (NumOrderSets > 1) ? $clog2(NumOrderSets) : 1
 ) (
@@ -54,7 +55,9 @@ module arn_rsp_merger_checker
     input logic [1:0] fresh_valid,
     input logic [1:0][SlotW-1:0] fresh_slot,
     input logic [1:0] push_valid,
-    input logic [RoomW-1:0] room
+    input logic [RoomW-1:0] room,
+    input logic [NumPatterns-1:0][1:0] budget,
+    input logic [2:0][1:0] queue_valid
 );
 
   // Allocation handshake
@@ -219,6 +222,36 @@ module arn_rsp_merger_checker
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid[1] |-> pick_valid[0])
   else $error("arn_rsp_merger: pick lane 1 without lane 0");
 
+  // Registered budget
+  for (genvar pattern = 0; pattern < NumPatterns; pattern++) begin : g_budget
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (RoomW + 2)'(budget[pattern]) + (RoomW + 2)'(emit_pending[0])
+        + (RoomW + 2)'(emit_pending[1]) <= (RoomW + 2)'(room))
+    else $error("arn_rsp_merger: budget of pattern %0d exceeds the room left", pattern);
+
+    assert property (@(posedge clk) disable iff (!rst_n) budget[pattern] == budget[0])
+    else $error("arn_rsp_merger: budget copy %0d differs", pattern);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      2'(pick_valid[0]) + 2'(pick_valid[1]) <= budget[0])
+  else $error("arn_rsp_merger: pick overspent its budget");
+
+  // The pick takes the second entry of a source only behind its first
+  for (genvar queue = 0; queue < 3; queue++) begin : g_queue_head
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_valid[queue][1] |-> queue_valid[queue][0])
+    else $error("arn_rsp_merger: event queue %0d has its second head without the first", queue);
+  end
+
+  // Every slot in emission is the head of its list
+  for (genvar port = 0; port < 2; port++) begin : g_head
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (emit_pending[port] && (emit_slot[port] < SlotW'(NumTags)))
+        |-> tag_head[emit_slot[port][TagW-1:0]])
+    else $error("arn_rsp_merger: tag %0d in emission without its head bit", emit_slot[port]);
+  end
+
 endmodule
 
 bind arn_rsp_merger arn_rsp_merger_checker #(
@@ -226,7 +259,8 @@ bind arn_rsp_merger arn_rsp_merger_checker #(
     .NumFaultSlots(NumFaultSlots),
     .RoomW(RoomW),
     .NumOrderOverflow(NumOrderOverflow),
-    .NumOrderSets(NumOrderSets)
+    .NumOrderSets(NumOrderSets),
+    .NumPatterns(NumPatterns)
 ) checker_inst (
     .clk(clk),
     .rst_n(rst_n),
@@ -270,5 +304,7 @@ bind arn_rsp_merger arn_rsp_merger_checker #(
     .fresh_valid(fresh_valid),
     .fresh_slot(fresh_slot),
     .push_valid(push_valid),
-    .room(room)
+    .room(room),
+    .budget(budget),
+    .queue_valid(queue_valid)
 );

@@ -505,7 +505,8 @@ ruleset first: SlotOrNone; second: SlotOrNone;
     & (b_input = TAG_COUNT | fabric[b_input].b_pending > 0)
     & (first = SLOT_COUNT | Eligible(first))
     & (second = SLOT_COUNT | (first != SLOT_COUNT & first < second & Eligible(second)))
-    & OutputNeeded(first) + OutputNeeded(second) <= pick_room
+    & OutputNeeded(first) + OutputNeeded(second)
+      + OutputNeeded(emitting[0]) + OutputNeeded(emitting[1]) <= pick_room
     & (!commit_input | CommitOffered())
   ==>
   var
@@ -560,6 +561,12 @@ ruleset first: SlotOrNone; second: SlotOrNone;
     -- Sample the registered counters for COMMIT and commit-done
     accepted := commit_input & epoch_counters[EPOCH_COUNT-1] = 0;
     done_ready := forall e: Epoch do e = 0 | epoch_counters[e] = 0 end;
+
+    -- Register the room left beside the emissions in flight as the next
+    -- budget. This cycle's pushes and pops are left out, and a pick that is
+    -- dropped in its emission stage holds its room there.
+    pick_room := OUTPUT_DEPTH - output_count
+                 - OutputNeeded(emitting[0]) - OutputNeeded(emitting[1]);
 
     -- Drop a slot in the emission stage that is not done. It can only be a
     -- successor, and its head bit, set at the hand-off, lets its done queue
@@ -905,12 +912,9 @@ ruleset first: SlotOrNone; second: SlotOrNone;
       endif;
     endfor;
 
-    -- Move the picks into the emission stage, and register the room left
-    -- after this cycle's pushes, pops and picks as the next budget. A pick
-    -- that is dropped in its emission stage holds its room there.
+    -- Move the picks into the emission stage
     emitting[0] := first;
     emitting[1] := second;
-    pick_room := OUTPUT_DEPTH - output_count - OutputNeeded(first) - OutputNeeded(second);
 
     -- Mark the successors of emitted slots as heads
     for x: Slot do
