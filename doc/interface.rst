@@ -1806,6 +1806,15 @@ complete drains at one response per cycle. The merger picks the successor of a
 response in the cycle that response is emitted, so a single stream of 64-byte
 writes is not limited by its ordering.
 
+The merger picks at most two eligible slots per cycle, and never more than the
+response queue can take. The room of the queue less the emissions in flight
+is registered, and a pick spends that figure less the picks of the cycle
+before, which are then in their emission stage. A pick therefore sees the room
+freed by the packer one cycle late, and a successor that is dropped in its
+emission stage holds its room until it leaves that stage. The queue holds 16
+responses, so the budget holds back a pick only when the queue is nearly full,
+and the link then limits the rate anyway.
+
 Flow control and freedom from deadlock
 ======================================
 
