@@ -76,7 +76,7 @@ Every input and output is constrained at 20% of the 2,083 ps period. The reset i
 | Violation flood, 100,000 cycles: port 0 violates on every request while ports 1 to 3 run the throughput mix | 97% of offered load on ports 1 to 3, no entry lost before the log fills | Ports 1 to 3 at 100%. All 2,048 entries logged in order with the model's fields, every later record counted in its reason's drop counter. The same holds with all four ports flooding at up to eight records per cycle | `make test` (top-level test `log_flood`) |
 | Range matcher alone, 128 regions, worst setup slack after synthesis at the slow corner, 480 MHz (timed before the buffering step was added) | 0 ps or more | +316 ps, 123,113 cells | `make synth-matcher` |
 | Shared units (registers, region table, logger, statistics), worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 0 ps or more | +845.3 ps (+857.6 ps as synthesized), 174,339 cells, 39,612 flops, 32 register files, 37,069 um2 | `make synth-shared` |
-| Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the merger with estimated wires | Not yet measured on the registered budget and flat pick. The logic before it had +44.8 ps, no failing endpoint (-6,672 ps as synthesized), 224,320 cells, 20,833 flops, 250 register files, 96,480 um2 | `make synth-merger` |
+| Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the merger with estimated wires | +248.9 ps, no failing endpoint (-6,671 ps as synthesized), 223,743 cells, 20,921 flops, 250 register files, 96,400 um2. Below target. Before the budget was registered and the pick flattened, +44.8 ps | `make synth-merger` |
 | One port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the port with estimated wires | Not rerun since the merger's budget was registered and its pick flattened. Before that, +39.3 ps, no failing endpoint (-6,671 ps as synthesized), 646,469 cells, 67,181 flops, 289 register files, 158,198 um2. The run before the merger's pick was first restructured had -567.8 ps and 1,275 failing endpoints, every one in that pick | `make synth-port` |
 | Block, four ports and the shared units, added from the unit runs above | no target | 2,760,215 cells, 308,336 flops, 1,188 register files, 669,860 um2 | `make synth` |
 | Top-level tests smoke, random and latency with `ARN_ASAP7_MACROS` defined, on the register file models | every run passes | 3 of 3 passed, with the same latency as the default build | `make top-macros` |
@@ -85,7 +85,7 @@ Every input and output is constrained at 20% of the 2,083 ps period. The reset i
 
 Each line is a feature not built, a target not yet measured, or a weakness found so far.
 
-- The port and the merger have not been shown to carry the wire allowance of +300 ps after synthesis and pre-placement buffering, and no timing here includes wires. Before the pick budget was registered, the port's worst path had +39.3 ps, and in the merger alone the path from the response queue count through the pick budget and the pick to the context RAM read ports had +44.8 ps. A first registered budget, computed from the room after the cycle's pushes, pops and picks, had -365.6 ps, because the serial pick itself was the long part: its worst paths ran from the head stage count of the successor event queue through about 70 cells of the pick into the context RAM read enable. The budget is now registered from the room less the emissions in flight, the pick is chosen with flat AND-OR terms and the event lanes refill without the pop of their cycle, but `make synth-merger` and `make synth-port` have not yet been run on that logic. `make pnr` and the gate-level check of the netlist are not set up.
+- The merger misses the wire allowance of +300 ps after synthesis and pre-placement buffering, with +248.9 ps, and the port has not been synthesized since the merger changed. No timing here includes wires, and global placement with estimated wires has not been run for either. The 200 worst endpoints of the merger (+248.9 to +264.6 ps) are the head and successor bits of the slot state, written from the allocation lookup through the order-list decision. The pick no longer appears among them. Before the pick budget was registered, the port's worst path had +39.3 ps and the merger's +44.8 ps, from the response queue count through the budget and the pick to the context RAM read ports. A first registered budget, computed from the room after the cycle's pushes, pops and picks, had -365.6 ps, because the serial pick itself was the long part: its worst paths ran from the head stage count of the successor event queue through about 70 cells of the pick into the context RAM read enable. The budget flop is written once per successor pattern, but whether synthesis kept the copies apart was not checked. `make pnr` and the gate-level check of the netlist are not set up.
 - With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the runs of `make top-macros` they occur in the packed arrays (slot successor, event queues, read-line sets, order-list keys and tails), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write. In the order-list copies the write can also hit the entry being read, and the merger then uses the write laid over the row instead of the value read. They also occur in the log banks, where the logger reads the entry again in the next cycle before it counts it, so the value returned in the collision cycle is never used.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
 - A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port. No layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
