@@ -182,8 +182,8 @@ The testbench's own checks are unchanged. The bound checker modules of `rtl/arn_
 | Intake of header flits with four 64-byte headers, two of them writes, and their data flits offered in every cycle, behind the unpacker or a consumer that checks headers as it does | one flit per cycle by the specification's intake limits | 1.000 flits per cycle, every header flit at the cycle the limits give | `make unit-hdr_unpack` (phase `intake_rate_4h_2w`), `make unit-flit_rx` (phase `unpacker_rate_4h_2w`) |
 | Range matcher alone, 128 regions, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +182.5 ps | `make synth-range_matcher` |
 | Shared units (registers, region table, logger, statistics), worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +845.3 ps | `make synth-shared` |
-| Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | -13.7 ps, 8 failing endpoints | `make synth-merger` |
-| One port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +39.3 ps, measured before the order-list RAM was rebuilt from `arn_merger_lane_ram` | `make synth-port` |
+| Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the merger with estimated wires | +248.9 ps, no failing endpoint (-6,671 ps as synthesized), 223,743 cells, 20,921 flops, 250 register files, 96,400 um2. Below target. Measured before the order-list RAM was rebuilt from `arn_merger_lane_ram`. With that RAM and the earlier pick it had -13.7 ps, and before both changes +44.8 ps | `make synth-merger` |
+| One port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the port with estimated wires | Not rerun since the merger's budget was registered, its pick flattened and its order-list RAM rebuilt. Before that, +39.3 ps, no failing endpoint (-6,671 ps as synthesized), 646,469 cells, 67,181 flops, 289 register files, 158,198 um2. The run before the merger's pick was first restructured had -567.8 ps and 1,275 failing endpoints, every one in that pick | `make synth-port` |
 | Block, four ports and the shared units, added from the unit runs above | no target | 2,760,215 cells, 308,336 flops, 1,188 register files, 669,860 um2 | `make synth` |
 | Line coverage of the shipped RTL, unit and top-level runs together | 90% | 99.3% (1,947 of 1,961 lines) | `make coverage` |
 | Branch coverage of the shipped RTL, unit and top-level runs together | 90% | 97.6% (618 of 633 branches) | `make coverage` |
@@ -246,8 +246,7 @@ The run of the port before the merger's pick was restructured had -567.8 ps and 
 
 Each line is a feature not built, a target not yet measured, or a weakness found so far.
 
-- The port and the merger meet timing after synthesis and pre-placement buffering, but with a thin margin, and no timing here includes wires, so placement will take part of it. The port's worst path has +39.3 ps. In the merger alone the path from the response queue count through the pick budget and the pick to the context RAM read ports has +44.8 ps, the next-pointer RAM read ports +76.2 ps and the allocation event queue +81.1 ps. Two restructurings of the pick were tried, and registering the pick budget made it worse (-365.6 ps) and was undone. The merger's layout run is at reduced sizes, where this path is shallower (see Layout).
-- After the order-list RAM was rebuilt from `arn_merger_lane_ram`, the merger alone misses timing by 13.7 ps at 8 endpoints, all read enables of one context RAM copy, on the path from the response queue count through the pick budget and the pick. Before that change the same path had +44.8 ps. The path passes through none of the rebuilt modules, and the cause of the loss has not been found.
+- The merger misses the wire allowance of +300 ps after synthesis and pre-placement buffering, with +248.9 ps, and the port has not been synthesized since the merger changed. No timing here includes wires, and global placement with estimated wires has not been run for either. The 200 worst endpoints of the merger (+248.9 to +264.6 ps) are the head and successor bits of the slot state, written from the allocation lookup through the order-list decision. The pick no longer appears among them. Before the pick budget was registered, the port's worst path had +39.3 ps and the merger's +44.8 ps, from the response queue count through the budget and the pick to the context RAM read ports. A first registered budget, computed from the room after the cycle's pushes, pops and picks, had -365.6 ps, because the serial pick itself was the long part: its worst paths ran from the head stage count of the successor event queue through about 70 cells of the pick into the context RAM read enable. The budget flop is written once per successor pattern, but whether synthesis kept the copies apart was not checked. The merger with both the registered budget and the rebuilt order-list RAM has not been synthesized.
 - Of the four synthesized units only the shared units meet the 300 ps wire allowance after buffering. The range matcher has +182.5 ps, down from +316.2 ps as synthesized, and its worst path runs from the `priority_stage1` input through the group priority compare into `second_group`. Its ten worst endpoints are all in `second_group` and `first_hit`. No RTL change of the range matcher has been tried for it. The port figure was measured before the order-list RAM was rebuilt, and its rerun after that change has not finished.
 - With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the runs of `make top-macros` they occur in the packed arrays (slot successor, event queues, read-line sets, order-list keys and tails), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write. In the order-list copies the write can also hit the entry being read, and the merger then uses the write laid over the row instead of the value read. They also occur in the log banks, where the logger reads the entry again in the next cycle before it counts it, so the value returned in the collision cycle is never used.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
