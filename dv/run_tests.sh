@@ -87,8 +87,8 @@ mkdir -p "$build/logs"
 rm -f "$build"/logs/*.verdict "$build"/logs/*.seconds
 
 # Start the top-level tests with long traffic runs first, so that none of them starts near the end
-long_tests="reset_stats log_flood throughput throughput_key_space throughput_one_stream
-  throughput_one_stream_writes order_set_pressure stress random"
+long_tests="throughput_one_stream_writes throughput_one_stream log_flood throughput
+  throughput_key_space order_set_pressure"
 
 echo "== $slots jobs"
 
