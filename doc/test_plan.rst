@@ -129,9 +129,9 @@ The last column names runs that together hit every bin that was hit, picked
 one at a time by the most bins still open, as ``make coverage`` found them.
 ``build/coverage/summary.txt`` gives the same list after every run.
 
-One bin is not reached. No test commits with all 1,024 tags of a port in use,
-because ``commit_inflight`` keeps 24 tags free for the reads that probe the new
-table, so ``cg_commit.cp_in_flight.every_tag`` is listed in
+One bin is not reached. ``commit_inflight`` commits with all 1,024 tags of a
+port in use, and no test commits with 1,000 to 1,023 requests in flight on its
+busiest port, so ``cg_commit.cp_in_flight.most_tags`` is listed in
 ``dv/coverage/exclusions.txt``.
 
 The R and B channels cannot be backpressured, because the block holds RREADY
