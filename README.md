@@ -269,7 +269,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - Mutant M24 (reset value of the second delayed priority copy) survives and is waived in `dv/mutants/waivers.tsv`, because the value is overwritten before any request can read it.
 - Mutant M43 (one more read-line index copied into the allocation record) survives and is waived in `dv/mutants/waivers.tsv`, because the response flit packer reads only as many line entries as the data count. The two waivers are the most the mutant rules allow.
 - Verilator 5.052 never counts an `if` or `case` arm that returns from a function, so `make coverage` shows these arms as missed: `atomic_op` in `arn_axi_bridge`, `pick` in `arn_range_matcher`, `ident_word` in `arn_region_table`, `lines_needed` in `arn_req_tracker` and `final_reason` in `arn_tracker_tag_state` (14 lines and 13 branches). They are not excluded and count against the figures. The counters of the function bodies and of the arms not taken show that the `if` arms run, and every permitted atomic opcode reaches `atomic_op` (cover point `cg_opcode`).
-- In `arn_range_matcher` the implicit `else` of the region index check in the group tree is never taken, because 128 and 8 regions are multiples of the group size. It counts as a missed branch, and so does the saturation of the drop counters in `arn_viol_logger`, which no simulation reaches.
+- In `arn_range_matcher` the implicit `else` of the region index check in the group tree is never taken, because 128 and 8 regions are multiples of the group size. It counts as a missed branch.
 - The flop model of `arn_ram_sp` is elaborated by no test, because the design instantiates no single-port RAM and the `ram_macro` unit testbench builds the wrapper only with `ARN_ASAP7_MACROS` defined. Its lines are excluded in `dv/coverage/exclusions.txt`.
 - The top-level test `commit_inflight` commits with all 1,024 tags of port 0 in use, and no test commits with 1,000 to 1,023 requests in flight, so the cover point bin `cg_commit.cp_in_flight.most_tags` is listed as not reached.
 - A simulator built with coverage draws other random stimulus for the same seed than one built with `COVERAGE=0` (the top-level test `smoke` at seed 1 answers 283 requests with OK and 17 with FAULT without coverage, and 280 and 20 with it), so a run is reproduced only with the same setting. `make mutants` builds without coverage.
