@@ -182,7 +182,7 @@ The testbench's own checks are unchanged. The bound checker modules of `rtl/arn_
 | Intake of header flits with four 64-byte headers, two of them writes, and their data flits offered in every cycle, behind the unpacker or a consumer that checks headers as it does | one flit per cycle by the specification's intake limits | 1.000 flits per cycle, every header flit at the cycle the limits give | `make unit-hdr_unpack` (phase `intake_rate_4h_2w`), `make unit-flit_rx` (phase `unpacker_rate_4h_2w`) |
 | Range matcher alone, 128 regions, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +182.5 ps | `make synth-range_matcher` |
 | Shared units (registers, region table, logger, statistics), worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +845.3 ps | `make synth-shared` |
-| Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the merger with estimated wires | +248.9 ps, no failing endpoint (-6,671 ps as synthesized), 223,743 cells, 20,921 flops, 250 register files, 96,400 um2. Below target. Measured before the order-list RAM was rebuilt from `arn_merger_lane_ram`. With that RAM and the earlier pick it had -13.7 ps, and before both changes +44.8 ps | `make synth-merger` |
+| Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the merger with estimated wires | +195.6 ps, no failing endpoint (-6,765.6 ps as synthesized), 225,981 cells, 21,033 flops, 250 register files, 96,857 um2. Below target. With the registered budget and flat pick alone (before the order-list RAM was rebuilt) it had +248.9 ps, with the rebuilt RAM alone -13.7 ps, and before both +44.8 ps | `make synth-merger` |
 | One port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the port with estimated wires | Not rerun since the merger's budget was registered, its pick flattened and its order-list RAM rebuilt. Before that, +39.3 ps, no failing endpoint (-6,671 ps as synthesized), 646,469 cells, 67,181 flops, 289 register files, 158,198 um2. The run before the merger's pick was first restructured had -567.8 ps and 1,275 failing endpoints, every one in that pick | `make synth-port` |
 | Block, four ports and the shared units, added from the unit runs above | no target | 2,760,215 cells, 308,336 flops, 1,188 register files, 669,860 um2 | `make synth` |
 | Line coverage of the shipped RTL, unit and top-level runs together | 90% | 99.3% (1,947 of 1,961 lines) | `make coverage` |
@@ -193,17 +193,17 @@ The testbench's own checks are unchanged. The bound checker modules of `rtl/arn_
 
 ### Synthesis per unit
 
-Each column is one run of the make target in its header, timed at the slow corner after pre-placement buffering as described under Synthesis. The port column comes from the run before the order-list RAM was rebuilt from `arn_merger_lane_ram`, and its endpoint list was not kept.
+Each column is one run of the make target in its header, timed at the slow corner after pre-placement buffering as described under Synthesis. The port column comes from the run before the merger's pick budget was registered and its order-list RAM rebuilt from `arn_merger_lane_ram`, and its endpoint list was not kept.
 
 | Figure | `make synth-range_matcher` | `make synth-shared` | `make synth-merger` | `make synth-port` |
 | --- | --- | --- | --- | --- |
-| Worst setup slack after buffering | +182.5 ps | +845.3 ps | -13.7 ps | +39.3 ps |
-| Worst setup slack as synthesized | +316.2 ps | +857.6 ps | -6,759.2 ps | -6,671 ps |
-| Failing endpoints after buffering | 0 | 0 | 8 | 0 |
-| Cells | 123,113 | 174,339 | 223,619 | 646,469 |
-| Flops | 1,918 | 39,612 | 20,945 | 67,181 |
+| Worst setup slack after buffering | +182.5 ps | +845.3 ps | +195.6 ps | +39.3 ps |
+| Worst setup slack as synthesized | +316.2 ps | +857.6 ps | -6,765.6 ps | -6,671 ps |
+| Failing endpoints after buffering | 0 | 0 | 0 | 0 |
+| Cells | 123,113 | 174,339 | 225,981 | 646,469 |
+| Flops | 1,918 | 39,612 | 21,033 | 67,181 |
 | Register files | 0 | 32 | 250 | 289 |
-| Area | 14,303 um2 | 37,069 um2 | 96,507 um2 | 158,198 um2 |
+| Area | 14,303 um2 | 37,069 um2 | 96,857 um2 | 158,198 um2 |
 
 The ten worst endpoints after buffering are these:
 
@@ -229,16 +229,16 @@ The ten worst endpoints after buffering are these:
 | Shared units | +911.6 ps | `region_table/shadow_region[12794]$_SDFFE_PN0P_/D` |
 | Shared units | +911.6 ps | `region_table/shadow_region[13042]$_SDFFE_PN0P_/D` |
 | Shared units | +911.6 ps | `region_table/shadow_region[13254]$_SDFFE_PN0P_/D` |
-| Response merger | -13.7 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[0].g_column[0].g_deep.macro/ren_in` |
-| Response merger | -13.7 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[0].g_column[1].g_deep.macro/ren_in` |
-| Response merger | -13.7 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[1].g_column[0].g_deep.macro/ren_in` |
-| Response merger | -13.7 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[1].g_column[1].g_deep.macro/ren_in` |
-| Response merger | -13.7 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[2].g_column[0].g_deep.macro/ren_in` |
-| Response merger | -13.7 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[2].g_column[1].g_deep.macro/ren_in` |
-| Response merger | -13.7 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[3].g_column[0].g_deep.macro/ren_in` |
-| Response merger | -13.7 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[3].g_column[1].g_deep.macro/ren_in` |
-| Response merger | +2.3 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[4].g_column[0].g_deep.macro/ren_in` |
-| Response merger | +2.3 ps | `rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[4].g_column[1].g_deep.macro/ren_in` |
+| Response merger | +195.6 ps | `rsp_merger/slot_state/tag_head[1007]$_SDFF_PN0_/D` |
+| Response merger | +195.6 ps | `rsp_merger/slot_state/tag_head[998]$_SDFF_PN0_/D` |
+| Response merger | +195.9 ps | `rsp_merger/slot_state/tag_head[536]$_SDFF_PN0_/D` |
+| Response merger | +196.4 ps | `rsp_merger/slot_state/tag_head[561]$_SDFF_PN0_/D` |
+| Response merger | +196.4 ps | `rsp_merger/slot_state/tag_head[578]$_SDFF_PN0_/D` |
+| Response merger | +196.4 ps | `rsp_merger/slot_state/tag_head[975]$_SDFF_PN0_/D` |
+| Response merger | +196.4 ps | `rsp_merger/slot_state/tag_head[579]$_SDFF_PN0_/D` |
+| Response merger | +197.4 ps | `rsp_merger/slot_state/tag_head[34]$_SDFF_PN0_/D` |
+| Response merger | +197.4 ps | `rsp_merger/slot_state/tag_head[45]$_SDFF_PN0_/D` |
+| Response merger | +197.4 ps | `rsp_merger/slot_state/tag_head[55]$_SDFF_PN0_/D` |
 
 The run of the port before the merger's pick was restructured had -567.8 ps and 1,275 failing endpoints, every one in that pick.
 
@@ -246,8 +246,8 @@ The run of the port before the merger's pick was restructured had -567.8 ps and 
 
 Each line is a feature not built, a target not yet measured, or a weakness found so far.
 
-- The merger misses the wire allowance of +300 ps after synthesis and pre-placement buffering, with +248.9 ps, and the port has not been synthesized since the merger changed. No timing here includes wires, and global placement with estimated wires has not been run for either. The 200 worst endpoints of the merger (+248.9 to +264.6 ps) are the head and successor bits of the slot state, written from the allocation lookup through the order-list decision. The pick no longer appears among them. Before the pick budget was registered, the port's worst path had +39.3 ps and the merger's +44.8 ps, from the response queue count through the budget and the pick to the context RAM read ports. A first registered budget, computed from the room after the cycle's pushes, pops and picks, had -365.6 ps, because the serial pick itself was the long part: its worst paths ran from the head stage count of the successor event queue through about 70 cells of the pick into the context RAM read enable. The budget flop is written once per successor pattern, but whether synthesis kept the copies apart was not checked. The merger with both the registered budget and the rebuilt order-list RAM has not been synthesized.
-- Of the four synthesized units only the shared units meet the 300 ps wire allowance after buffering. The range matcher has +182.5 ps, down from +316.2 ps as synthesized, and its worst path runs from the `priority_stage1` input through the group priority compare into `second_group`. Its ten worst endpoints are all in `second_group` and `first_hit`. No RTL change of the range matcher has been tried for it. The port figure was measured before the order-list RAM was rebuilt, and its rerun after that change has not finished.
+- The merger misses the wire allowance of +300 ps after synthesis and pre-placement buffering, with +195.6 ps (`make synth-merger`), and the port has not been synthesized since the merger changed. No timing here includes wires, and global placement with estimated wires has not been run for either. The worst path runs from the lookup stage (`context_write`) through the order-list decision to the head bits of the slot state (`tag_head`). The run with the registered budget and flat pick alone, before the order-list RAM was rebuilt from `arn_merger_lane_ram`, had +248.9 ps on the same kind of endpoint, so the run with both changes has about 53 ps less there. In `arn_merger_lane_ram` the lane of each entry is looked up in the cycle after the RAM read, which lies on this path, but the two runs were not compared path by path. The pick no longer appears among the worst paths. Before the pick budget was registered, the port's worst path had +39.3 ps and the merger's +44.8 ps, from the response queue count through the budget and the pick to the context RAM read ports. A first registered budget, computed from the room after the cycle's pushes, pops and picks, had -365.6 ps, because the serial pick itself was the long part: its worst paths ran from the head stage count of the successor event queue through about 70 cells of the pick into the context RAM read enable. The budget flop is written once per successor pattern, but whether synthesis kept the copies apart was not checked.
+- Of the four synthesized units only the shared units meet the 300 ps wire allowance after buffering. The range matcher has +182.5 ps, down from +316.2 ps as synthesized, and its worst path runs from the `priority_stage1` input through the group priority compare into `second_group`. Its ten worst endpoints are all in `second_group` and `first_hit`. No RTL change of the range matcher has been tried for it. The port figure was measured before the merger's pick budget was registered and its order-list RAM rebuilt, and no port run on the current RTL has finished.
 - With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the runs of `make top-macros` they occur in the packed arrays (slot successor, event queues, read-line sets, order-list keys and tails), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write. In the order-list copies the write can also hit the entry being read, and the merger then uses the write laid over the row instead of the value read. They also occur in the log banks, where the logger reads the entry again in the next cycle before it counts it, so the value returned in the collision cycle is never used.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
 - A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port. No full-size layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
@@ -266,6 +266,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The top-level test of tracker collisions times the RLAST and B pair from the specification's stage budget, so it cannot see that the two headers were being decided in exactly that cycle. The tracker unit testbench forces the case directly.
 - The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
 - The Murphi models (`make model`) do not model the overflow table. With one set it acts as more ways, which the models already allow. The pipeline model writes COMMIT only while exactly one header is in flight, to stay within five minutes, so no older-epoch counter exceeds one there, and the two-cycle wait of the region table before it sets COMMIT_DONE is modelled by neither model.
+- Mutants M03 and M40 apply the same fault to the same line of `arn_regs.sv` (the reset test of its register process), so the table holds 39 distinct faults in 40 rows. Both rows stay, because the table rules remove a row only when it does not build or its line is gone.
 - Mutant M24 (reset value of the second delayed priority copy) survives and is waived in `dv/mutants/waivers.tsv`, because the value is overwritten before any request can read it.
 - Mutant M43 (one more read-line index copied into the allocation record) survives and is waived in `dv/mutants/waivers.tsv`, because the response flit packer reads only as many line entries as the data count. The two waivers are the most the mutant rules allow.
 - Verilator 5.052 never counts an `if` or `case` arm that returns from a function, so `make coverage` shows these arms as missed: `atomic_op` in `arn_axi_bridge`, `pick` in `arn_range_matcher`, `ident_word` in `arn_region_table`, `lines_needed` in `arn_req_tracker` and `final_reason` in `arn_tracker_tag_state` (14 lines and 13 branches). They are not excluded and count against the figures. The counters of the function bodies and of the arms not taken show that the `if` arms run, and every permitted atomic opcode reaches `atomic_op` (cover point `cg_opcode`).
