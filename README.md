@@ -35,6 +35,8 @@ The flow needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, SymbiYosys 
 make lint test elab coverage formal mutants
 ```
 
+CI runs this command through `.ci/run` on a clean clone. On the current RTL, `.ci/run` took 65 min 15 s pinned to two cores (`taskset -c 6,7`), and 35 min 12 s on six cores while two full-size syntheses shared them (it started on eight cores and was pinned to the other six after its first minute, so that the two-core run had its cores to itself). It has not been timed on an idle machine with eight cores.
+
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size build and on the proof-size build (8 regions, 8 tags), and a C compile of the register header. Waivers and their reasons are in `rtl/lint_waivers.vlt`. |
