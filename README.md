@@ -160,7 +160,7 @@ These are the flow's worst slacks over both corners after clock tree synthesis, 
 
 The testbench's own checks are unchanged. The bound checker modules of `rtl/arn_checkers.f` have no module to bind to in a flat netlist and are left out.
 
-`make gate-xcheck` passes (see Measured results). To show that it can fail, its testbench was also run once by hand against a stand-in top whose `pslverr` stays X, and it reported all 200 cycles as failing. `make gate-smoke` has not completed. Its Verilator build of the 424,934-cell netlist grew past 8 GB within 10 minutes, still in Verilator's front end, on a machine that was already swapping, and was stopped. No gate-level result of the smoke test exists.
+`make gate-xcheck` passes (see Measured results). To show that it can fail, its testbench was also run once against a stand-in top whose `pslverr` stays X, and it reported all 200 cycles as failing. `make gate-smoke` has not completed. Its Verilator build of the 424,934-cell netlist grew past 8 GB within 10 minutes, still in Verilator's front end, on a machine that was already swapping, and was stopped. No gate-level result of the smoke test exists.
 
 ## Measured results
 
