@@ -9,7 +9,11 @@ equivalent=dv/mutants/equivalent.tsv
 workers=${MUTANT_JOBS:-$(nproc)}
 
 [ -f "$table" ] || { echo "no mutant table"; exit 1; }
-mkdir -p "$build"
+mkdir -p "$build/tmp"
+
+# Keep the compiler's temporary files beside the builds, because a small or shared /tmp
+# fails a build for reasons that have nothing to do with its mutant
+export TMPDIR="$build/tmp"
 
 # Share one compiler cache with the test step, so that a mutant build recompiles
 # only the C++ files that its changed line reaches
@@ -63,6 +67,7 @@ run_mutant() {
   echo "build $(cat "$work/build.time")" > "$work/seconds"
   if [ "$status" -ne 0 ]; then
     echo "no-build" > "$work/verdict"
+    tail -n 15 "$work/build.txt" | sed 's/^/      /'
     return
   fi
   # shellcheck disable=SC2086
@@ -116,6 +121,7 @@ run_tree() {
     cp "$file" "$tree/$file"
   done
   wait
+  rm -rf "$tree/build"
 }
 
 # Split each test's rows into trees of at most share rows, the top-level trees first
@@ -137,6 +143,18 @@ for test in "${tests[@]}"; do
   done
 done
 wait
+
+# Build each mutant that failed to build once more alone, to tell a fault in the
+# mutant from a machine that ran out of memory, disk or temporary space
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id file line kind old new test <<< "$row"
+  if [ "$(cat "$build/$id/verdict" 2>/dev/null)" = "no-build" ]; then
+    mv "$build/$id/build.txt" "$build/$id.first-build.txt"
+    echo "-- $id did not build beside the others, building it alone"
+    run_tree "$build/tree-retry-$id" "$row"
+    echo "first attempt: no-build" >> "$build/$id/seconds"
+  fi
+done
 
 # Report every verdict
 killed=0
