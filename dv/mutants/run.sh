@@ -6,7 +6,13 @@ build=$(realpath -m "${BUILD:-build}")/mutants
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 equivalent=dv/mutants/equivalent.tsv
+# Run a copy per core, but at most one per 3 GB of free memory, because each copy
+# compiles with two jobs and one compiler job can take over a gigabyte
+memory_workers=$(awk '/^MemAvailable:/ { print int($2 / 3145728) }' /proc/meminfo)
 workers=${MUTANT_JOBS:-$(nproc)}
+if [ -z "${MUTANT_JOBS:-}" ] && [ "$memory_workers" -lt "$workers" ]; then
+  workers=$(( memory_workers > 1 ? memory_workers : 1 ))
+fi
 
 [ -f "$table" ] || { echo "no mutant table"; exit 1; }
 mkdir -p "$build/tmp"

@@ -43,7 +43,7 @@ CI runs this command through `.ci/run` on a clean clone. On the current RTL, `.c
 | `make test` | Every unit testbench under `dv/unit/` and every top-level test listed in `dv/tb/tests.txt`, with assertions on and random initial state. The unit testbenches are built and run beside the top-level build, and the top-level tests then run one per job, those with long traffic runs first. `JOBS` sets the number of jobs (every core by default). Each test reports its wall and CPU time. The simulators are built with line and covergroup coverage, and each run writes its own data file to `build/coverage/`. `COVERAGE=0` builds them without coverage. |
 | `make coverage` | Merges the data files that `make test` left with `verilator_coverage` and writes `coverage.info` (lcov), annotated sources and `summary.txt` to `build/coverage/`. It fails below 90% of the lines or of the branches of the shipped RTL, on a cover point of the test plan that was never hit and is not excluded, and on a run without data. Checker modules (`rtl/*_checker.sv`) and interfaces (`rtl/*_if.sv`) are left out, and every exclusion is listed with its reason in `dv/coverage/exclusions.txt`. |
 | `make elab` | Yosys reads the whole design and fails on any latch, combinational loop, undriven or multiply driven net. |
-| `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs the test named for it (a unit testbench, or a top-level test on its first seed). A fault must be caught, proved equivalent by eqy (`dv/mutants/equivalent.tsv`) or waived with a reason (`dv/mutants/waivers.tsv`, at most two). A build error or a run past 900 s is never counted as caught. The faults of one test are applied one after another to a shared copy of the tree, the source line is put back after each, and through ccache each rebuild compiles only the C++ files that the changed line reaches. `MUTANT_JOBS` sets how many copies run at a time (every core by default), and each fault reports its build, run and proof times. |
+| `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs the test named for it (a unit testbench, or a top-level test on its first seed). A fault must be caught, proved equivalent by eqy (`dv/mutants/equivalent.tsv`) or waived with a reason (`dv/mutants/waivers.tsv`, at most two). A build error or a run past 900 s is never counted as caught. The faults of one test are applied one after another to a shared copy of the tree, the source line is put back after each, and through ccache each rebuild compiles only the C++ files that the changed line reaches. `MUTANT_JOBS` sets how many copies run at a time (by default one per core, but at most one per 3 GB of available memory), and each fault reports its build, run and proof times. A fault whose copy does not build is built once more alone after the others, and its first build log is printed, so that a machine short of memory or disk is told apart from a fault that does not compile. A fault that fails both builds counts as failed. |
 | `make formal` | The SymbiYosys proofs under `dv/formal/` on one port at the proof size (8 regions, 8 tags), `JOBS` at a time, with a line per proof giving its result, engine, kind, depth and time. Any proof that fails, errors or stays undecided fails the target. |
 | `make synth` | Synthesizes the port, the shared units and the range matcher one at a time at full size with the OpenROAD flow on ASAP7, with `ARN_ASAP7_MACROS` defined, and reports slow-corner setup timing in OpenROAD before and after buffering (not run in CI). `make synth-port`, `make synth-shared` and `make synth-range_matcher` run one unit, `make synth-matcher` is kept as a name for the last one, and `make synth-merger` runs the response merger alone. |
 | `make top-macros` | Builds the top-level testbench with `ARN_ASAP7_MACROS` defined and the register file models of `dv/macros/`, then runs the tests smoke (seed 1), random (seed 4) and latency (seed 20) on it (not run in CI, because the build takes several minutes). |
