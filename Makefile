@@ -169,12 +169,12 @@ pnr-%:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) SYN_UNIT=$* \
 		WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
 
-# Flat netlist of the top at proof size, simulated at gate level, outside CI
+# Netlist of the top at proof size with full receive buffers, simulated at gate level, outside CI
 GATE_DIR = $(abspath $(BUILD))/gate
 GATE_PARAMS := NumRegions 8 NumTags 8 NumFaultSlots 8 NumReadLines 8 NumOrderSets 2 NumOrderWays 2 \
-	NumOrderOverflow 2 RxDepth 4 WdbDepth 4 DqDepth 8
+	NumOrderOverflow 2 RxDepth 64 WdbDepth 4 DqDepth 8
 GATE_TB_PARAMS := -GNumRegions=8 -GNumTags=8 -GNumFaultSlots=8 -GNumReadLines=8 -GNumOrderSets=2 \
-	-GNumOrderWays=2 -GRxDepth=4 -GWdbDepth=4 -GDqDepth=8
+	-GNumOrderWays=2 -GRxDepth=64 -GWdbDepth=4 -GDqDepth=8
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 TB_FILES := $(filter dv/tb/%,$(shell cat dv/tb/tb.f))

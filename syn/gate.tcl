@@ -1,4 +1,4 @@
-# Flat gate-level netlist of the top
+# Gate-level netlist of the top
 
 yosys -import
 
@@ -22,14 +22,40 @@ foreach {name value} $::env(GATE_PARAMS) {
   lappend params -G $name=$value
 }
 read_slang -D SYNTHESIS -D ARN_ASAP7_MACROS --ignore-assertions -f rtl/arn_firewall.f \
-  --top arn_firewall {*}$params
+  --top arn_firewall --keep-hierarchy {*}$params
 hierarchy -check -top arn_firewall
+
+# Find the width of one port identity
+tee -q -o $out_dir/ident.txt dump arn_firewall/w:table_bus.ident
+set dump_file [open $out_dir/ident.txt]
+regexp {wire width (\d+)} [read $dump_file] -> ident_bits
+close $dump_file
+set num_ports 4
+set ident_w [expr {$ident_bits / $num_ports}]
+
+# Run every port on the module of port 0
+# The ports differ only in PortIndex, which selects the port's own identity
+# from table_bus.ident. Each port is connected with the identities rotated so
+# that its own one lands in the slot that port 0 reads.
+yosys rename {arn_port$arn_firewall.g_port[0].port_inst} arn_port
+yosys cd arn_firewall
+chtype -set arn_port c:g_port?0?.port_inst
+for {set port 1} {$port < $num_ports} {incr port} {
+  set split [expr {$port * $ident_w}]
+  set rotated "table_bus.ident\[[expr {$split - 1}]:0\],table_bus.ident\[[expr {$ident_bits - 1}]:$split\]"
+  connect -port "g_port\[$port\].port_inst" table_in.ident $rotated
+  chtype -set arn_port "c:g_port?$port?.port_inst"
+}
+yosys cd
+hierarchy -check -top arn_firewall
+setattr -mod -set keep_hierarchy 1 arn_port
 
 # Keep the port boundary nets that the testbench samples
 setattr -set keep 1 arn_firewall/w:viol* arn_firewall/w:stat_event
 
-# Map onto the standard cells
+# Map onto the standard cells, flat below the port
 synth -flatten -top arn_firewall
+delete {t:$scopeinfo}
 dfflegalize -cell {$_DFF_P_} 01
 dfflibmap -liberty $seq_lib {*}$dont_use
 set abc_libs {}
@@ -39,10 +65,11 @@ foreach lib $cell_libs {
 abc {*}$abc_libs {*}$dont_use
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean
-tee -o $out_dir/stat.txt stat {*}$abc_libs
+tee -o $out_dir/stat.txt stat -top arn_firewall {*}$abc_libs
 write_verilog -noattr -noexpr $out_dir/arn_firewall.v
 
 # Write a copy with the cell functions inlined, because Verilator has no UDP support
+# Drop the names inside the port and the cells, which Verilator would otherwise carry
 design -reset
 foreach lib $cell_libs {
   read_liberty -ignore_miss_func $lib
@@ -52,5 +79,8 @@ foreach lib $macro_libs {
 }
 read_verilog $out_dir/arn_firewall.v
 hierarchy -check -top arn_firewall
-flatten
+setattr -mod -set keep_hierarchy 1 arn_port
+flatten -noscopeinfo
+setattr -set keep 1 arn_firewall/w:viol* arn_firewall/w:stat_event
+opt_clean -purge
 write_verilog -noattr $out_dir/arn_firewall_sim.v
