@@ -188,13 +188,17 @@ $(GATE_DIR)/arn_firewall.v: $(RTL_LIST) $(wildcard rtl/*.sv) syn/gate.tcl
 
 gate-netlist: $(GATE_DIR)/arn_firewall.v
 
-# The netlist has its sizes built in, so the testbench's size parameters find no match in it
-$(GATE_DIR)/smoke/sim: $(GATE_DIR)/arn_firewall.v $(MACRO_MODELS) $(wildcard dv/tb/*.sv dv/tb/*.svh)
+# The netlist has its sizes built in, so the testbench's size parameters find no match in it.
+# Build without coverage, which would count every flop of the netlist, and compile the model
+# without optimization, because the smoke test runs only a few thousand cycles.
+GATE_VERILATOR := $(filter-out $(COVERAGE_FLAGS),$(VERILATOR_SIM)) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+
+$(GATE_DIR)/smoke/sim: $(GATE_DIR)/arn_firewall.v dv/gate/arn_gate.vlt $(MACRO_MODELS) $(wildcard dv/tb/*.sv dv/tb/*.svh)
 	@echo "== build top-level testbench on the netlist"
 	@mkdir -p $(GATE_DIR)/smoke
-	$(VERILATOR_SIM) -Wno-PINNOTFOUND +define+ARN_GATE_NETLIST -Mdir $(GATE_DIR)/smoke -o sim --top-module arn_tb_top \
-		$(GATE_TB_PARAMS) +incdir+dv/tb rtl/arn_pkg.sv $(GATE_DIR)/arn_firewall_sim.v $(MACRO_MODELS) \
-		$(TB_FILES) > $(GATE_DIR)/smoke/build.log 2>&1 || (tail -40 $(GATE_DIR)/smoke/build.log; exit 1)
+	$(GATE_VERILATOR) -Wno-PINNOTFOUND +define+ARN_GATE_NETLIST -Mdir $(GATE_DIR)/smoke -o sim --top-module arn_tb_top \
+		$(GATE_TB_PARAMS) +incdir+dv/tb dv/gate/arn_gate.vlt rtl/arn_pkg.sv $(GATE_DIR)/arn_firewall_sim.v \
+		$(MACRO_MODELS) $(TB_FILES) > $(GATE_DIR)/smoke/build.log 2>&1 || (tail -40 $(GATE_DIR)/smoke/build.log; exit 1)
 
 gate-smoke: $(GATE_DIR)/smoke/sim
 	@echo "== top-level smoke on the netlist"
