@@ -48,7 +48,7 @@ CI runs this command through `.ci/run` on a clean clone. On the current RTL, `.c
 | `make synth` | Synthesizes the port, the shared units and the range matcher one at a time at full size with the OpenROAD flow on ASAP7, with `ARN_ASAP7_MACROS` defined, and reports slow-corner setup timing in OpenROAD before and after buffering (not run in CI). `make synth-port`, `make synth-shared` and `make synth-range_matcher` run one unit, `make synth-matcher` is kept as a name for the last one, and `make synth-merger` runs the response merger alone. |
 | `make top-macros` | Builds the top-level testbench with `ARN_ASAP7_MACROS` defined and the register file models of `dv/macros/`, then runs the tests smoke (seed 1), random (seed 4) and latency (seed 20) on it (not run in CI, because the build takes several minutes). |
 | `make pnr` | Places and routes each layout unit at reduced size with the OpenROAD flow on ASAP7 and prints the table of the Layout section (not run in CI). `make pnr-<unit>` runs one unit. |
-| `make gate-xcheck` | Synthesizes the top at the proof size into a flat ASAP7 netlist (`make gate-netlist`) and checks in Icarus Verilog, from X, that every control output is known after reset (not run in CI). |
+| `make gate-xcheck` | Synthesizes the top at the proof size, with full receive buffers, into an ASAP7 netlist with one port module (`make gate-netlist`) and checks in Icarus Verilog, from X, that every control output is known after reset (not run in CI). |
 | `make gate-smoke` | Runs the top-level test smoke on the same netlist in Verilator (not run in CI). |
 | `make model` | The Murphi models of response ordering and commit under `dv/model/` (needs the `rumur` package, not run in CI). |
 
@@ -149,18 +149,39 @@ These are the flow's worst slacks over both corners after clock tree synthesis, 
 
 ## Gate-level simulation
 
-`make gate-netlist` synthesizes `arn_firewall` at the proof size with Yosys (`syn/gate.tcl`), flattened and mapped onto the ASAP7 RVT cells with the register files as black boxes, and writes two netlists into `build/gate`. `arn_firewall.v` holds the cells. `arn_firewall_sim.v` is the same netlist with each cell replaced by the function of its LIB entry, because Verilator cannot run the user-defined primitives of the platform's cell models. The netlist has 424,934 cells, of which 89,346 are flops, and 164 register files.
+`make gate-netlist` synthesizes `arn_firewall` with Yosys (`syn/gate.tcl`) and writes two netlists into `build/gate`. The sizes are those of the proof (8 regions, 8 tags, 8 fault slots, 8 read lines, 2 order-list sets of 2 ways with 2 overflow entries, write data buffers of 4, decision queues of 8), except that the receive buffers keep their full depth of 64 flits. The testbench's link starts with 64 credits and reports an error whenever `rx_ready` is low while it holds credits, so it cannot drive a port with shallower buffers. At a depth of 4 the RTL itself fails the test smoke with these errors, in a Verilator build of `dv/tb/tb.f` at these sizes that was run once by hand and that no make target repeats.
+
+The netlist keeps `arn_port` as one module that the top instantiates four times. Everything below the port, and the shared units in the top, are flattened and mapped onto the ASAP7 RVT cells, with the register files as black boxes. Yosys elaborates each port as its own module, because `PortIndex` differs. `PortIndex` only selects the port's own identity from the region table's identity bus, so the script maps all four instances onto the module of port 0 and connects each with the identities rotated so that its own one is in the slot that port 0 reads. The four ports were compared once after elaboration, as sets of RTLIL lines with the numbers in Yosys's internal names masked, and they differ only in that select. This comparison is no equivalence proof, and it is not part of `make gate-netlist`.
+
+| Part of the netlist | Standard cells | Flops | Register files |
+| --- | --- | --- | --- |
+| `arn_port`, each of four | 98,837 | 20,669 | 33 |
+| `arn_firewall` outside the ports | 34,374 | 7,931 | 32 |
+| Whole top | 429,722 | 90,607 | 164 |
+
+`arn_firewall.v` holds the cells. `arn_firewall_sim.v` is the same netlist with each cell replaced by the function of its LIB entry, because Verilator cannot run the user-defined primitives of the platform's cell models. The names of nets inside the cells and the port are dropped there, and only the ports and the nets that the testbench samples keep theirs.
 
 `make gate-xcheck` runs `dv/gate/arn_gate_xcheck_tb.sv` in Icarus Verilog on `arn_firewall.v` with the platform's RVT cell models, `empty.v` and the register file models of `dv/macros/`. Every flop and register file starts at X. The testbench holds reset for 4 cycles with every input idle and every downstream ready high, then checks in each of the next 200 cycles that none of the 43 control outputs is X or Z. These are every valid, ready and credit output of the four ports, `pready`, `pslverr` and `irq`.
 
-`make gate-smoke` builds the top-level testbench on `arn_firewall_sim.v` with the register file models and runs the test smoke with seed 1 in Verilator, with random initial state. Two things differ from the RTL build:
+`make gate-smoke` builds the top-level testbench on `arn_firewall_sim.v` with the register file models and runs the test smoke with seed 1 in Verilator, with random initial state. These things differ from the RTL build:
 
 - The netlist takes no parameters, so the testbench passes its sizes on the command line (`-G`) and the parameter overrides of its `arn_firewall` instance are accepted without a match (`-Wno-PINNOTFOUND`).
-- The logger and statistics models sample the violation records and statistics events at each port boundary through `dut.viol[p]` and `dut.stat_event`. Yosys keeps these nets in the flat netlist under their escaped names (`\viol[0].valid`), and the testbench reads them there when `ARN_GATE_NETLIST` is defined.
+- The logger and statistics models sample the violation records and statistics events at each port boundary through `dut.viol[p]` and `dut.stat_event`. Yosys keeps these nets in the top of the netlist under their escaped names (`\viol[0].valid`), and the testbench reads them there when `ARN_GATE_NETLIST` is defined.
+- `dv/gate/arn_gate.vlt` keeps Verilator from inlining `arn_port`, so the port is compiled once.
+- The build has no coverage, and its C++ is compiled without optimization (`-O0`).
 
-The testbench's own checks are unchanged. The bound checker modules of `rtl/arn_checkers.f` have no module to bind to in a flat netlist and are left out.
+The testbench's own checks are unchanged. The bound checker modules of `rtl/arn_checkers.f` have no module to bind to in the netlist and are left out.
 
-`make gate-xcheck` passes (see Measured results). To show that it can fail, its testbench was also run once against a stand-in top whose `pslverr` stays X, and it reported all 200 cycles as failing. `make gate-smoke` has not completed. Its Verilator build of the 424,934-cell netlist grew past 8 GB within 10 minutes, still in Verilator's front end, on a machine that was already swapping, and was stopped. No gate-level result of the smoke test exists.
+Both targets pass (see Measured results). `make gate-smoke` answers all 300 requests of the test (280 OK, 20 FAULT), checks 291 AXI transfers and passes 5,590 checks with none failing. A Verilator build of the RTL with the register file models at the same sizes, except for the 32 overflow entries that the testbench cannot override, gave the same counts when run by hand. On a six-core machine shared with other jobs, with `JOBS=2`, the runs took these times:
+
+| Run | Wall time | Peak memory |
+| --- | --- | --- |
+| `make gate-netlist` | 9 min 18 s | 1.7 GB |
+| `make gate-xcheck` | 7 min 35 s | 4.1 GB |
+| `make gate-smoke`, build | 21 min 42 s, of which about 10 min in Verilator's front end | 3.8 GB in Verilator, 7.1 GB for all processes of the build together |
+| `make gate-smoke`, run | 18 s | 27 MB |
+
+To show that `make gate-xcheck` can fail, its testbench was run once against a stand-in top whose `pslverr` stays X, and it reported all 200 cycles as failing. To show that `make gate-smoke` can fail, a deliberate test bug was applied once to a copy of `arn_firewall_sim.v`, inverting bit 0 of the response flit of port 0 at the top, and the same build was run on it. From cycle 83 on the testbench reported responses that differ from its model, reserved bits set and responses for no outstanding request. Before the port was kept as a module, the Verilator build of the flat netlist of 424,934 cells grew past 8 GB within 10 minutes, still in the front end, and was stopped.
 
 ## Measured results
 
@@ -191,7 +212,8 @@ The testbench's own checks are unchanged. The bound checker modules of `rtl/arn_
 | Branch coverage of the shipped RTL, unit and top-level runs together | 90% | 97.0% (615 of 634 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 211 of 212 bins hit, 1 listed | `make coverage` |
 | Top-level tests smoke, random and latency with `ARN_ASAP7_MACROS` defined, on the register file models | every run passes | 3 of 3 passed, with the same latency as the default build | `make top-macros` |
-| Control outputs of the top known after reset, flat ASAP7 netlist at the proof size started from X in Icarus Verilog | every cycle after reset | 43 outputs known in each of 200 cycles after 4 cycles of reset | `make gate-xcheck` |
+| Control outputs of the top known after reset, ASAP7 netlist at the proof size with full receive buffers started from X in Icarus Verilog | every cycle after reset | 43 outputs known in each of 200 cycles after 4 cycles of reset | `make gate-xcheck` |
+| Top-level test smoke, seed 1, on the same netlist (429,722 standard cells, 90,607 of them flops, and 164 register files) with the cells' LIB functions in Verilator | the run passes | Passed, 5,590 checks, 300 of 300 requests answered (280 OK, 20 FAULT), 291 AXI transfers checked. Build 21 min 42 s with a peak of 3.8 GB in Verilator and 7.1 GB for the whole build, run 18 s | `make gate-smoke` |
 
 ### Synthesis per unit
 
@@ -289,5 +311,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - `make pnr` does not yet cover every unit. The front of the port (`front_small`) is 88,003 cells after synthesis at the proof size, above the 40,000-cell limit, so it stops after synthesis and `make pnr` fails there. It has to be cut into smaller runs, for example the range matcher, the tracker with the AXI bridge, and the receive path. The boundary registers of `arn_port` and the connections in `arn_firewall` are in no layout run.
 - No layout run has reached routing. In the first attempt `merger_small` and `logger` failed hold at clock tree synthesis on their input paths (-171.0 ps and -182.8 ps after the flow's buffer limit). In the second attempt, with a minimum input delay of 20% of the period, both passed clock tree synthesis with positive setup and hold slack and had started global routing, with no routed result yet. `table_small` has never been laid out. No routed net count, DRC count or post-route slack exists for any unit.
 - The range matcher's priority tree over 128 regions has been timed only after synthesis (`make synth-matcher`), never placed.
-- `make gate-smoke` has not completed. Its Verilator build of the 424,934-cell netlist grew past 8 GB within 10 minutes and was stopped, so the smoke test has never run at gate level.
+- `make gate-smoke` runs only the test smoke, with one seed, and only in two-state Verilator with random initial state, so it sees no X. Reset from X is checked by `make gate-xcheck` alone. Its build takes about 22 minutes and 7 GB, so it stays outside CI.
+- The gate-level netlist runs all four ports on the module of port 0, with the identity bus rotated at each instance. That the ports differ only in this select rests on a one-time comparison of their elaborated RTLIL with internal names masked, not on an equivalence proof.
+- The top-level testbench works only with receive buffers of the full depth of 64 flits, because its link holds that many credits and treats `rx_ready` low with credits left as an error. It cannot run the top at the proof size of `make formal`, and the gate-level netlist therefore keeps full-depth receive buffers.
 - OpenSTA warns that the XOR and XNOR cells of the platform's fast (BC) library have timing arcs that its slow library lacks (STA-1111). Their effect on the BC hold figures of `make pnr` has not been checked.
