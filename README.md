@@ -181,7 +181,7 @@ Both targets pass (see Measured results). `make gate-smoke` answers all 300 requ
 | `make gate-smoke`, build | 21 min 42 s, of which about 10 min in Verilator's front end | 3.8 GB in Verilator, 7.1 GB for all processes of the build together |
 | `make gate-smoke`, run | 18 s | 27 MB |
 
-To show that `make gate-xcheck` can fail, its testbench was run once against a stand-in top whose `pslverr` stays X, and it reported all 200 cycles as failing. To show that `make gate-smoke` can fail, a deliberate test bug was applied once to a copy of `arn_firewall_sim.v`, inverting bit 0 of the response flit of port 0 at the top, and the same build was run on it. From cycle 83 on the testbench reported responses that differ from its model, reserved bits set and responses for no outstanding request. Before the port was kept as a module, the Verilator build of the flat netlist of 424,934 cells grew past 8 GB within 10 minutes, still in the front end, and was stopped.
+To show that `make gate-xcheck` can fail, its testbench was run once against a stand-in top whose `pslverr` stays X, and it reported all 200 cycles as failing. To show that `make gate-smoke` can fail, a deliberate test bug was applied once to a copy of `arn_firewall_sim.v`, inverting bit 0 of the response flit of port 0 at the top, and the same build was run on it. From cycle 83 on the testbench reported responses that differ from its model, reserved bits set and responses for no outstanding request. Run with the testbench's cycle watchdog at 4,000 cycles (`+max_cycles=4000`), the test failed with 908 of 4,555 checks failing. Before the port was kept as a module, the Verilator build of the flat netlist of 424,934 cells grew past 8 GB within 10 minutes, still in the front end, and was stopped.
 
 ## Measured results
 
