@@ -69,6 +69,10 @@ class arn_tb_axi_memory;
   int unsigned w_count;
   int unsigned w_withheld;
 
+  // Handshake cycle of every W beat while recording
+  bit record_w;
+  longint unsigned w_cycles[$];
+
   function new(int unsigned port, virtual arn_tb_axi_if vif, arn_tb_scoreboard sb);
     this.port = port;
     this.vif = vif;
@@ -313,6 +317,7 @@ class arn_tb_axi_memory;
           beat = '{data: vif.cb.wdata, strobe: vif.cb.wstrb, last: vif.cb.wlast};
           w_beats.push_back(beat);
           w_count++;
+          if (record_w) w_cycles.push_back(now);
         end
         pair_write_data(now);
 

@@ -63,9 +63,16 @@ class arn_tb_flit_source;
   longint unsigned measured_headers;
   longint unsigned held_off_cycles;
   longint unsigned not_ready_cycles;
+  longint unsigned measured_returns;
 
   // No flit is offered before this handshake cycle, 0 for no hold
   longint unsigned hold_until = 0;
+
+  // Handshake cycle of every flit while recording, and header flits taken while measuring
+  // counted by the data flits of their group
+  bit record_flits;
+  longint unsigned flit_cycles[$];
+  longint unsigned header_flits_by_data[int unsigned];
 
   // Link state
   arn_tb_flit_group queue[$];
@@ -109,6 +116,8 @@ class arn_tb_flit_source;
     measured_headers = 0;
     held_off_cycles = 0;
     not_ready_cycles = 0;
+    header_flits_by_data.delete();
+    measured_returns = 0;
   endfunction
 
   function bit idle();
@@ -486,19 +495,24 @@ class arn_tb_flit_source;
             entry = pending.pop_front();
             credits--;
             flits_sent++;
+            if (record_flits) flit_cycles.push_back(cycle);
             if (entry.is_header) begin
               int unsigned ordinal = 0;
+              int unsigned data_flits = 0;
               for (int s = 0; s < SLOTS_PER_FLIT; s++) begin
                 if (current_group.slots[s] == null) continue;
                 current_group.slots[s].header_cycle = cycle;
                 current_group.slots[s].slot = s;
                 current_group.slots[s].ordinal = ordinal++;
+                data_flits += current_group.slots[s].data.size();
                 sb.on_request(current_group.slots[s]);
                 requests_sent++;
               end
               if (measure) begin
                 measured_header_flits++;
                 measured_headers += ordinal;
+                if (header_flits_by_data.exists(data_flits)) header_flits_by_data[data_flits]++;
+                else header_flits_by_data[data_flits] = 1;
               end
               if (ordinal >= 2) pair_cycle = cycle;
               if (ordinal != 0) coverage.cg_request_flit.sample(ordinal);
@@ -508,6 +522,7 @@ class arn_tb_flit_source;
           end
         end
         if (vif.cb.rx_credit_return) credits++;
+        if (measure && vif.cb.rx_credit_return) measured_returns++;
         if (credits > RX_DEPTH) begin
           report_error($sformatf("port %0d: more credits returned than flits sent", port));
           credits = RX_DEPTH;

@@ -17,6 +17,10 @@ class arn_tb_rsp_sink;
   longint unsigned valid_since;
   bit was_valid;
 
+  // Handshake cycle of every response flit while recording
+  bit record_flits;
+  longint unsigned flit_cycles[$];
+
   function new(int unsigned port, virtual arn_tb_link_if vif, arn_tb_scoreboard sb);
     this.port = port;
     this.vif = vif;
@@ -86,6 +90,7 @@ class arn_tb_rsp_sink;
         if (!was_valid) valid_since = cycle;
         was_valid = 1'b1;
         if (ready_driven) begin
+          if (record_flits) flit_cycles.push_back(cycle);
           take(vif.cb.tx_flit, cycle, valid_since);
           was_valid = 1'b0;
         end
