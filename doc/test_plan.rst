@@ -12,6 +12,59 @@ reordering, errors and backpressure, and a response sink with random
 ``tx_ready``, and one APB4 requester writes and reads the registers. The
 top-level tests and their seeds are listed in ``dv/tb/tests.txt``.
 
+Top-level measurements
+======================
+
+The top-level tests below measure a figure that the interface specification
+gives. Like every other test, they check each response against the reference
+model, and they also compare their figure with the specification's number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Test (seed)
+     - Stimulus
+     - Fails when
+   * - ``wdb_full_faults`` (36)
+     - Port 0 with WREADY low from the start. Nine header flits of four
+       permitted two-line writes on one key put 72 data flits on the link,
+       more than the 64-entry write data buffer holds. Denied reads and
+       writes, malformed headers of every kind and permitted reads on idle
+       keys follow, with one denied read on the writes' key, until the
+       receive buffer is full and the link has no credit. WREADY stays low
+       for 400 more cycles and is then high in every cycle.
+     - A flit is taken, a W beat passes or a request is answered while WREADY
+       is low. A response of a header behind the full buffer is valid before
+       the first W beat. A fault or poison on an idle key is valid later than
+       its stage budget (11 cycles, 12 for the third and fourth header),
+       counted from the latest cycle in which the intake rules let its header
+       flit leave the head of the receive buffer, plus the cycles in which
+       other response flits leave. A flit is not taken after the release, or
+       a request stays unanswered for 20,000 cycles.
+   * - ``second_pair_fault_latency`` (35)
+     - Single header flits on an idle port. Slots 0 and 1 hold two permitted
+       or two denied headers on two keys, and slot 2, slot 3 or both hold a
+       fault (a denied write or a malformed header) on an idle key, beside a
+       permitted read or an empty slot.
+     - A fault in slot 2 or 3 is valid more than 12 cycles after its flit, or
+       a denied header in slot 0 or 1 more than 11 cycles after it.
+   * - ``second_pair_fault_chain`` (37)
+     - The same, with both headers of slots 0 and 1 on one key.
+     - A fault in slot 2 or 3 is valid more than 12 cycles after its flit, or
+       the denied header in slot 0 more than 11 cycles after it. The test
+       fails and is listed in ``dv/known_failures.txt``.
+   * - ``intake_random_mix`` (34)
+     - Every port is offered a flit in every cycle for 20,000 cycles. Each
+       header flit holds four 64-byte headers, each a read or a write at
+       random. Responses are taken in every cycle, and the other throughput
+       conditions apply (AXI ready at 0.8, 400-cycle mean latency, one source
+       in five violating, a commit every 5,000 cycles).
+     - Fewer than 0.975 flits per cycle leave the receive buffer, counted by
+       credit returns (0.98 at the two decimals the specification gives), or
+       the header flits drawn do not give 0.98 by the specification's cycle
+       count.
+
 Coverage
 ========
 
