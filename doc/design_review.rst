@@ -301,8 +301,10 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - The specification gives cycles 8 and 11 for the first two headers of a
        flit and 9 and 12 for the third and fourth.
      - The ``hdr_unpack`` unit testbench checks that the second pair issues
-       exactly one cycle after the first. No top-level test measures a fault
-       in the second pair on an idle key
+       exactly one cycle after the first. Top-level tests
+       ``second_pair_fault_latency`` and ``second_pair_fault_chain`` measure
+       a fault in the second pair on an idle key. The second fails at 13
+       cycles and is listed among the known issues
    * - 27
      - With WREADY held low and the write data buffer full of permitted data,
        a header flit with a malformed read that declares three data flits,
@@ -313,7 +315,7 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - The specification lists a full write data buffer among the stop
        conditions and gives the progress argument. The RTL is unchanged, and
        the case is listed among the known issues.
-     - No directed test
+     - Top-level test ``wdb_full_faults``
    * - 28
      - The unpacker was said to stop when the decision queue has no room for
        every header of the flit. Read as free entries, two four-header flits
@@ -338,7 +340,8 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        flits for writes that cross a page.
      - The ``intake_rate`` phases of the ``hdr_unpack`` unit testbench and
        the ``unpacker_rate`` phases of the ``flit_rx`` unit testbench for
-       fixed mixes. The random mix is not measured
+       fixed mixes, and top-level test ``intake_random_mix`` for the random
+       mix
    * - 30
      - The throughput conditions gave no ready rate for the AXI channels. The
        64-byte half mix at 0.81 flits per cycle needs 0.54 AR and 0.54 W beats

@@ -170,12 +170,16 @@ The testbench's own checks are unchanged. The bound checker modules of `rtl/arn_
 | Flit to AR or AW valid, third or fourth header behind denied ones | 10 cycles | 9 cycles | `make test` (top-level test `latency`) |
 | Flit to response valid, fault with nothing pending on its stream | 14 cycles | 11 cycles | `make test` (top-level tests `latency`, `fault_bypass`, `fault_bypass_same_set`) |
 | Flit to response valid, three faults in one flit on idle keys whose order-list set is full | 14 cycles | 11 to 12 cycles | `make test` (top-level test `full_set_fault_latency`) |
+| Flit to response valid, fault on an idle key as the third or fourth header of its flit, behind two permitted or two denied headers on two other keys | 14 cycles (12 by the specification's stage budget) | 12 cycles at most over 40 faults | `make test` (top-level test `second_pair_fault_latency`) |
+| The same with both headers ahead of the faults on one key | 14 cycles (12 by the specification's stage budget) | 12 cycles behind permitted headers, 13 cycles behind denied ones in 3 of 4 flits with faults in both slots 2 and 3. Listed as a known failure | `make test` (top-level test `second_pair_fault_chain`) |
 | Throughput per port, 100,000 cycles, random mix with 20% violating, 400-cycle mean AXI latency with reordering, a commit every 5,000 cycles, 0.81 flits per cycle offered | 97% of offered load | 100% on every port | `make test` (top-level test `throughput`) |
 | The same with every request of a port on one source and one ordered stream | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_one_stream`) |
 | The same with 64-byte writes only on one ordered stream | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_one_stream_writes`) |
 | The same with source and stream drawn across the whole key space | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_key_space`) |
 | The same conditions with 64-byte reads and writes, two of each in every header flit of four headers, responses taken in every cycle | 97% of offered load | 100% on ports 0 and 1 | `make test` (top-level test `intake_one_line`) |
 | The same traffic with a flit offered in every cycle | 0.97 flits per cycle accepted | 1.000 flits per cycle on ports 2 and 3 | `make test` (top-level test `intake_one_line`) |
+| 64-byte reads and writes drawn at random, four in every header flit, a flit offered in every cycle on every port for 20,000 cycles, responses taken in every cycle, the other throughput conditions | 0.98 flits per cycle by the specification | 0.978 to 0.981 flits per cycle through the receive buffer, counted by credit returns (0.979 to 0.981 by the specification's cycle count for the header flits drawn) | `make test` (top-level test `intake_random_mix`) |
+| Faults behind a full write data buffer: WREADY low until the link is held off and for 400 cycles more, with 115 denied, malformed and permitted headers queued behind 72 write data flits, then high | Responses after the first W beat, each fault on an idle key within the stage budget from the latest cycle in which the intake rules let its header flit leave the head of the receive buffer | No flit taken and nothing answered while WREADY was low. Every response after the first W beat. 86 faults and poisons on idle keys valid 18 to 118 cycles after it, at least 2 cycles inside the bound | `make test` (top-level test `wdb_full_faults`) |
 | The throughput mix with four headers in every header flit | 97% of offered load | 100% on every port, with 4.2 data flits per header flit | `make test` (top-level test `throughput_full_flits`) |
 | Key space at scale, 30,000 cycles of the throughput mix with four headers per header flit over all source and stream pairs, fabric latency 1,400 to 2,200 cycles | no target | 1,108 to 1,113 requests in flight at most per port, 1,000 or more in 85% to 92% of cycles, up to 15 live keys in one order-list set, 30 to 32 of the 32 overflow entries in use at the peak by the specification's allocation rule, 91% to 95% of offered load (tags and read lines run out at this latency) | `make test` (top-level test `key_space_scale`) |
 | Commit to the first decision under the new table, header flits with two reads in every cycle or four in every second cycle | 8 cycles | 3 cycles, taken from the stage budget. The first ARVALID under the new table follows the COMMIT access by 7 cycles | `make test` (top-level test `commit_latency`) |
@@ -265,9 +269,9 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The order-list keys and tails of each port take 32 register files, because each of the 8 ways is held in four copies (two write lanes by two read lanes) with a 2,048-bit table of the lane that last wrote each way. The valid bits, set marks and overflow table stay in flops (5,312 bits). A pair that waits for an order-list entry looks up only every second cycle, because its sets are read again before each lookup, so a stall lasts up to one cycle longer.
 - When the set of a key and all 32 overflow entries of the order-list table hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port from taking decisions until an entry frees. Faults on idle keys of such a set are answered without a list, one at a time three or four cycles apart, so a third queued fault can take more than 14 cycles.
 - The top-level test `throughput_key_space` reaches at most 242 requests in flight and at most 9 active keys in one set at the 400-cycle latency. The overflow table at the port's sized load is exercised by `key_space_scale` (1,000 or more requests in flight, 30,000 cycles rather than 100,000 to save test time), and beside it by `set_conflict_isolation`, `full_set_fault_latency` and the merger unit testbench.
-- When WREADY stays low and the 64-entry write data buffer is full, the data flit at the head of the receive buffer holds back every flit behind it, so the FAULT or POISON of a later denied or malformed header waits for W. The specification lists this stop condition with its progress argument. No test holds WREADY low with faults queued behind a full buffer.
+- When WREADY stays low and the 64-entry write data buffer is full, the data flit at the head of the receive buffer holds back every flit behind it, so the FAULT or POISON of a later denied or malformed header waits for W. The specification lists this stop condition with its progress argument. The top-level test `wdb_full_faults` holds WREADY low on port 0 until the link is held off, releases it, and checks that every response of the headers behind the full buffer comes after the first W beat and each fault on an idle key within its stage budget from the cycle its header flit can leave the receive buffer. It runs on one port with WREADY low and then high in every cycle, and WREADY that toggles while the buffer is full is not tested.
 - AW waits for the write's own data, so a permitted write whose data flits follow those of other headers in its header flit is presented no earlier than the cycle after its last data flit. Behind three three-line writes that is later than 10 cycles after the header flit. The latency target is measured on lone requests and on reads behind denied one-line writes (`latency`), never on such a write.
-- No top-level test measures a fault as the third or fourth header of a flit on an idle key (12 cycles by the stage budget) or the intake rate of header flits whose slots are reads or writes at random (0.98 flits per cycle by the specification). The top-level test `commit_latency` checks that a commit switches tables at one point in each port's request order. The `hdr_unpack` and `flit_rx` unit testbenches measure the intake rate of fixed mixes.
+- A fault on an idle key as the third or fourth header of a flit is valid 13 cycles after its flit, not by cycle 12 as the stage budget gives, when the first two headers are denied on one key and slots 2 and 3 both hold faults. It stays within the 14-cycle target. In cycle 9 the second denied header, as successor of the first, meets both faults of the second pair, and the merger picks at most two slots per cycle (Ordering and pick rate). That would explain the extra cycle, but only the ports were observed. The top-level test `second_pair_fault_chain` shows it and is listed in `dv/known_failures.txt`. Behind two headers on two keys, `second_pair_fault_latency` measures 12 cycles. The intake rate of header flits whose slots are reads or writes at random is measured by `intake_random_mix` over 20,000 cycles, not 100,000. The top-level test `commit_latency` checks that a commit switches tables at one point in each port's request order. The `hdr_unpack` and `flit_rx` unit testbenches measure the intake rate of fixed mixes.
 - The drop counters saturate at 2^32 - 1, which the top level never reaches, because it needs 2^29 cycles of eight drops. The `viol_logger` unit testbench runs a second logger with 5-bit drop counters (parameter `DropCountW` of `arn_viol_logger`) beside the full-width one, checks both against its model in every cycle, and fails unless the narrow counters saturate and are held at their maximum.
 - A decision that waits for an order-list entry cannot be seen at the ports. In `key_space_scale` the testbench allocates entries by the specification's rule, which fills the overflow table and finds it full for up to 5 new keys per port, and sorts the cycles in which the link has no credit by the resource that its model sees within 24 of its end. Every such cycle (about 2,200 to 2,600 per port) falls where tags or read lines are that close to running out, and none where all of them and the overflow table are free. The model's tag and line counts start at the first AR or AW and end at the response header, so they lag the port's own by a few cycles.
 - Statistics wrap at 32 bits. The top level is never run to the wrap, which the `stats` unit testbench checks with 6-bit counters.
