@@ -83,7 +83,8 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        permitted a write that both tables deny.
      - High (isolation)
      - The compare stage registers hit, cover and grant bits per region, and
-       the resolve stages read priority copies delayed to match.
+       the first resolve stage reads the pairwise order and levels that the
+       region table registers from the compare cycle's bank.
      - Top-level test ``commit_sweep`` and the commit race of the ``range_matcher`` unit testbench
    * - 8
      - A 16-byte AtomicCompare at an address ending in 0xFF8 is legal in

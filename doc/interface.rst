@@ -1820,9 +1820,12 @@ header flit. The second pair (2 and 3) runs one cycle behind.
    * - 2
      - Identity check and region compare, hit, cover and grant registered,
        epoch counted
-   * - 3 to 4
-     - Priority resolution, decision and reason registered at the end of
-       cycle 4
+   * - 3
+     - Priority resolution within each group of 16 regions (of the 128),
+       group winner and its level registered
+   * - 4
+     - Priority resolution across the groups, decision and reason
+       registered
    * - 5
      - Tracker intake, tag, lines or fault slot taken, violation record
        registered at the port boundary
@@ -1839,6 +1842,13 @@ cycle 8 in any slot. A fault with nothing earlier pending on its key is
 eligible at cycle 8 and its response header flit is valid by cycle 11 when it
 is one of the first two headers of its flit. As the third or fourth header it
 is eligible at cycle 9 and valid by cycle 12.
+
+In cycle 3 a region wins its group when every other hit of the group is
+behind it in a pairwise order, in which the higher ``priority_level`` is
+ahead and the lower index on equal levels. The region table registers this
+order and the levels from the active bank in every cycle, so both are those
+of the compare cycle's table. In cycle 4 the group winners are compared by
+level in every pair, the lower group ahead on equal levels.
 
 Intake rate
 -----------

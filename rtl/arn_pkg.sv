@@ -280,4 +280,27 @@ package arn_pkg;
     return opcode != OP_READ && opcode != OP_NOP;
   endfunction
 
+  // Resolve groups of the range matcher
+  function automatic int unsigned resolve_levels(int unsigned regions);
+    return (regions > 2) ? $clog2(regions) : 1;
+  endfunction
+
+  function automatic int unsigned resolve_group_size(int unsigned regions);
+    return 1 << ((resolve_levels(regions) + 1) / 2);
+  endfunction
+
+  function automatic int unsigned resolve_groups(int unsigned regions);
+    return (1 << resolve_levels(regions)) / resolve_group_size(regions);
+  endfunction
+
+  function automatic int unsigned resolve_group_pairs(int unsigned regions);
+    return resolve_group_size(regions) * (resolve_group_size(regions) - 1) / 2;
+  endfunction
+
+  // Bit of the pair (first, second) in a group's order word, first below second
+  function automatic int unsigned resolve_pair(int unsigned first, int unsigned second,
+                                               int unsigned group_size);
+    return first * group_size - first * (first + 1) / 2 + second - first - 1;
+  endfunction
+
 endpackage

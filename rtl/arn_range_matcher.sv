@@ -17,25 +17,22 @@ module arn_range_matcher
 
   localparam int unsigned NumLanes = 2;
 
-  // Resolve tree, groups of leaves in cycle 3 and the group winners in cycle 4
-  localparam int unsigned TreeLevels = (NumRegions > 2) ? $clog2(NumRegions) : 1;
-  localparam int unsigned TreeLeaves = 1 << TreeLevels;
-  localparam int unsigned GroupLevels = (TreeLevels + 1) / 2;
-  localparam int unsigned GroupSize = 1 << GroupLevels;
-  localparam int unsigned NumGroups = TreeLeaves / GroupSize;
-  localparam int unsigned IndexW = TreeLevels;
-  localparam int unsigned LocalW = GroupLevels;
+  // Resolve each group in cycle 3 and the group winners in cycle 4
+  localparam int unsigned IndexW = resolve_levels(NumRegions);
+  localparam int unsigned GroupSize = resolve_group_size(NumRegions);
+  localparam int unsigned NumGroups = resolve_groups(NumRegions);
+  localparam int unsigned LocalW = $clog2(GroupSize);
+
+  typedef struct packed {
+    logic valid;
+    logic [IndexW-1:0] index;
+    logic covered;
+    logic grant;
+  } winner_t;
 
   typedef struct packed {
     logic valid;
     logic [PRIORITY_W-1:0] level;
-    logic [IndexW-1:0] index;
-    logic covered;
-    logic grant;
-  } candidate_t;
-
-  typedef struct packed {
-    logic valid;
     logic [LocalW-1:0] index;
     logic covered;
     logic grant;
@@ -62,21 +59,16 @@ module arn_range_matcher
   logic [NumLanes-1:0][NumRegions-1:0] first_hit;
   logic [NumLanes-1:0][NumRegions-1:0] first_covered;
   logic [NumLanes-1:0][NumRegions-1:0] first_grant;
-  candidate_t [NumLanes-1:0][NumGroups-1:0] group_best;
+  logic [NumLanes-1:0][NumGroups-1:0][GroupSize-1:0] group_win;
+  group_winner_t [NumLanes-1:0][NumGroups-1:0] group_best;
 
   // Second resolve stage
   logic [NumLanes-1:0] second_valid;
   carry_t [NumLanes-1:0] second_carry;
   group_winner_t [NumLanes-1:0][NumGroups-1:0] second_group;
+  logic [NumLanes-1:0][NumGroups-1:0] final_win;
+  winner_t [NumLanes-1:0] final_best;
   dec_t [NumLanes-1:0] decision;
-
-  // Higher priority wins, the lower index on a tie
-  function automatic candidate_t pick(candidate_t lower, candidate_t upper);
-    if (upper.valid && (!lower.valid || upper.level > lower.level)) begin
-      return upper;
-    end
-    return lower;
-  endfunction
 
   if (NumRegions > (1 << REGION_IDX_W)) begin : g_size_check
     $error("arn_range_matcher: NumRegions above the region index range");
@@ -89,16 +81,18 @@ module arn_range_matcher
   // Compare each lane against every region
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_compare
     req_t request;
-    logic [PAGE_W:0] next_page;
+    logic straddle_next;
     logic wants_read;
     logic wants_write;
     logic wants_atomic;
 
     assign request = req_in.req[lane];
-    assign next_page = {1'b0, request.start_page} + 1'b1;
     assign wants_read = request.opcode == OP_READ;
     assign wants_write = request.opcode == OP_WRITE;
     assign wants_atomic = is_atomic(request.opcode);
+
+    // A straddle from the last page has no next page to hit
+    assign straddle_next = request.straddle && !(&request.start_page);
 
     arn_src_check src_check (
         .ident(table_in.ident[PortIndex]),
@@ -111,14 +105,27 @@ module arn_range_matcher
     for (genvar r = 0; r < NumRegions; r++) begin : g_region
       logic base_le_start;
       logic start_le_limit;
+      logic [PAGE_W-1:0] next_bits;
       logic base_is_next;
       logic start_is_limit;
       logic source_in_range;
       logic allowed;
 
-      assign base_le_start = table_in.region[r].base_page <= request.start_page;
+      assign base_le_start  = table_in.region[r].base_page <= request.start_page;
       assign start_le_limit = request.start_page <= table_in.region[r].limit_page;
-      assign base_is_next = {1'b0, table_in.region[r].base_page} == next_page;
+
+      // Test base == start + 1 as base + ~start == 0, bit by bit without a carry chain. Each
+      // sum bit must be zero, so the carry into a bit equals its operand XOR and the carry
+      // out of it is the operand OR.
+      always_comb begin
+        next_bits[0] = table_in.region[r].base_page[0] != request.start_page[0];
+        for (int b = 1; b < PAGE_W; b++) begin
+          next_bits[b] = (table_in.region[r].base_page[b] == request.start_page[b])
+              == (table_in.region[r].base_page[b-1] || !request.start_page[b-1]);
+        end
+      end
+
+      assign base_is_next = &next_bits;
       assign start_is_limit = request.start_page == table_in.region[r].limit_page;
       assign source_in_range = request.source >= table_in.region[r].source_low
           && request.source <= table_in.region[r].source_high;
@@ -128,7 +135,7 @@ module arn_range_matcher
 
       assign hit[lane][r] = table_in.region[r].enable && source_in_range
           && request.partition == table_in.region[r].partition && start_le_limit
-          && (base_le_start || (request.straddle && base_is_next && !start_is_limit));
+          && (base_le_start || (straddle_next && base_is_next && !start_is_limit));
       assign covered[lane][r] = base_le_start && start_le_limit
           && !(request.straddle && start_is_limit);
       assign grant[lane][r] = covered[lane][r] && allowed;
@@ -166,35 +173,46 @@ module arn_range_matcher
     first_grant <= grant;
   end
 
-  // Resolve each group against the priorities of the compare cycle
-  always_comb begin
-    candidate_t node[GroupSize];
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      for (int g = 0; g < NumGroups; g++) begin
+  // Resolve each group against the order of the compare cycle's table
+
+  // A hit wins its group when every other hit of the group is behind it. The order bits are
+  // a strict total order, so at most one region wins and the winner is merged by OR.
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_resolve_lane
+    for (genvar g = 0; g < NumGroups; g++) begin : g_resolve_group
+      always_comb begin
         for (int i = 0; i < GroupSize; i++) begin
-          node[i] = '0;
+          group_win[lane][g][i] = 1'b0;
           if (g * GroupSize + i < NumRegions) begin
-            node[i].valid   = first_hit[lane][g*GroupSize+i];
-            node[i].level   = table_in.priority_stage1[g*GroupSize+i];
-            node[i].index   = IndexW'(g * GroupSize + i);
-            node[i].covered = first_covered[lane][g*GroupSize+i];
-            node[i].grant   = first_grant[lane][g*GroupSize+i];
+            group_win[lane][g][i] = first_hit[lane][g*GroupSize+i];
+            for (int j = 0; j < GroupSize; j++) begin
+              if (j < i) begin
+                group_win[lane][g][i] &= !first_hit[lane][g*GroupSize+j]
+                    || !table_in.order_stage1[g][resolve_pair(j, i, GroupSize)];
+              end else if (j > i && g * GroupSize + j < NumRegions) begin
+                group_win[lane][g][i] &= !first_hit[lane][g*GroupSize+j]
+                    || table_in.order_stage1[g][resolve_pair(i, j, GroupSize)];
+              end
+            end
           end
         end
-        for (int width = GroupSize >> 1; width >= 1; width = width >> 1) begin
-          for (int i = 0; i < width; i++) begin
-            node[i] = pick(node[2*i], node[2*i+1]);
+      end
+
+      always_comb begin
+        group_best[lane][g] = '0;
+        for (int i = 0; i < GroupSize; i++) begin
+          if (g * GroupSize + i < NumRegions && group_win[lane][g][i]) begin
+            group_best[lane][g].valid = 1'b1;
+            group_best[lane][g].level |= table_in.priority_stage1[g*GroupSize+i];
+            group_best[lane][g].index |= LocalW'(i);
+            group_best[lane][g].covered |= first_covered[lane][g*GroupSize+i];
+            group_best[lane][g].grant |= first_grant[lane][g*GroupSize+i];
           end
         end
-        group_best[lane][g] = node[0];
       end
     end
   end
 
   // Register the group winners
-
-  // The level is dropped here and fetched again from the second priority copy, which
-  // holds the table that the first copy held a cycle earlier.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       second_valid <= '0;
@@ -205,33 +223,44 @@ module arn_range_matcher
 
   always_ff @(posedge clk) begin
     second_carry <= first_carry;
+    second_group <= group_best;
+  end
+
+  // Resolve across the groups, a lower group ahead on a tie
+  always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       for (int g = 0; g < NumGroups; g++) begin
-        second_group[lane][g].valid   <= group_best[lane][g].valid;
-        second_group[lane][g].index   <= group_best[lane][g].index[LocalW-1:0];
-        second_group[lane][g].covered <= group_best[lane][g].covered;
-        second_group[lane][g].grant   <= group_best[lane][g].grant;
+        final_win[lane][g] = second_group[lane][g].valid;
+        for (int h = 0; h < NumGroups; h++) begin
+          if (h < g) begin
+            final_win[lane][g] &= !second_group[lane][h].valid
+                || second_group[lane][g].level > second_group[lane][h].level;
+          end else if (h > g) begin
+            final_win[lane][g] &= !second_group[lane][h].valid
+                || second_group[lane][g].level >= second_group[lane][h].level;
+          end
+        end
       end
     end
   end
 
-  // Resolve across the groups and decide
   always_comb begin
-    candidate_t node[NumGroups];
     for (int lane = 0; lane < NumLanes; lane++) begin
+      final_best[lane] = '0;
       for (int g = 0; g < NumGroups; g++) begin
-        node[g].valid   = second_group[lane][g].valid;
-        node[g].index   = IndexW'(g * GroupSize) | IndexW'(second_group[lane][g].index);
-        node[g].level   = table_in.priority_stage2[node[g].index];
-        node[g].covered = second_group[lane][g].covered;
-        node[g].grant   = second_group[lane][g].grant;
-      end
-      for (int width = NumGroups >> 1; width >= 1; width = width >> 1) begin
-        for (int i = 0; i < width; i++) begin
-          node[i] = pick(node[2*i], node[2*i+1]);
+        if (final_win[lane][g]) begin
+          final_best[lane].valid = 1'b1;
+          final_best[lane].index |= IndexW'(g * GroupSize) | IndexW'(second_group[lane][g].index);
+          final_best[lane].covered |= second_group[lane][g].covered;
+          final_best[lane].grant |= second_group[lane][g].grant;
         end
       end
+    end
+  end
 
+  // Decide
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
       decision[lane].req = second_carry[lane].req;
       decision[lane].epoch = second_carry[lane].epoch;
       decision[lane].permit = 1'b0;
@@ -239,14 +268,14 @@ module arn_range_matcher
       decision[lane].region = '0;
       if (second_carry[lane].early_reason != RSN_NONE) begin
         decision[lane].reason = second_carry[lane].early_reason;
-      end else if (!node[0].valid) begin
+      end else if (!final_best[lane].valid) begin
         decision[lane].reason = RSN_NO_MATCH;
       end else begin
         decision[lane].region_hit = 1'b1;
-        decision[lane].region = REGION_IDX_W'(node[0].index);
-        if (!node[0].covered) begin
+        decision[lane].region = REGION_IDX_W'(final_best[lane].index);
+        if (!final_best[lane].covered) begin
           decision[lane].reason = RSN_STRADDLE;
-        end else if (!node[0].grant) begin
+        end else if (!final_best[lane].grant) begin
           decision[lane].reason = RSN_PERMISSION;
         end else begin
           decision[lane].reason = RSN_NONE;

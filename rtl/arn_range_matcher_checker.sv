@@ -13,10 +13,17 @@ module arn_range_matcher_checker
     input logic [1:0] count_valid,
     input logic [EPOCH_W-1:0] count_epoch,
     input logic [1:0] dec_valid,
-    input dec_t [1:0] dec
+    input dec_t [1:0] dec,
+    input logic [1:0] first_valid,
+    input logic [1:0][NumRegions-1:0] first_hit,
+    input logic [1:0][resolve_groups(NumRegions)-1:0][resolve_group_size(NumRegions)-1:0] group_win,
+    input logic [1:0] second_valid,
+    input logic [1:0][resolve_groups(NumRegions)-1:0] final_win
 );
 
   localparam int unsigned Latency = 3;
+  localparam int unsigned GroupSize = resolve_group_size(NumRegions);
+  localparam int unsigned NumGroups = resolve_groups(NumRegions);
 
   // Lane order
   assert property (@(posedge clk) disable iff (!rst_n) req_valid[1] |-> req_valid[0])
@@ -33,6 +40,28 @@ module arn_range_matcher_checker
   else $error("arn_range_matcher: counted epoch differs from the table epoch");
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    // One winner in every group that has a hit
+    for (genvar g = 0; g < NumGroups; g++) begin : g_group
+      logic any_hit;
+
+      always_comb begin
+        any_hit = 1'b0;
+        for (int i = 0; i < GroupSize; i++) begin
+          if (g * GroupSize + i < NumRegions) any_hit |= first_hit[lane][g*GroupSize+i];
+        end
+      end
+
+      assert property (@(posedge clk) disable iff (!rst_n) first_valid[lane] |-> $onehot0(
+          group_win[lane][g]
+      ) && (|group_win[lane][g] == any_hit))
+      else $error("arn_range_matcher: lane %0d group %0d has no single winner", lane, g);
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) second_valid[lane] |-> $onehot0(
+        final_win[lane]
+    ))
+    else $error("arn_range_matcher: lane %0d has more than one winning group", lane);
+
     // Fixed latency and carried fields
     assert property (@(posedge clk) disable iff (!rst_n)
         req_valid[lane] |-> ##Latency dec_valid[lane])
@@ -92,5 +121,10 @@ bind arn_range_matcher arn_range_matcher_checker #(
     .count_valid(epoch_count.count_valid),
     .count_epoch(epoch_count.count_epoch),
     .dec_valid(dec_out.valid),
-    .dec(dec_out.dec)
+    .dec(dec_out.dec),
+    .first_valid(first_valid),
+    .first_hit(first_hit),
+    .group_win(group_win),
+    .second_valid(second_valid),
+    .final_win(final_win)
 );

@@ -34,6 +34,9 @@ module arn_region_table
   localparam int unsigned MaskSelW = $clog2(MaskWords);
   localparam int unsigned BusySettleCycles = 2;
   localparam int unsigned SettleW = $clog2(BusySettleCycles + 1);
+  localparam int unsigned GroupSize = resolve_group_size(NumRegions);
+  localparam int unsigned NumGroups = resolve_groups(NumRegions);
+  localparam int unsigned GroupPairs = resolve_group_pairs(NumRegions);
 
   // Words of one region
   typedef enum logic [RegionWordW-1:0] {
@@ -77,6 +80,7 @@ module arn_region_table
   logic [EPOCH_W-1:0] next_epoch;
   logic pending;
   logic [SettleW-1:0] settle;
+  logic [NumGroups-1:0][GroupPairs-1:0] group_order;
 
   logic [APB_ADDR_W-1:0] word_addr;
   logic region_window;
@@ -267,16 +271,29 @@ module arn_region_table
 
   assign commit_drained = pending && settle == '0 && older_idle;
 
-  // Delay the priorities for the resolve stages
+  // Order each pair of a resolve group, the lower index ahead on a tie
+  for (genvar g = 0; g < NumGroups; g++) begin : g_order
+    always_comb begin
+      group_order[g] = '0;
+      for (int i = 0; i < GroupSize; i++) begin
+        for (int j = i + 1; j < GroupSize && g * GroupSize + j < NumRegions; j++) begin
+          group_order[g][resolve_pair(i, j, GroupSize)] = active_region[
+              g*GroupSize+i].priority_level >= active_region[g*GroupSize+j].priority_level;
+        end
+      end
+    end
+  end
+
+  // Register the order and the priorities for the first resolve stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      table_out.order_stage1 <= '1;
       table_out.priority_stage1 <= '0;
-      table_out.priority_stage2 <= '0;
     end else begin
+      table_out.order_stage1 <= group_order;
       for (int r = 0; r < NumRegions; r++) begin
         table_out.priority_stage1[r] <= active_region[r].priority_level;
       end
-      table_out.priority_stage2 <= table_out.priority_stage1;
     end
   end
 

@@ -19,15 +19,35 @@ module arn_region_table_checker
     input region_t [NumRegions-1:0] active_region,
     input ident_t [NumPorts-1:0] shadow_ident,
     input ident_t [NumPorts-1:0] active_ident,
-    input logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage1,
-    input logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage2
+    input logic [resolve_groups(NumRegions)-1:0][resolve_group_pairs(NumRegions)-1:0] order_stage1,
+    input logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage1
 );
 
+  localparam int unsigned GroupSize = resolve_group_size(NumRegions);
+  localparam int unsigned NumGroups = resolve_groups(NumRegions);
+  localparam int unsigned GroupPairs = resolve_group_pairs(NumRegions);
+
   logic [NumRegions-1:0][PRIORITY_W-1:0] active_priority;
+  logic [ NumGroups-1:0][GroupPairs-1:0] active_order;
 
   always_comb begin
     for (int r = 0; r < NumRegions; r++) begin
       active_priority[r] = active_region[r].priority_level;
+    end
+  end
+
+  // Expect a region ahead of each later one of its group that does not outrank it
+  always_comb begin
+    active_order = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      for (int j = 1; j < GroupSize; j++) begin
+        for (int i = 0; i < j; i++) begin
+          if (g * GroupSize + j < NumRegions) begin
+            active_order[g][resolve_pair(i, j, GroupSize)] =
+                !(active_priority[g*GroupSize+j] > active_priority[g*GroupSize+i]);
+          end
+        end
+      end
     end
   end
 
@@ -64,16 +84,16 @@ module arn_region_table_checker
       commit_drained && !commit_accepted |=> !pending)
   else $error("arn_region_table: pending kept after the drain");
 
-  // Delayed priority copies
+  // Order and priorities of the compare cycle
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> order_stage1 == $past(
+      active_order
+  ))
+  else $error("arn_region_table: group order out of step with the priorities");
+
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> priority_stage1 == $past(
       active_priority
   ))
-  else $error("arn_region_table: first priority copy out of step");
-
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> priority_stage2 == $past(
-      priority_stage1
-  ))
-  else $error("arn_region_table: second priority copy out of step");
+  else $error("arn_region_table: priority copy out of step");
 
 endmodule
 
@@ -94,6 +114,6 @@ bind arn_region_table arn_region_table_checker #(
     .active_region(active_region),
     .shadow_ident(shadow_ident),
     .active_ident(active_ident),
-    .priority_stage1(table_out.priority_stage1),
-    .priority_stage2(table_out.priority_stage2)
+    .order_stage1(table_out.order_stage1),
+    .priority_stage1(table_out.priority_stage1)
 );

@@ -19,8 +19,12 @@ module arn_formal_table
 
   localparam ident_t IdentReset = '{source_low: '0, source_high: '1, partition_mask: '1};
 
+  localparam int unsigned GroupSize = resolve_group_size(FormalRegions);
+  localparam int unsigned NumGroups = resolve_groups(FormalRegions);
+
   logic [EPOCH_W-1:0] epoch;
   logic commit_accepted;
+  logic [NumGroups-1:0][resolve_group_pairs(FormalRegions)-1:0] order;
 
   // Refuse a commit while the next epoch is in use
   assign commit_accepted = rst_n && commit && !epoch_busy[epoch+1'b1];
@@ -45,16 +49,28 @@ module arn_formal_table
     end
   end
 
-  // Delay the priorities as the table interface expects
+  // Order each group and register the priorities as the table interface expects
+  always_comb begin
+    order = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      for (int j = 1; j < GroupSize; j++) begin
+        for (int i = 0; i < j; i++) begin
+          order[g][resolve_pair(i, j, GroupSize)] =
+              !(region[g*GroupSize+j].priority_level > region[g*GroupSize+i].priority_level);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      table_out.order_stage1 <= '1;
       table_out.priority_stage1 <= '0;
-      table_out.priority_stage2 <= '0;
     end else begin
+      table_out.order_stage1 <= order;
       for (int r = 0; r < FormalRegions; r++) begin
         table_out.priority_stage1[r] <= region[r].priority_level;
       end
-      table_out.priority_stage2 <= table_out.priority_stage1;
     end
   end
 

@@ -79,7 +79,7 @@ module arn_port_syn
     input ident_t ident,
     input logic [EPOCH_W-1:0] table_epoch,
     input logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage1,
-    input logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage2,
+    input logic [resolve_groups(NumRegions)-1:0][resolve_group_pairs(NumRegions)-1:0] order_stage1,
     output logic [NUM_EPOCHS-1:0] epoch_busy,
 
     // Boundary events
@@ -148,7 +148,7 @@ module arn_port_syn
   assign table_bus.region = region;
   assign table_bus.epoch = table_epoch;
   assign table_bus.priority_stage1 = priority_stage1;
-  assign table_bus.priority_stage2 = priority_stage2;
+  assign table_bus.order_stage1 = order_stage1;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ident
     assign table_bus.ident[p] = (p == PortIndex) ? ident : '0;

@@ -27,7 +27,7 @@ module arn_shared_syn
     output ident_t [NumPorts-1:0] ident,
     output logic [EPOCH_W-1:0] table_epoch,
     output logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage1,
-    output logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage2,
+    output logic [resolve_groups(NumRegions)-1:0][resolve_group_pairs(NumRegions)-1:0] order_stage1,
     input logic [NumPorts-1:0][NUM_EPOCHS-1:0] epoch_busy,
 
     // Port boundary events
@@ -66,7 +66,7 @@ module arn_shared_syn
   assign ident = table_bus.ident;
   assign table_epoch = table_bus.epoch;
   assign priority_stage1 = table_bus.priority_stage1;
-  assign priority_stage2 = table_bus.priority_stage2;
+  assign order_stage1 = table_bus.order_stage1;
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_viol
     assign viol[port].valid = viol_valid[port];

@@ -27,7 +27,7 @@ module arn_shared_table_syn
     output ident_t [NumPorts-1:0] ident,
     output logic [EPOCH_W-1:0] table_epoch,
     output logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage1,
-    output logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage2,
+    output logic [resolve_groups(NumRegions)-1:0][resolve_group_pairs(NumRegions)-1:0] order_stage1,
     input logic [NumPorts-1:0][NUM_EPOCHS-1:0] epoch_busy,
 
     // Port statistics events
@@ -78,7 +78,7 @@ module arn_shared_table_syn
   assign ident = table_bus.ident;
   assign table_epoch = table_bus.epoch;
   assign priority_stage1 = table_bus.priority_stage1;
-  assign priority_stage2 = table_bus.priority_stage2;
+  assign order_stage1 = table_bus.order_stage1;
 
   // Log
   assign log_pop = log.pop;

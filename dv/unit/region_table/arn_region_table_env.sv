@@ -82,7 +82,6 @@ module arn_region_table_env
   int unsigned drained_pulses;
   int unsigned drained_with_commit;
   logic [NumRegions-1:0][PRIORITY_W-1:0] last_priority;
-  logic [NumRegions-1:0][PRIORITY_W-1:0] last_stage1;
   logic last_rst_n;
 
   function automatic string name();
@@ -204,7 +203,28 @@ module arn_region_table_env
           "epoch %s: %0d, want %0d", when, table_bus.epoch, epoch_model));
   endtask
 
-  // Cycle monitor: pulses and the delayed priority copies
+  // Count the order bits that disagree with the priorities, each group's pairs taken in
+  // ascending order of the first region, then of the second
+  function automatic int unsigned order_errors(
+      logic [NumRegions-1:0][PRIORITY_W-1:0] levels,
+      logic [resolve_groups(NumRegions)-1:0][resolve_group_pairs(NumRegions)-1:0] order);
+    int unsigned size = resolve_group_size(NumRegions);
+    int unsigned errors = 0;
+    for (int g = 0; g < resolve_groups(NumRegions); g++) begin
+      int unsigned bit_index = 0;
+      for (int i = 0; i < size; i++) begin
+        for (int j = i + 1; j < size; j++) begin
+          logic [PRIORITY_W:0] first_key = {levels[g*size+i], 1'b1};
+          logic [PRIORITY_W:0] second_key = {levels[g*size+j], 1'b0};
+          if (order[g][bit_index] != (first_key > second_key)) errors++;
+          bit_index++;
+        end
+      end
+    end
+    return errors;
+  endfunction
+
+  // Cycle monitor: pulses, the priority copy and the group order
 
   // Sample late in the cycle, after every driver has settled. Registered outputs are
   // checked from the second cycle of a reset on, because the reset is synchronous.
@@ -216,17 +236,19 @@ module arn_region_table_env
       if (commit_drained) drained_pulses++;
       if (commit_drained && commit_accepted) drained_with_commit++;
       if (last_rst_n) begin
-        check(table_bus.priority_stage1 == last_priority,
-              "first priority copy is not one cycle late");
-        check(table_bus.priority_stage2 == last_stage1,
-              "second priority copy is not one cycle late");
+        check(table_bus.priority_stage1 == last_priority, "priority copy is not one cycle late");
+        check(order_errors(last_priority, table_bus.order_stage1) == 0, $sformatf(
+              "group order is not that of the priorities one cycle earlier (%0d bits)",
+              order_errors(
+                  last_priority, table_bus.order_stage1
+              )
+              ));
       end
     end else begin
       check(!apb.pready, "PREADY high during reset");
       if (!last_rst_n) check(!irq, "irq high during reset");
     end
-    last_rst_n  = rst_n;
-    last_stage1 = table_bus.priority_stage1;
+    last_rst_n = rst_n;
     for (int r = 0; r < NumRegions; r++) last_priority[r] = table_bus.region[r].priority_level;
   end
 
