@@ -92,7 +92,7 @@ The last run of `make formal JOBS=2` took 7 min 11 s (6 min 53 s of CPU time) on
 
 ## Synthesis
 
-The whole block is too large to synthesize in one run on a machine with 24 GB, because the two matcher lanes of one port alone are 123,113 cells. `make synth` therefore synthesizes units alone at full size, from one flow configuration (`syn/config.mk`) and one constraint file (`syn/constraint.sdc`) selected by `SYN_UNIT`:
+The whole block is too large to synthesize in one run on a machine with 24 GB, because the two matcher lanes of one port alone are 132,101 cells. `make synth` therefore synthesizes units alone at full size, from one flow configuration (`syn/config.mk`) and one constraint file (`syn/constraint.sdc`) selected by `SYN_UNIT`:
 
 | Unit | Top module | What it contains |
 | --- | --- | --- |
@@ -125,7 +125,7 @@ The reduced sizes keep some critical paths at their full-size depth and shorten 
 - The merger keeps the structure of its pick, whose number of sources does not depend on the sizes, and its 1,024-bit flit packing. The slot and order-list indices are 4 and 1 bits wide instead of 11 and 8, and the slot and order-list RAMs are flops, not register files. The path from the pick to the context RAM read ports, the worst one at full size, is therefore shallower here than in the block.
 - The logger has no size parameter and is placed at full size.
 - The table unit keeps the APB decode and the commit logic, but the region table and the register read multiplexer hold 8 regions instead of 128.
-- In the front unit the range matcher keeps the per-region compare of page, source range, partition and permissions, but its priority tree has 3 levels instead of 7. The 128-region tree has been timed only by `make synth-matcher`, without wires. The receive buffer holds 4 flits in flops instead of 64 in register files, the write data buffer 4 entries instead of 64, and the tag, fault-slot and read-line indices are 3 bits wide instead of 10.
+- In the front unit the range matcher keeps the per-region compare of page, source range, partition and permissions, but it resolves 8 regions in two groups of four instead of 128 in eight groups of 16. The 128-region resolve has been timed only by `make synth-range_matcher`, without wires. The receive buffer holds 4 flits in flops instead of 64 in register files, the write data buffer 4 entries instead of 64, and the tag, fault-slot and read-line indices are 3 bits wide instead of 10.
 
 The top module `arn_firewall` only connects the units, and the boundary registers of `arn_port` (violation records and statistics events) are not in any layout run. `arn_ram_sp` is not used in the block.
 
@@ -182,7 +182,7 @@ The testbench's own checks are unchanged. The bound checker modules of `rtl/arn_
 | COMMIT_DONE behind the last response header of the old table, 1,024 reads in flight at the commit | after the last response | 2 cycles | `make test` (top-level test `commit_inflight`) |
 | Violation flood, 100,000 cycles: port 0 violates on every request while ports 1 to 3 run the throughput mix | 97% of offered load on ports 1 to 3, no entry lost before the log fills | Ports 1 to 3 at 100%. All 2,048 entries logged in order with the model's fields, every later record counted in its reason's drop counter. The same holds with all four ports flooding at up to eight records per cycle. Port 0, offered a flit in every cycle, takes 0.809 flits per cycle and gives 1.797 violation records per cycle, bound by its two header checks per cycle and, for header flits with two or more data flits, by one flit per cycle | `make test` (top-level test `log_flood`) |
 | Intake of header flits with four 64-byte headers, two of them writes, and their data flits offered in every cycle, behind the unpacker or a consumer that checks headers as it does | one flit per cycle by the specification's intake limits | 1.000 flits per cycle, every header flit at the cycle the limits give | `make unit-hdr_unpack` (phase `intake_rate_4h_2w`), `make unit-flit_rx` (phase `unpacker_rate_4h_2w`) |
-| Range matcher alone, 128 regions, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +182.5 ps | `make synth-range_matcher` |
+| Range matcher alone, 128 regions, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +966.3 ps, no failing endpoint (+1,047.3 ps as synthesized), 132,101 cells, 2,046 flops, 14,800 um2. Before the groups were resolved from a registered pairwise order, +182.5 ps | `make synth-range_matcher` |
 | Shared units (registers, region table, logger, statistics), worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +845.3 ps | `make synth-shared` |
 | Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the merger with estimated wires | +195.6 ps, no failing endpoint (-6,765.6 ps as synthesized), 225,981 cells, 21,033 flops, 250 register files, 96,857 um2. Below target. With the registered budget and flat pick alone (before the order-list RAM was rebuilt) it had +248.9 ps, with the rebuilt RAM alone -13.7 ps, and before both +44.8 ps | `make synth-merger` |
 | One port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the port with estimated wires | +240.1 ps, no failing endpoint (-6,713.6 ps as synthesized), 648,989 cells, 67,628 flops, 289 register files, 158,638 um2. Below target. Before the merger's pick budget was registered and its order-list RAM rebuilt, +39.3 ps, and before the pick was first restructured, -567.8 ps with 1,275 failing endpoints, every one in that pick | `make synth-port` |
@@ -199,28 +199,28 @@ Each column is one run of the make target in its header, timed at the slow corne
 
 | Figure | `make synth-range_matcher` | `make synth-shared` | `make synth-merger` | `make synth-port` |
 | --- | --- | --- | --- | --- |
-| Worst setup slack after buffering | +182.5 ps | +845.3 ps | +195.6 ps | +240.1 ps |
-| Worst setup slack as synthesized | +316.2 ps | +857.6 ps | -6,765.6 ps | -6,713.6 ps |
+| Worst setup slack after buffering | +966.3 ps | +845.3 ps | +195.6 ps | +240.1 ps |
+| Worst setup slack as synthesized | +1,047.3 ps | +857.6 ps | -6,765.6 ps | -6,713.6 ps |
 | Failing endpoints after buffering | 0 | 0 | 0 | 0 |
-| Cells | 123,113 | 174,339 | 225,981 | 648,989 |
-| Flops | 1,918 | 39,612 | 21,033 | 67,628 |
+| Cells | 132,101 | 174,339 | 225,981 | 648,989 |
+| Flops | 2,046 | 39,612 | 21,033 | 67,628 |
 | Register files | 0 | 32 | 250 | 289 |
-| Area | 14,303 um2 | 37,069 um2 | 96,857 um2 | 158,638 um2 |
+| Area | 14,800 um2 | 37,069 um2 | 96,857 um2 | 158,638 um2 |
 
 The ten worst endpoints after buffering are these:
 
 | Unit | Slack | Endpoint |
 | --- | --- | --- |
-| Range matcher | +182.5 ps | `range_matcher.second_group[70]$_DFF_P_/D` |
-| Range matcher | +182.5 ps | `range_matcher.second_group[71]$_DFF_P_/D` |
-| Range matcher | +182.5 ps | `range_matcher.second_group[73]$_DFF_P_/D` |
-| Range matcher | +186.7 ps | `range_matcher.second_group[16]$_DFF_P_/D` |
-| Range matcher | +186.7 ps | `range_matcher.second_group[24]$_DFF_P_/D` |
-| Range matcher | +188.5 ps | `range_matcher.second_group[74]$_DFF_P_/D` |
-| Range matcher | +189.5 ps | `range_matcher.second_group[72]$_DFF_P_/D` |
-| Range matcher | +190.7 ps | `range_matcher.first_hit[67]$_DFF_P_/D` |
-| Range matcher | +190.7 ps | `range_matcher.first_hit[66]$_DFF_P_/D` |
-| Range matcher | +190.7 ps | `range_matcher.first_hit[72]$_DFF_P_/D` |
+| Range matcher | +966.4 ps | `range_matcher.first_grant[57]$_DFF_P_/D` |
+| Range matcher | +970.4 ps | `range_matcher.first_hit[57]$_DFF_P_/D` |
+| Range matcher | +974.2 ps | `range_matcher.first_hit[198]$_DFF_P_/D` |
+| Range matcher | +974.2 ps | `range_matcher.first_hit[143]$_DFF_P_/D` |
+| Range matcher | +974.3 ps | `range_matcher.first_hit[164]$_DFF_P_/D` |
+| Range matcher | +976.9 ps | `range_matcher.first_grant[122]$_DFF_P_/D` |
+| Range matcher | +977.8 ps | `range_matcher.first_hit[1]$_DFF_P_/D` |
+| Range matcher | +978.7 ps | `range_matcher.first_hit[174]$_DFF_P_/D` |
+| Range matcher | +981.7 ps | `range_matcher.first_hit[128]$_DFF_P_/D` |
+| Range matcher | +982.3 ps | `range_matcher.first_hit[237]$_DFF_P_/D` |
 | Shared units | +845.3 ps | `pslverr` |
 | Shared units | +909.5 ps | `viol_logger/write_ptr[6]$_SDFF_PP0_/D` |
 | Shared units | +911.6 ps | `region_table/shadow_region[1054]$_SDFFE_PN0P_/D` |
@@ -258,7 +258,7 @@ The ten worst endpoints after buffering are these:
 Each line is a feature not built, a target not yet measured, or a weakness found so far.
 
 - The merger and the port miss the wire allowance of +300 ps after synthesis and pre-placement buffering, with +195.6 ps (`make synth-merger`) and +240.1 ps (`make synth-port`). No timing here includes wires, and global placement with estimated wires has not been run for either. In both the worst paths end at the head bits of the slot state (`tag_head`) and run through the order-list decision, in the merger from the lookup stage (`context_write`) and in the port from the held read address of an order-list way's `arn_merger_lane_ram`. The run with the registered budget and flat pick alone, before the order-list RAM was rebuilt from `arn_merger_lane_ram`, had +248.9 ps on the same kind of endpoint, so the run with both changes has about 53 ps less there. In `arn_merger_lane_ram` the lane of each entry is looked up in the cycle after the RAM read, which lies on this path, but the two runs were not compared path by path. The pick no longer appears among the worst paths. Before the pick budget was registered, the port's worst path had +39.3 ps and the merger's +44.8 ps, from the response queue count through the budget and the pick to the context RAM read ports. A first registered budget, computed from the room after the cycle's pushes, pops and picks, had -365.6 ps, because the serial pick itself was the long part: its worst paths ran from the head stage count of the successor event queue through about 70 cells of the pick into the context RAM read enable. The budget flop is written once per successor pattern, but whether synthesis kept the copies apart was not checked.
-- Of the four synthesized units only the shared units meet the 300 ps wire allowance after buffering. The range matcher has +182.5 ps, down from +316.2 ps as synthesized, and its worst path runs from the `priority_stage1` input through the group priority compare into `second_group`. Its ten worst endpoints are all in `second_group` and `first_hit`. No RTL change of the range matcher has been tried for it.
+- Of the four synthesized units the shared units and the range matcher meet the 300 ps wire allowance after buffering. The range matcher had +182.5 ps (+316.2 ps as synthesized), with its worst path from the `priority_stage1` input through the serial priority compare of a group of 16 into `second_group`, and its compare stage at +190.7 ps through the increment of the start page for the straddle test. One change was made and synthesized: each group is resolved from a pairwise order that the region table registers, the winning group from pairwise level compares, and the straddle test needs no increment. It gives +966.3 ps (+1,047.3 ps as synthesized), and the 200 worst endpoints are all compare-stage registers (`first_hit`, `first_grant`, `first_covered`, `first_carry`), the worst from a request start page bit through the page compare into `first_grant`. The region table changed with it (the group order replaces the second priority copy), and `make synth-port`, `make synth-shared`, `make coverage` and the synthesis of the layout unit `front_small` have not been run since, so their figures above are from the RTL before.
 - With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the runs of `make top-macros` they occur in the packed arrays (slot successor, event queues, read-line sets, order-list keys and tails), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write. In the order-list copies the write can also hit the entry being read, and the merger then uses the write laid over the row instead of the value read. They also occur in the log banks, where the logger reads the entry again in the next cycle before it counts it, so the value returned in the collision cycle is never used.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
 - A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port. No full-size layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
@@ -280,14 +280,14 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - Mutants M03 and M40 apply the same fault to the same line of `arn_regs.sv` (the reset test of its register process), so the table holds 39 distinct faults in 40 rows. Both rows stay, because the table rules remove a row only when it does not build or its line is gone.
 - Mutant M24 (reset value of the second delayed priority copy) survives and is waived in `dv/mutants/waivers.tsv`, because the value is overwritten before any request can read it.
 - Mutant M43 (one more read-line index copied into the allocation record) survives and is waived in `dv/mutants/waivers.tsv`, because the response flit packer reads only as many line entries as the data count. The two waivers are the most the mutant rules allow.
-- Verilator 5.052 never counts an `if` or `case` arm that returns from a function, so `make coverage` shows these arms as missed: `atomic_op` in `arn_axi_bridge`, `pick` in `arn_range_matcher`, `ident_word` in `arn_region_table`, `lines_needed` in `arn_req_tracker` and `final_reason` in `arn_tracker_tag_state`, and `candidate_first` in `arn_rsp_merger`, which is called with constant arguments only and so may be evaluated before the run (19 lines and 18 branches in the run of `.ci/run` on the final RTL). They are not excluded and count against the figures. The counters of the function bodies and of the arms not taken show that the `if` arms run, and every permitted atomic opcode reaches `atomic_op` (cover point `cg_opcode`).
-- In `arn_range_matcher` the implicit `else` of the region index check in the group tree is never taken, because 128 and 8 regions are multiples of the group size. It counts as a missed branch.
+- Verilator 5.052 never counts an `if` or `case` arm that returns from a function, so `make coverage` shows these arms as missed: `atomic_op` in `arn_axi_bridge`, `ident_word` in `arn_region_table`, `lines_needed` in `arn_req_tracker` and `final_reason` in `arn_tracker_tag_state`, and `candidate_first` in `arn_rsp_merger`, which is called with constant arguments only and so may be evaluated before the run (19 lines and 18 branches in the last run of `.ci/run`, when `pick` in `arn_range_matcher` was still among them). They are not excluded and count against the figures. The counters of the function bodies and of the arms not taken show that the `if` arms run, and every permitted atomic opcode reaches `atomic_op` (cover point `cg_opcode`).
+- In `arn_range_matcher` the implicit `else` of the region index check in the group resolve is never taken, because 128 and 8 regions are multiples of the group size. It counts as a missed branch.
 - The flop model of `arn_ram_sp` is elaborated by no test, because the design instantiates no single-port RAM and the `ram_macro` unit testbench builds the wrapper only with `ARN_ASAP7_MACROS` defined. Its lines are excluded in `dv/coverage/exclusions.txt`.
 - The top-level test `commit_inflight` commits with all 1,024 tags of port 0 in use, and no test commits with 1,000 to 1,023 requests in flight, so the cover point bin `cg_commit.cp_in_flight.most_tags` is listed as not reached.
 - A simulator built with coverage draws other random stimulus for the same seed than one built with `COVERAGE=0` (the top-level test `smoke` at seed 1 answers 283 requests with OK and 17 with FAULT without coverage, and 280 and 20 with it), so a run is reproduced only with the same setting. `make mutants` builds without coverage.
 - RREADY and BREADY are always high, so the R and B bins of the stall cover point count a due response that the AXI memory model held back, not backpressure from the block. The order-list bins come from the testbench's own allocation per the specification, not from the RTL.
 - `make pnr` does not yet cover every unit. The front of the port (`front_small`) is 88,003 cells after synthesis at the proof size, above the 40,000-cell limit, so it stops after synthesis and `make pnr` fails there. It has to be cut into smaller runs, for example the range matcher, the tracker with the AXI bridge, and the receive path. The boundary registers of `arn_port` and the connections in `arn_firewall` are in no layout run.
 - No layout run has reached routing. In the first attempt `merger_small` and `logger` failed hold at clock tree synthesis on their input paths (-171.0 ps and -182.8 ps after the flow's buffer limit). In the second attempt, with a minimum input delay of 20% of the period, both passed clock tree synthesis with positive setup and hold slack and had started global routing, with no routed result yet. `table_small` has never been laid out. No routed net count, DRC count or post-route slack exists for any unit.
-- The range matcher's priority tree over 128 regions has been timed only after synthesis (`make synth-matcher`), never placed.
+- The range matcher's priority resolution over 128 regions has been timed only after synthesis (`make synth-range_matcher`), never placed.
 - `make gate-smoke` has not completed. Its Verilator build of the 424,934-cell netlist grew past 8 GB within 10 minutes and was stopped, so the smoke test has never run at gate level.
 - OpenSTA warns that the XOR and XNOR cells of the platform's fast (BC) library have timing arcs that its slow library lacks (STA-1111). Their effect on the BC hold figures of `make pnr` has not been checked.
