@@ -197,13 +197,20 @@ has one such RAM per way. The RAM behaves as follows at its ports:
 * A read returns its data in the next cycle, the newest value written before
   the read cycle. When both lanes write one entry in the same cycle, lane 1
   wins.
-* The lane table is read in the cycle after the RAM read, from the held read
-  address, so an entry written in its own read cycle returns undefined data.
-  The user must lay that write over the value read.
+* An entry written in its own read cycle returns undefined data. The user must
+  lay that write over the value read.
 * An entry not written since reset returns undefined data.
 
 The bound checker of ``arn_merger_lane_ram`` compares every read outside the
 last two cases with a shadow memory.
+
+Each write is registered and reaches the lane table one cycle later, and a
+lookup lays the registered writes over the table, so a write address that
+arrives late in its cycle is never decoded into every entry in that cycle. The
+order-list ways (parameter ``LaneAtRead``) look up the lane in the read cycle
+and register it with the read, so that only a 2:1 select follows the register
+file. The next-pointer RAM, whose read address comes late from the pick, holds
+the read address and looks up the lane in the next cycle.
 
 No layout has been run. The read data buffer and the slot context are the
 structures that a full-size layout is least likely to hold, because together
@@ -259,9 +266,10 @@ pointer), and they agree with a Yosys elaboration of each module alone
      - 90,112
      - 2,050
      - 90,112
-     - 2,070
+     - 2,094
      - 4 x 2,048 x 11 bits and a 2,048-flop lane table. Before 2 read
-       selects. After 2 held 11-bit read addresses.
+       selects. After 2 held 11-bit read addresses and 2 registered lane
+       table writes of 12 bits.
    * - Fault-slot free list
      - 10,240
      - 169
@@ -273,7 +281,7 @@ pointer), and they agree with a Yosys elaboration of each module alone
      - 747,520
      - 4,269
      - 422,912
-     - 2,380
+     - 2,404
      -
 
 With ``ARN_ASAP7_MACROS`` defined, a 79-bit entry takes two 64-bit macro
@@ -1827,7 +1835,7 @@ header flit. The second pair (2 and 3) runs one cycle behind.
      - Tracker intake, tag, lines or fault slot taken, violation record
        registered at the port boundary
    * - 6
-     - Order-list set read, AR or AW queue write
+     - Order-list set read with the lane of each way, AR or AW queue write
    * - 7
      - Order-list lookup and append, context write, AR or AW output register
 

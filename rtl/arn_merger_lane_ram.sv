@@ -1,9 +1,10 @@
 // Lane-banked RAM with two writes and two reads
 
 module arn_merger_lane_ram #(
-    parameter  int unsigned Width = 32,
-    parameter  int unsigned Depth = 2048,
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Width      = 32,
+    parameter  int unsigned Depth      = 2048,
+    parameter  bit          LaneAtRead = 1'b0,
+    localparam int unsigned AddrW      = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,41 +22,86 @@ module arn_merger_lane_ram #(
 
   // Write lane that holds the newest copy of each entry
   logic [Depth-1:0] live_lane;
-  logic [1:0][AddrW-1:0] read_addr_held;
+  logic [1:0] lane_write_valid;
+  logic [1:0][AddrW-1:0] lane_write_addr;
   logic [1:0] read_lane;
   logic [1:0][1:0][Width-1:0] bank_data;
+
+  // Register the writes and apply them to the lane table one cycle late, because a write
+  // address can come late in its cycle and would otherwise be decoded into every entry.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_write_valid <= '0;
+    end else begin
+      lane_write_valid <= write_enable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_write_addr <= write_addr;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live_lane <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        if (write_enable[lane]) begin
-          live_lane[write_addr[lane]] <= lane[0];
+        if (lane_write_valid[lane]) begin
+          live_lane[lane_write_addr[lane]] <= lane[0];
         end
       end
     end
   end
 
-  // Look up the lane in the cycle after the read, from the held address, so that the lookup
-  // runs beside the RAM access. A write in the read cycle has then moved the lane, so an entry
-  // written in its own read cycle returns undefined data and the user must lay that write over
-  // the value read.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_addr_held <= '0;
-    end else begin
+  // Lane of an entry with the registered writes laid over the table, lane 1 last
+  function automatic logic lane_of(logic [AddrW-1:0] addr);
+    logic result;
+    result = live_lane[addr];
+    for (int write_lane = 0; write_lane < 2; write_lane++) begin
+      if (lane_write_valid[write_lane] && (lane_write_addr[write_lane] == addr)) begin
+        result = write_lane[0];
+      end
+    end
+    return result;
+  endfunction
+
+  // Either way an entry written in its own read cycle returns undefined data, and the user must
+  // lay that write over the value read.
+  if (LaneAtRead) begin : g_lane_at_read
+    // Look up the lane beside the RAM access and register it with the read, for users whose
+    // RAM data is late and whose read address is early. Only a 2:1 select follows the RAM.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_lane <= '0;
+      end else begin
+        for (int port = 0; port < 2; port++) begin
+          if (read_enable[port]) begin
+            read_lane[port] <= lane_of(read_addr[port]);
+          end
+        end
+      end
+    end
+  end else begin : g_lane_after_read
+    logic [1:0][AddrW-1:0] read_addr_held;
+
+    // Look up the lane in the cycle after the read from the held address, for users whose read
+    // address is late. The lookup then runs beside the RAM's read delay.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_addr_held <= '0;
+      end else begin
+        for (int port = 0; port < 2; port++) begin
+          if (read_enable[port]) begin
+            read_addr_held[port] <= read_addr[port];
+          end
+        end
+      end
+    end
+
+    always_comb begin
       for (int port = 0; port < 2; port++) begin
-        if (read_enable[port]) begin
-          read_addr_held[port] <= read_addr[port];
-        end
+        read_lane[port] = lane_of(read_addr_held[port]);
       end
-    end
-  end
-
-  always_comb begin
-    for (int port = 0; port < 2; port++) begin
-      read_lane[port] = live_lane[read_addr_held[port]];
     end
   end
 

@@ -179,7 +179,8 @@ module arn_merger_order_table
 
     arn_merger_lane_ram #(
         .Width(WayDataW),
-        .Depth(NumOrderSets)
+        .Depth(NumOrderSets),
+        .LaneAtRead(1'b1)
     ) order_ram (
         .clk(clk),
         .rst_n(rst_n),
