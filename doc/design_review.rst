@@ -10,7 +10,8 @@ Cases 13 to 16 came from a code review of the response path, cases 17 to
 20 were worked through when the violation logger was specified, and cases 21
 and 22 came from the first synthesis of a whole port. Case 23 came from a code
 review of the port's intake, and cases 24 to 33 from a review of the intake
-change that fixed it. Case 34 came from the synthesis figures of a whole port.
+change that fixed it. Case 34 came from the synthesis figures of a whole port,
+and case 35 from the change that registers the merger's head bits.
 The last
 column names the test that shows the fix holds. Top-level tests are
 listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
@@ -394,3 +395,16 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        of the unit at full size with estimated wire parasitics.
      - ``make synth-port``, ``make synth-merger``,
        ``make synth-range_matcher`` and ``make synth-shared``
+   * - 35
+     - The head bit that a lookup decides is written to the slot state one
+       cycle late. A request appended behind a tail that is emitted in the
+       next cycle is handed the head in that same cycle. When the registered
+       write of allocation lane 1 was applied after the hand-off of emission
+       port 0, the tag lost its head bit, and its emission failed the
+       merger's head-bit assertion.
+     - High (a list would stall)
+     - Hand-offs are applied after every registered head write, and a done
+       in the write cycle reads the registered value.
+     - The ``rsp_merger`` unit testbench (phase ``overflow use and release``
+       failed with the wrong order) and the head-bit assertions of the merger
+       checker in every run

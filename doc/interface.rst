@@ -1133,6 +1133,14 @@ of the order-list table compares every valid way of the overlaid row with the
 decisions made before it. The merger accepts a new pair in every cycle while
 the lookups succeed.
 
+The slot state takes the lookup's result one cycle late. The head bit of each
+allocated tag, and the successor bit of the tail that a request is appended
+to, are registered in the lookup cycle and written in the next. In that cycle
+a done reads the head bit, and an emission reads the successor bit, with the
+registered writes laid over them, and a hand-off sets the head bit over the
+registered write. Eligibility and its timing are therefore the same as if the
+bits were written in the lookup cycle.
+
 A set conflict has no effect while the overflow table has a free entry. This
 holds whenever fewer than ``NumOrderWays + NumOrderOverflow`` (40) ordered keys
 are live on the port, however they fold. Keys spread by the fold stay far from
@@ -1837,7 +1845,8 @@ header flit. The second pair (2 and 3) runs one cycle behind.
    * - 6
      - Order-list set read with the lane of each way, AR or AW queue write
    * - 7
-     - Order-list lookup and append, context write, AR or AW output register
+     - Order-list lookup and append, context write, head and successor bits
+       registered for the slot state, AR or AW output register
 
 Empty slots are skipped, so the cycles above apply to the first pair of
 headers of a flit, counting only slots that are not NOP. The second pair

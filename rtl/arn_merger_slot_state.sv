@@ -49,7 +49,14 @@ module arn_merger_slot_state
 
   logic [NumTags-1:0] tag_head;
   logic [NumTags-1:0] tag_done;
+  logic [1:0] head_write_valid;
+  logic [1:0][TagW-1:0] head_write_tag;
+  logic [1:0] head_write;
   logic [NumSlots-1:0] linked;
+  logic [1:0] clear_valid;
+  logic [1:0][SlotW-1:0] clear_slot;
+  logic [1:0] link_write_valid;
+  logic [1:0][SlotW-1:0] link_write_slot;
   status_e tag_status[NumTags];
   reason_e tag_reason[NumTags];
 
@@ -69,10 +76,22 @@ module arn_merger_slot_state
     return result;
   endfunction
 
+  // Head bit of a tag as it stands after the allocations of the last cycle
+  function automatic logic is_head(logic [TagW-1:0] tag);
+    logic result;
+    result = tag_head[tag];
+    for (int write_lane = 0; write_lane < 2; write_lane++) begin
+      if (head_write_valid[write_lane] && (head_write_tag[write_lane] == tag)) begin
+        result = head_write[write_lane];
+      end
+    end
+    return result;
+  endfunction
+
   // Done tags at the head of their list
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      done_eligible[lane] = done_valid[lane] && tag_head[done_tag[lane]];
+      done_eligible[lane] = done_valid[lane] && is_head(done_tag[lane]);
       done_eligible_slot[lane] = SlotW'(done_tag[lane]);
     end
   end
@@ -94,6 +113,27 @@ module arn_merger_slot_state
     end
   end
 
+  // Register the head bits of allocated tags and write them one cycle late, because the
+  // order-list decision cannot also drive every head bit in its own cycle. A done in the write
+  // cycle reads them through is_head, a hand-off in that cycle wins, and no emission of the tag
+  // can come before.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_write_valid <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        head_write_valid[lane] <= alloc_valid[lane] && is_tag(alloc_slot[lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      head_write_tag[lane] <= alloc_slot[lane][TagW-1:0];
+      head_write[lane] <= alloc_head[lane];
+    end
+  end
+
   // Head and done bits of tags, cleared on emission because a done can overtake a held allocation
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -107,17 +147,38 @@ module arn_merger_slot_state
         end
       end
       for (int lane = 0; lane < 2; lane++) begin
-        if (alloc_valid[lane] && is_tag(alloc_slot[lane])) begin
-          tag_head[alloc_slot[lane][TagW-1:0]] <= alloc_head[lane];
+        if (head_write_valid[lane]) begin
+          tag_head[head_write_tag[lane]] <= head_write[lane];
         end
         if (done_valid[lane]) begin
           tag_done[done_tag[lane]] <= 1'b1;
         end
-        if (handoff_valid[lane] && is_tag(handoff_slot[lane])) begin
-          tag_head[handoff_slot[lane][TagW-1:0]] <= 1'b1;
+      end
+
+      // Set successors last, because a tag appended in the last cycle can be handed the head now
+      for (int port = 0; port < 2; port++) begin
+        if (handoff_valid[port] && is_tag(handoff_slot[port])) begin
+          tag_head[handoff_slot[port][TagW-1:0]] <= 1'b1;
         end
       end
     end
+  end
+
+  // Register the successor bits of the order-list decision and write them one cycle late, like
+  // the head bits. An emission in that cycle reads them through has_successor.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_valid <= '0;
+      link_write_valid <= '0;
+    end else begin
+      clear_valid <= alloc_valid;
+      link_write_valid <= link_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    clear_slot <= alloc_slot;
+    link_write_slot <= link_slot;
   end
 
   // Successor present, set after the clear of a chained pair
@@ -126,17 +187,34 @@ module arn_merger_slot_state
       linked <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        if (alloc_valid[lane]) begin
-          linked[alloc_slot[lane]] <= 1'b0;
+        if (clear_valid[lane]) begin
+          linked[clear_slot[lane]] <= 1'b0;
         end
       end
       for (int lane = 0; lane < 2; lane++) begin
-        if (link_valid[lane]) begin
-          linked[link_slot[lane]] <= 1'b1;
+        if (link_write_valid[lane]) begin
+          linked[link_write_slot[lane]] <= 1'b1;
         end
       end
     end
   end
+
+  // Successor bit with the registered writes laid over it
+  function automatic logic has_successor(logic [SlotW-1:0] slot);
+    logic result;
+    result = linked[slot];
+    for (int write_lane = 0; write_lane < 2; write_lane++) begin
+      if (clear_valid[write_lane] && (clear_slot[write_lane] == slot)) begin
+        result = 1'b0;
+      end
+    end
+    for (int write_lane = 0; write_lane < 2; write_lane++) begin
+      if (link_write_valid[write_lane] && (link_write_slot[write_lane] == slot)) begin
+        result = 1'b1;
+      end
+    end
+    return result;
+  endfunction
 
   // Final status of tags
   always_ff @(posedge clk) begin
@@ -150,7 +228,7 @@ module arn_merger_slot_state
 
   always_comb begin
     for (int port = 0; port < 2; port++) begin
-      emit_linked[port] = linked[emit_slot[port]];
+      emit_linked[port] = has_successor(emit_slot[port]);
       emit_done[port] = !is_tag(emit_slot[port]) || tag_done[emit_slot[port][TagW-1:0]];
       emit_status[port] = tag_status[emit_slot[port][TagW-1:0]];
       emit_reason[port] = tag_reason[emit_slot[port][TagW-1:0]];
