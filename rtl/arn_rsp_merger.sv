@@ -424,6 +424,8 @@ module arn_rsp_merger
     end
   end
 
+  // Keep the copies apart, because synthesis otherwise merges identical flops into one
+  (* keep *)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credit <= '0;
