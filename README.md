@@ -184,7 +184,7 @@ The testbench's own checks are unchanged. The bound checker modules of `rtl/arn_
 | Intake of header flits with four 64-byte headers, two of them writes, and their data flits offered in every cycle, behind the unpacker or a consumer that checks headers as it does | one flit per cycle by the specification's intake limits | 1.000 flits per cycle, every header flit at the cycle the limits give | `make unit-hdr_unpack` (phase `intake_rate_4h_2w`), `make unit-flit_rx` (phase `unpacker_rate_4h_2w`) |
 | Range matcher alone, 128 regions, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +182.5 ps | `make synth-range_matcher` |
 | Shared units (registers, region table, logger, statistics), worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +845.3 ps | `make synth-shared` |
-| Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the merger with estimated wires | +195.6 ps, no failing endpoint (-6,765.6 ps as synthesized), 225,981 cells, 21,033 flops, 250 register files, 96,857 um2. Below target. With the registered budget and flat pick alone (before the order-list RAM was rebuilt) it had +248.9 ps, with the rebuilt RAM alone -13.7 ps, and before both +44.8 ps | `make synth-merger` |
+| Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the merger with estimated wires | +441.1 ps, no failing endpoint (-6,681.3 ps as synthesized), 225,128 cells, 21,153 flops, 250 register files, 96,735 um2. Before the order-list lane was looked up in the read cycle and the slot state's head and successor bits were registered it had +195.6 ps, and before the pick budget was registered +44.8 ps | `make synth-merger` |
 | One port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the port with estimated wires | +240.1 ps, no failing endpoint (-6,713.6 ps as synthesized), 648,989 cells, 67,628 flops, 289 register files, 158,638 um2. Below target. Before the merger's pick budget was registered and its order-list RAM rebuilt, +39.3 ps, and before the pick was first restructured, -567.8 ps with 1,275 failing endpoints, every one in that pick | `make synth-port` |
 | Block, four ports and the shared units, added from the unit runs above | no target | 2,770,295 cells, 310,124 flops, 1,188 register files, 671,621 um2 | `make synth` |
 | Line coverage of the shipped RTL, unit and top-level runs together | 90% | 99.0% (1,977 of 1,996 lines) | `make coverage` |
@@ -199,13 +199,13 @@ Each column is one run of the make target in its header, timed at the slow corne
 
 | Figure | `make synth-range_matcher` | `make synth-shared` | `make synth-merger` | `make synth-port` |
 | --- | --- | --- | --- | --- |
-| Worst setup slack after buffering | +182.5 ps | +845.3 ps | +195.6 ps | +240.1 ps |
-| Worst setup slack as synthesized | +316.2 ps | +857.6 ps | -6,765.6 ps | -6,713.6 ps |
+| Worst setup slack after buffering | +182.5 ps | +845.3 ps | +441.1 ps | +240.1 ps |
+| Worst setup slack as synthesized | +316.2 ps | +857.6 ps | -6,681.3 ps | -6,713.6 ps |
 | Failing endpoints after buffering | 0 | 0 | 0 | 0 |
-| Cells | 123,113 | 174,339 | 225,981 | 648,989 |
-| Flops | 1,918 | 39,612 | 21,033 | 67,628 |
+| Cells | 123,113 | 174,339 | 225,128 | 648,989 |
+| Flops | 1,918 | 39,612 | 21,153 | 67,628 |
 | Register files | 0 | 32 | 250 | 289 |
-| Area | 14,303 um2 | 37,069 um2 | 96,857 um2 | 158,638 um2 |
+| Area | 14,303 um2 | 37,069 um2 | 96,735 um2 | 158,638 um2 |
 
 The ten worst endpoints after buffering are these:
 
@@ -231,16 +231,16 @@ The ten worst endpoints after buffering are these:
 | Shared units | +911.6 ps | `region_table/shadow_region[12794]$_SDFFE_PN0P_/D` |
 | Shared units | +911.6 ps | `region_table/shadow_region[13042]$_SDFFE_PN0P_/D` |
 | Shared units | +911.6 ps | `region_table/shadow_region[13254]$_SDFFE_PN0P_/D` |
-| Response merger | +195.6 ps | `rsp_merger/slot_state/tag_head[1007]$_SDFF_PN0_/D` |
-| Response merger | +195.6 ps | `rsp_merger/slot_state/tag_head[998]$_SDFF_PN0_/D` |
-| Response merger | +195.9 ps | `rsp_merger/slot_state/tag_head[536]$_SDFF_PN0_/D` |
-| Response merger | +196.4 ps | `rsp_merger/slot_state/tag_head[561]$_SDFF_PN0_/D` |
-| Response merger | +196.4 ps | `rsp_merger/slot_state/tag_head[578]$_SDFF_PN0_/D` |
-| Response merger | +196.4 ps | `rsp_merger/slot_state/tag_head[975]$_SDFF_PN0_/D` |
-| Response merger | +196.4 ps | `rsp_merger/slot_state/tag_head[579]$_SDFF_PN0_/D` |
-| Response merger | +197.4 ps | `rsp_merger/slot_state/tag_head[34]$_SDFF_PN0_/D` |
-| Response merger | +197.4 ps | `rsp_merger/slot_state/tag_head[45]$_SDFF_PN0_/D` |
-| Response merger | +197.4 ps | `rsp_merger/slot_state/tag_head[55]$_SDFF_PN0_/D` |
+| Response merger | +441.1 ps | `rsp_merger/g_queue[2].event_queue.g_lane[1].event_lane.stage.entry[2][1]$_DFFE_PP_/D` |
+| Response merger | +441.1 ps | `rsp_merger/g_queue[2].event_queue.g_lane[1].event_lane.stage.entry[2][2]$_DFFE_PP_/D` |
+| Response merger | +441.1 ps | `rsp_merger/g_queue[2].event_queue.g_lane[1].event_lane.stage.entry[2][3]$_DFFE_PP_/D` |
+| Response merger | +441.1 ps | `rsp_merger/g_queue[2].event_queue.g_lane[1].event_lane.stage.entry[2][4]$_DFFE_PP_/D` |
+| Response merger | +441.1 ps | `rsp_merger/g_queue[2].event_queue.g_lane[1].event_lane.stage.entry[2][5]$_DFFE_PP_/D` |
+| Response merger | +441.1 ps | `rsp_merger/g_queue[2].event_queue.g_lane[1].event_lane.stage.entry[2][6]$_DFFE_PP_/D` |
+| Response merger | +441.1 ps | `rsp_merger/g_queue[2].event_queue.g_lane[1].event_lane.stage.entry[2][7]$_DFFE_PP_/D` |
+| Response merger | +441.1 ps | `rsp_merger/g_queue[2].event_queue.g_lane[1].event_lane.stage.entry[2][8]$_DFFE_PP_/D` |
+| Response merger | +441.1 ps | `rsp_merger/g_queue[2].event_queue.g_lane[1].event_lane.stage.entry[2][9]$_DFFE_PP_/D` |
+| Response merger | +441.1 ps | `rsp_merger/g_queue[2].event_queue.g_lane[0].event_lane.stage.entry[2][1]$_DFFE_PP_/D` |
 | Port | +240.1 ps | `port_inst.rsp_merger/slot_state/tag_head[620]$_SDFF_PN0_/D` |
 | Port | +240.1 ps | `port_inst.rsp_merger/slot_state/tag_head[355]$_SDFF_PN0_/D` |
 | Port | +240.1 ps | `port_inst.rsp_merger/slot_state/tag_head[361]$_SDFF_PN0_/D` |
@@ -257,8 +257,8 @@ The ten worst endpoints after buffering are these:
 
 Each line is a feature not built, a target not yet measured, or a weakness found so far.
 
-- The merger and the port miss the wire allowance of +300 ps after synthesis and pre-placement buffering, with +195.6 ps (`make synth-merger`) and +240.1 ps (`make synth-port`). No timing here includes wires, and global placement with estimated wires has not been run for either. In both the worst paths end at the head bits of the slot state (`tag_head`) and run through the order-list decision, in the merger from the lookup stage (`context_write`) and in the port from the held read address of an order-list way's `arn_merger_lane_ram`. The run with the registered budget and flat pick alone, before the order-list RAM was rebuilt from `arn_merger_lane_ram`, had +248.9 ps on the same kind of endpoint, so the run with both changes has about 53 ps less there. In `arn_merger_lane_ram` the lane of each entry is looked up in the cycle after the RAM read, which lies on this path, but the two runs were not compared path by path. The pick no longer appears among the worst paths. Before the pick budget was registered, the port's worst path had +39.3 ps and the merger's +44.8 ps, from the response queue count through the budget and the pick to the context RAM read ports. A first registered budget, computed from the room after the cycle's pushes, pops and picks, had -365.6 ps, because the serial pick itself was the long part: its worst paths ran from the head stage count of the successor event queue through about 70 cells of the pick into the context RAM read enable. The budget flop is written once per successor pattern, but whether synthesis kept the copies apart was not checked.
-- Of the four synthesized units only the shared units meet the 300 ps wire allowance after buffering. The range matcher has +182.5 ps, down from +316.2 ps as synthesized, and its worst path runs from the `priority_stage1` input through the group priority compare into `second_group`. Its ten worst endpoints are all in `second_group` and `first_hit`. No RTL change of the range matcher has been tried for it.
+- The merger meets the wire allowance of +300 ps after synthesis and pre-placement buffering with +441.1 ps (`make synth-merger`). The port had +240.1 ps (`make synth-port`) on the RTL before the change below, and its run on the current RTL has not finished. No timing here includes wires, and global placement with estimated wires has not been run for either. Before the change, the worst paths of both ended at the head bits of the slot state (`tag_head`) and ran through the order-list decision, in the merger from the lookup stage (`context_write`) with +195.6 ps, and in the port from the held read address of an order-list way's `arn_merger_lane_ram`. The change looks up the lane of each order-list way in the read cycle, registers the lane table writes of `arn_merger_lane_ram`, and writes the head and successor bits of the slot state one cycle after the lookup. In the merger the worst paths now run from the held read address of the next-pointer RAM through its lane lookup and the done check of the successor into the successor event queue. In the run before the change, Yosys had merged the four registered copies of the pick budget (one per successor pattern) into one set of four flops. A keep attribute now holds them apart, and the netlist of the run above has all 16. Before the pick budget was registered, the port's worst path had +39.3 ps and the merger's +44.8 ps, from the response queue count through the budget and the pick to the context RAM read ports.
+- Of the four synthesized units the shared units and the merger meet the 300 ps wire allowance after buffering. The range matcher has +182.5 ps, down from +316.2 ps as synthesized, and its worst path runs from the `priority_stage1` input through the group priority compare into `second_group`. Its ten worst endpoints are all in `second_group` and `first_hit`. No RTL change of the range matcher has been tried for it.
 - With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the runs of `make top-macros` they occur in the packed arrays (slot successor, event queues, read-line sets, order-list keys and tails), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write. In the order-list copies the write can also hit the entry being read, and the merger then uses the write laid over the row instead of the value read. They also occur in the log banks, where the logger reads the entry again in the next cycle before it counts it, so the value returned in the collision cycle is never used.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
 - A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port. No full-size layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
