@@ -68,6 +68,10 @@ module arn_range_matcher_checker
     else $error("arn_range_matcher: lane %0d decision missing", lane);
 
     assert property (@(posedge clk) disable iff (!rst_n)
+        dec_valid[lane] |-> $past(req_valid[lane], Latency))
+    else $error("arn_range_matcher: lane %0d decision without a request", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
         req_valid[lane] |-> ##Latency dec[lane].req == $past(
         req[lane], Latency
     ))
