@@ -28,10 +28,13 @@ else ifeq ($(SYN_UNIT),range_matcher)
 export DESIGN_NAME = arn_range_matcher_syn
 
 # Layout units at reduced sizes, each under 40,000 cells after synthesis
-else ifeq ($(SYN_UNIT),front_small)
-export DESIGN_NAME = arn_port_front_syn
-export VERILOG_TOP_PARAMS = NumRegions 8 NumTags 8 NumFaultSlots 8 NumReadLines 8 RxDepth 4 WdbDepth 4 \
-	DqDepth 8
+else ifeq ($(SYN_UNIT),receive)
+export DESIGN_NAME = arn_flit_rx_syn
+else ifeq ($(SYN_UNIT),tracker_small)
+export DESIGN_NAME = arn_req_tracker_syn
+export VERILOG_TOP_PARAMS = NumTags 32 NumFaultSlots 32 NumReadLines 32
+else ifeq ($(SYN_UNIT),bridge)
+export DESIGN_NAME = arn_axi_bridge_syn
 else ifeq ($(SYN_UNIT),merger_small)
 export DESIGN_NAME = arn_rsp_merger_syn
 export VERILOG_TOP_PARAMS = NumTags 8 NumFaultSlots 8 NumReadLines 8 NumOrderSets 2 NumOrderWays 2 \
@@ -45,8 +48,8 @@ else ifeq ($(SYN_UNIT),matcher_small)
 export DESIGN_NAME = arn_range_matcher_syn
 export VERILOG_TOP_PARAMS = NumRegions 16
 else
-$(error SYN_UNIT must be port, shared, rsp_merger, range_matcher, front_small,\
-	merger_small, table_small, logger or matcher_small)
+$(error SYN_UNIT must be port, shared, rsp_merger, range_matcher, receive, tracker_small,\
+	bridge, merger_small, table_small, logger or matcher_small)
 endif
 
 export DESIGN_NICKNAME = $(SYN_UNIT)
