@@ -116,18 +116,25 @@ Every input and output has a maximum delay of 20% of the 2,083 ps period. Inputs
 | `merger_small` | `arn_rsp_merger_syn` | The response merger of one port with every `arn_merger_*` module, and its read data buffer on 16 `fakeregfile_64x64` macros | 8 tags, 8 fault slots, 8 read lines, 2 order-list sets of 2 ways, 2 overflow entries | 25,882 |
 | `logger` | `arn_viol_logger_syn` | The violation logger with its eight banks on 32 `fakeregfile_128x64` macros | Full size | 19,042 |
 | `table_small` | `arn_shared_table_syn` | The registers, the region table and the statistics counters | 8 regions | 28,872 |
-| `front_small` | `arn_port_front_syn` | One port ahead of its merger: `arn_flit_rx`, `arn_hdr_unpack`, `arn_range_matcher` with `arn_src_check`, `arn_req_tracker` and `arn_axi_bridge` with their submodules | 8 regions, 8 tags, 8 fault slots, 8 read lines, receive and write data buffers of 4 flits, decision queue of 8 | 88,003 |
+| `receive` | `arn_flit_rx_syn` | The receive path of one port: `arn_flit_rx` with its receive buffer on 17 `fakeregfile_64x64` macros, and `arn_hdr_unpack` | Full size | 10,543 |
+| `matcher_small` | `arn_range_matcher_syn` | The two matcher lanes of one port: `arn_range_matcher` with `arn_src_check` | 16 regions | 17,136 |
+| `tracker_small` | `arn_req_tracker_syn` | The request tracker of one port with its decision queue, free lists, output stage and tag state (`arn_tracker_*`) | 32 tags, 32 fault slots, 32 read lines | 37,124 |
+| `bridge` | `arn_axi_bridge_syn` | The AXI5 bridge of one port with its queues (`arn_bridge_queue`) and write data engine (`arn_bridge_wdata`), and the write data buffer on 16 `fakeregfile_64x64` macros | Full size | 32,152 |
 
-`make pnr` runs `merger_small`, `logger`, `table_small` and `front_small` in that order. Each run stops after synthesis when its unit is above 40,000 cells, which `front_small` is, so `make pnr` fails there until the front of the port is cut into smaller runs. When every run has finished, `syn/layout_summary.py` reads the flow's reports of each and fails on a missing report or figure, on an unrouted net, on a routing DRC violation, on negative setup or hold slack at either corner and on a unit above 40,000 cells. The per-corner slack and the routed net count come from `syn/signoff.tcl`, which the flow runs after its final extraction.
+`make pnr` runs `merger_small`, `logger`, `table_small`, `receive`, `matcher_small`, `tracker_small` and `bridge` in that order. Each run stops after synthesis when its unit is above 40,000 cells. When every run has finished, `syn/layout_summary.py` reads the flow's reports of each and fails on a missing report or figure, on an unrouted net, on a routing DRC violation, on negative setup or hold slack at either corner and on a unit above 40,000 cells. The per-corner slack and the routed net count come from `syn/signoff.tcl`, which the flow runs after its final extraction.
 
 The reduced sizes keep some critical paths at their full-size depth and shorten others:
 
 - The merger keeps the structure of its pick, whose number of sources does not depend on the sizes, and its 1,024-bit flit packing. The slot and order-list indices are 4 and 1 bits wide instead of 11 and 8, and the slot and order-list RAMs are flops, not register files. The path from the pick to the context RAM read ports, the worst one at full size, is therefore shallower here than in the block.
 - The logger has no size parameter and is placed at full size.
 - The table unit keeps the APB decode and the commit logic, but the region table and the register read multiplexer hold 8 regions instead of 128.
-- In the front unit the range matcher keeps the per-region compare of page, source range, partition and permissions, but its priority tree has 3 levels instead of 7. The 128-region tree has been timed only by `make synth-matcher`, without wires. The receive buffer holds 4 flits in flops instead of 64 in register files, the write data buffer 4 entries instead of 64, and the tag, fault-slot and read-line indices are 3 bits wide instead of 10.
+- The receive unit is placed at full size. It holds the receiver and the unpacker together, because the unpacker decodes the receiver's head register with no register in between.
+- The matcher keeps the per-region compare of page, source range, partition and permissions, but its priority tree has 4 levels instead of 7. The 128-region tree has been timed only by `make synth-matcher`, without wires.
+- The tracker keeps its two lanes, its decision queue of 16 and its output stage. Its tag, fault-slot and read-line indices are 5 bits wide instead of 10, so the per-tag counters are read by response tag through 5 multiplexer levels instead of 10. The read-line free list and the line sets of the tag state are flops here, where the full size puts them in register files.
+- The bridge is placed at full size, with its write data buffer of 64 flits in register files and 10-bit AXI IDs.
+- Three handshakes of the port cross a unit boundary with no register, so each is timed in two parts against the boundary delays, never as one path. The receiver's head select feeds the bridge's write data buffer, and the bridge's write data ready steers the receiver's head register. The tracker's issue and allocation valids depend on the bridge's issue ready and the merger's allocation ready in the same cycle, and the bridge and the merger act on them in that cycle.
 
-The top module `arn_firewall` only connects the units, and the boundary registers of `arn_port` (violation records and statistics events) are not in any layout run. `arn_ram_sp` is not used in the block.
+The top module `arn_firewall` only connects the units, and the boundary registers of `arn_port` (violation records and statistics events) are not in any layout run. `arn_ram_sp` is not used in the block. Every other module of `rtl/arn_firewall.f`, apart from the package and the interfaces, is in at least one run.
 
 Every run uses `CORE_UTILIZATION` 40 and `PLACE_DENSITY` 0.5, places its register files with a 2 um halo, and is timed at the WC corner (slow) and the BC corner (fast). After placement the reset input is timed like every other input, and no timing exception is set.
 
@@ -286,7 +293,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The top-level test `commit_inflight` commits with all 1,024 tags of port 0 in use, and no test commits with 1,000 to 1,023 requests in flight, so the cover point bin `cg_commit.cp_in_flight.most_tags` is listed as not reached.
 - A simulator built with coverage draws other random stimulus for the same seed than one built with `COVERAGE=0` (the top-level test `smoke` at seed 1 answers 283 requests with OK and 17 with FAULT without coverage, and 280 and 20 with it), so a run is reproduced only with the same setting. `make mutants` builds without coverage.
 - RREADY and BREADY are always high, so the R and B bins of the stall cover point count a due response that the AXI memory model held back, not backpressure from the block. The order-list bins come from the testbench's own allocation per the specification, not from the RTL.
-- `make pnr` does not yet cover every unit. The front of the port (`front_small`) is 88,003 cells after synthesis at the proof size, above the 40,000-cell limit, so it stops after synthesis and `make pnr` fails there. It has to be cut into smaller runs, for example the range matcher, the tracker with the AXI bridge, and the receive path. The boundary registers of `arn_port` and the connections in `arn_firewall` are in no layout run.
+- The boundary registers of `arn_port` and the connections in `arn_firewall` are in no layout run. The write data, issue and allocation handshakes between the receiver, the bridge, the tracker and the merger cross a unit boundary without a register, so each is timed in two parts against the boundary delays and never end to end.
 - No layout run has reached routing. In the first attempt `merger_small` and `logger` failed hold at clock tree synthesis on their input paths (-171.0 ps and -182.8 ps after the flow's buffer limit). In the second attempt, with a minimum input delay of 20% of the period, both passed clock tree synthesis with positive setup and hold slack and had started global routing, with no routed result yet. `table_small` has never been laid out. No routed net count, DRC count or post-route slack exists for any unit.
 - The range matcher's priority tree over 128 regions has been timed only after synthesis (`make synth-matcher`), never placed.
 - `make gate-smoke` has not completed. Its Verilator build of the 424,934-cell netlist grew past 8 GB within 10 minutes and was stopped, so the smoke test has never run at gate level.
