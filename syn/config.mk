@@ -47,6 +47,9 @@ export DESIGN_NAME = arn_viol_logger_syn
 else ifeq ($(SYN_UNIT),matcher_small)
 export DESIGN_NAME = arn_range_matcher_syn
 export VERILOG_TOP_PARAMS = NumRegions 16
+# Spread the die to fit the 3,218 pins of the table and request inputs on its edge. At 40% the
+# edge holds about 3,100 pins at the placer's spacing of two tracks.
+export CORE_UTILIZATION = 20
 else
 $(error SYN_UNIT must be port, shared, rsp_merger, range_matcher, receive, tracker_small,\
 	bridge, merger_small, table_small, logger or matcher_small)
@@ -73,7 +76,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY = 0.5
 
 # Count routed nets and report every corner on its own after the final extraction

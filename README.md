@@ -136,7 +136,7 @@ The reduced sizes keep some critical paths at their full-size depth and shorten 
 
 The top module `arn_firewall` only connects the units, and the boundary registers of `arn_port` (violation records and statistics events) are not in any layout run. `arn_ram_sp` is not used in the block. Every other module of `rtl/arn_firewall.f`, apart from the package and the interfaces, is in at least one run.
 
-Every run uses `CORE_UTILIZATION` 40 and `PLACE_DENSITY` 0.5, places its register files with a 2 um halo, and is timed at the WC corner (slow) and the BC corner (fast). After placement the reset input is timed like every other input, and no timing exception is set.
+Every run uses `CORE_UTILIZATION` 40 and `PLACE_DENSITY` 0.5, places its register files with a 2 um halo, and is timed at the WC corner (slow) and the BC corner (fast). After placement the reset input is timed like every other input, and no timing exception is set. `matcher_small` runs at a `CORE_UTILIZATION` of 20 instead, because its 3,218 input and output pins need a longer die edge than 40% gives. The pin placer keeps two tracks between pins, and at 40% the edge would hold about 3,100.
 
 No layout run has finished, so `syn/layout_summary.py` has no table to print yet. The first attempt at `merger_small` and `logger` used a minimum input delay of 5% of the period (104 ps). Both placed, and both stopped in clock tree synthesis when hold repair reached the flow's buffer limit (RSZ-0060). The figures below are from the flow's metrics and its clock tree log (`make pnr-merger_small`, `make pnr-logger`). The slack after detailed placement is the flow's worst over both corners, with ideal clocks and estimated wires.
 
