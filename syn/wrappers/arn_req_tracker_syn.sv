@@ -15,8 +15,8 @@ module arn_req_tracker_syn
     input logic clk,
     input logic rst_n,
 
-    input logic [1:0] dec_valid,
-    input dec_t [1:0] dec,
+    input  logic [1:0] dec_valid,
+    input  dec_t [1:0] dec,
     output logic [1:0] release_count,
 
     output logic [1:0] issue_valid,
