@@ -154,7 +154,7 @@ No setup violation was found at clock tree synthesis in either unit. The second 
 
 These are the flow's worst slacks over both corners after clock tree synthesis, with estimated wires (`make pnr-merger_small`, `make pnr-logger`).
 
-The front units `receive` and `matcher_small` passed clock tree synthesis and global routing and were in detailed routing when these figures were written (`make pnr-receive`, `make pnr-matcher_small`). The slacks are the flow's worst over both corners, with wires estimated from the global route.
+The front units `receive` and `matcher_small` passed clock tree synthesis and global routing (`make pnr-receive`, `make pnr-matcher_small`). Both were stopped after the first iteration of the detailed router, about an hour into detailed routing, with 4,027 and 5,323 violations left for the later iterations. Neither unit therefore has a routed net count, a final DRC count or a slack after routing. The slacks below are the flow's worst over both corners, with wires estimated from the global route.
 
 | Unit | Instances after global routing | Setup slack after clock tree synthesis | Hold slack after clock tree synthesis | Hold repair | Setup slack after global routing | Hold slack after global routing |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -304,7 +304,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - RREADY and BREADY are always high, so the R and B bins of the stall cover point count a due response that the AXI memory model held back, not backpressure from the block. The order-list bins come from the testbench's own allocation per the specification, not from the RTL.
 - The boundary registers of `arn_port` and the connections in `arn_firewall` are in no layout run. The write data, issue and allocation handshakes between the receiver, the bridge, the tracker and the merger cross a unit boundary without a register, so each is timed in two parts against the boundary delays and never end to end.
 - No layout run has reached routing. In the first attempt `merger_small` and `logger` failed hold at clock tree synthesis on their input paths (-171.0 ps and -182.8 ps after the flow's buffer limit). In the second attempt, with a minimum input delay of 20% of the period, both passed clock tree synthesis with positive setup and hold slack and had started global routing, with no routed result yet. `table_small` has never been laid out. No routed net count, DRC count or post-route slack exists for any unit.
-- `tracker_small` (37,124 cells) and `bridge` (32,152 cells) have never been placed or routed. The bridge has 4,822 pins, which would fill about 81% of the pin positions on its die edge at 40% utilization. That figure is estimated from the positions the pin placer found for `receive` and `matcher_small`, not from a run of the bridge.
+- `receive` and `matcher_small` have not finished a layout run. Both passed global routing with positive setup and hold slack and were stopped after the first iteration of detailed routing. `tracker_small` (37,124 cells) and `bridge` (32,152 cells) have never been placed or routed. The bridge has 4,822 pins, which would fill about 81% of the pin positions on its die edge at 40% utilization. That figure is estimated from the positions the pin placer found for `receive` and `matcher_small`, not from a run of the bridge.
 - The range matcher's priority tree over 128 regions has been timed only after synthesis (`make synth-matcher`), never placed.
 - `make gate-smoke` has not completed. Its Verilator build of the 424,934-cell netlist grew past 8 GB within 10 minutes and was stopped, so the smoke test has never run at gate level.
 - OpenSTA warns that the XOR and XNOR cells of the platform's fast (BC) library have timing arcs that its slow library lacks (STA-1111). Their effect on the BC hold figures of `make pnr` has not been checked.
