@@ -2,6 +2,7 @@
 """Layout summary of each unit"""
 
 import json
+import math
 import os
 import re
 import sys
@@ -24,7 +25,16 @@ def read_metric(path, key):
     metrics = json.loads(read_text(path))
     if key not in metrics:
         fail(f"no {key} in {path}")
-    return metrics[key]
+    try:
+        return float(metrics[key])
+    except (TypeError, ValueError):
+        fail(f"{key} in {path} is not a number: {metrics[key]}")
+
+
+def check_fresh(path, synth_path):
+    # Reject a report left over from an earlier run, because a run that stops keeps the old files
+    if os.path.isfile(path) and os.path.getmtime(path) < os.path.getmtime(synth_path):
+        fail(f"{path} is older than the unit's synthesis")
 
 
 def read_synth_cells(path):
@@ -34,19 +44,30 @@ def read_synth_cells(path):
     return int(match.group(1))
 
 
+def read_slack(text):
+    # Take OpenSTA's infinite slack (1e30 s, no timed path) as no figure
+    slack = float(text)
+    if not math.isfinite(slack) or abs(slack) > 1e6:
+        raise ValueError
+    return slack
+
+
 def read_signoff(path):
     figures = {}
     for line in read_text(path).splitlines():
         fields = line.split()
-        if len(fields) == 2 and fields[0] in ("nets", "unrouted"):
-            figures[fields[0]] = int(fields[1])
-        elif len(fields) == 3 and fields[1] in ("setup", "hold"):
-            figures[(fields[0], fields[1])] = float(fields[2])
-        else:
+        try:
+            if len(fields) == 2 and fields[0] in ("nets", "unrouted"):
+                figures[fields[0]] = int(fields[1])
+            elif len(fields) == 3 and fields[1] in ("setup", "hold"):
+                figures[(fields[0], fields[1])] = read_slack(fields[2])
+            else:
+                raise ValueError
+        except ValueError:
             fail(f"unparsed line in {path}: {line}")
     for key in ("nets", "unrouted", ("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")):
         if key not in figures:
-            fail(f"no {key} in {path}")
+            fail(f"no {' '.join(key) if isinstance(key, tuple) else key} in {path}")
     return figures
 
 
@@ -74,13 +95,18 @@ def main():
         reports = os.path.join(work, "reports", "asap7", unit, "base")
 
         # Read synthesis, route and final figures
-        synth_cells = read_synth_cells(os.path.join(reports, "synth_stat.txt"))
-        drc = int(read_metric(os.path.join(logs, "5_2_route.json"), "detailedroute__route__drc_errors"))
+        synth_stat = os.path.join(reports, "synth_stat.txt")
+        synth_cells = read_synth_cells(synth_stat)
+        route = os.path.join(logs, "5_2_route.json")
         final = os.path.join(logs, "6_report.json")
+        signoff_path = os.path.join(reports, "6_signoff.rpt")
+        for path in (route, final, signoff_path):
+            check_fresh(path, synth_stat)
+        drc = int(read_metric(route, "detailedroute__route__drc_errors"))
         cells = int(read_metric(final, "finish__design__instance__count"))
-        area = float(read_metric(final, "finish__design__instance__area"))
-        utilization = 100.0 * float(read_metric(final, "finish__design__instance__utilization"))
-        signoff = read_signoff(os.path.join(reports, "6_signoff.rpt"))
+        area = read_metric(final, "finish__design__instance__area")
+        utilization = 100.0 * read_metric(final, "finish__design__instance__utilization")
+        signoff = read_signoff(signoff_path)
 
         routed = signoff["nets"] - signoff["unrouted"]
         slacks = [signoff[(corner, check)] for corner in ("WC", "BC") for check in ("setup", "hold")]
