@@ -131,21 +131,23 @@ The top module `arn_firewall` only connects the units, and the boundary register
 
 Every run uses `CORE_UTILIZATION` 40 and `PLACE_DENSITY` 0.5, places its register files with a 2 um halo, and is timed at the WC corner (slow) and the BC corner (fast). After placement the reset input is timed like every other input, and no timing exception is set.
 
-No layout run has finished, so `syn/layout_summary.py` has no table to print yet. The first attempt at `merger_small` and `logger` used a minimum input delay of 5% of the period (104 ps). Both placed, and both stopped in clock tree synthesis when hold repair reached the flow's buffer limit (RSZ-0060). The figures below are from the flow's metrics and its clock tree log (`make pnr-merger_small`, `make pnr-logger`). The slack after detailed placement is the flow's worst over both corners, with ideal clocks and estimated wires.
+No layout run has reached detailed routing, so `syn/layout_summary.py` has no table to print yet. The first attempt at `merger_small` and `logger` used a minimum input delay of 5% of the period (104 ps). Both placed, and both stopped in clock tree synthesis when hold repair reached the flow's buffer limit (RSZ-0060). The figures below are from the flow's metrics and its clock tree log (`make pnr-merger_small`, `make pnr-logger`). The slack after detailed placement is the flow's worst over both corners, with ideal clocks and estimated wires.
 
 | Unit | Cells after synthesis | Instances after placement | Setup slack after placement | Hold slack after placement | Clock tree synthesis |
 | --- | --- | --- | --- | --- | --- |
 | `merger_small` | 25,882 | 29,368 | +281.5 ps | +37.9 ps | 1,528 endpoints failed hold. After 5,967 hold buffers the worst hold slack was -171.0 ps (total -117,958 ps), on the write data pins of the read data buffer, which are driven straight from the `done_data` inputs |
 | `logger` | 19,042 | 24,859 | +698.1 ps | +2.1 ps | 2,196 endpoints failed hold. After 5,046 hold buffers the worst hold slack was -182.8 ps (total -126,937 ps), on the entry registers that take the violation records from the inputs |
 
-No setup violation was found at clock tree synthesis in either unit. The second attempt raises the minimum input delay to 20% of the period. Both units then passed clock tree synthesis and had started global routing when these figures were written. `table_small` has not been started, because at most two layouts run at a time.
+No setup violation was found at clock tree synthesis in either unit. The second attempt raised the minimum input delay to 20% of the period. Both units then passed clock tree synthesis, and the attempt was stopped in global routing before it gave a result. The third attempt ran the same configuration on the current RTL. Both units passed clock tree synthesis again and then failed global routing on congestion:
 
-| Unit | Instances after clock tree synthesis | Setup slack | Hold slack | Hold repair |
-| --- | --- | --- | --- | --- |
-| `merger_small` | 29,830 | +269.3 ps | +17.2 ps | None needed |
-| `logger` | 27,694 | +320.9 ps | 0.0 ps | 2,472 buffers on 820 endpoints |
+| Unit | Cells after synthesis | Instances after clock tree synthesis | Setup slack | Hold slack | Hold buffers | Global routing |
+| --- | --- | --- | --- | --- | --- | --- |
+| `merger_small` | 26,538 | 30,542 | +488.3 ps | +23.3 ps | 0 | Failed (GRT-0116) with a total overflow of 8 after all 30 congestion iterations |
+| `logger` | 19,042 | 27,694 | +320.9 ps | 0.0 ps | 2,472 on 820 endpoints | Total overflow 4,835 on 3,442 routing cells after 5 congestion iterations and 3,588 on 3,054 cells after 10. The run was stopped there, because at that rate the overflow could not reach zero within 30 iterations |
 
-These are the flow's worst slacks over both corners after clock tree synthesis, with estimated wires (`make pnr-merger_small`, `make pnr-logger`).
+The slacks are the flow's worst over both corners after clock tree synthesis, with estimated wires. The overflow comes from the flow's global routing log and congestion reports (`make pnr-merger_small`, `make pnr-logger`).
+
+In both units the overflow sits in the 4 um channels that the 2 um halo leaves between register files. Every `fakeregfile` macro has all of its signal pins on one edge on M4, so the nets of two facing macros leave through the same channel. In `merger_small` the overflow is at the lower end of the channel between the two register files at the left die edge (x from 2 to 15 um, y 74 um), where the nets of the port pins behind them cross as well. In `logger` it fills the channels at x from 50 to 60 um and from 110 to 120 um over the full height of the die. The logger's hold repair at clock tree synthesis was on the write data pins of its register files and ended at 0.0 ps, so the logger has no hold margin left for routed wires. After clock tree synthesis the flow also counts 12 (`merger_small`) and 17 (`logger`) maximum slew violations, which the repair after global routing never reached. `table_small` has not been laid out, because at most two layouts run at a time.
 
 ## Gate-level simulation
 
@@ -287,7 +289,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - A simulator built with coverage draws other random stimulus for the same seed than one built with `COVERAGE=0` (the top-level test `smoke` at seed 1 answers 283 requests with OK and 17 with FAULT without coverage, and 280 and 20 with it), so a run is reproduced only with the same setting. `make mutants` builds without coverage.
 - RREADY and BREADY are always high, so the R and B bins of the stall cover point count a due response that the AXI memory model held back, not backpressure from the block. The order-list bins come from the testbench's own allocation per the specification, not from the RTL.
 - `make pnr` does not yet cover every unit. The front of the port (`front_small`) is 88,003 cells after synthesis at the proof size, above the 40,000-cell limit, so it stops after synthesis and `make pnr` fails there. It has to be cut into smaller runs, for example the range matcher, the tracker with the AXI bridge, and the receive path. The boundary registers of `arn_port` and the connections in `arn_firewall` are in no layout run.
-- No layout run has reached routing. In the first attempt `merger_small` and `logger` failed hold at clock tree synthesis on their input paths (-171.0 ps and -182.8 ps after the flow's buffer limit). In the second attempt, with a minimum input delay of 20% of the period, both passed clock tree synthesis with positive setup and hold slack and had started global routing, with no routed result yet. `table_small` has never been laid out. No routed net count, DRC count or post-route slack exists for any unit.
+- No layout run has routed. In the first attempt `merger_small` and `logger` failed hold at clock tree synthesis on their input paths (-171.0 ps and -182.8 ps after the flow's buffer limit). With a minimum input delay of 20% of the period both pass clock tree synthesis (+488.3/+23.3 ps and +320.9/0.0 ps in the third attempt) and then fail global routing on congestion in the 4 um channels between register files (`merger_small` a total overflow of 8 after 30 iterations, `logger` 3,588 after 10 iterations when it was stopped). Wider channels between the register files, from a larger `MACRO_PLACE_HALO` or a lower `CORE_UTILIZATION`, have not been run. `table_small` has never been laid out. No routed net count, DRC count or post-route slack exists for any unit.
 - The range matcher's priority tree over 128 regions has been timed only after synthesis (`make synth-matcher`), never placed.
 - `make gate-smoke` has not completed. Its Verilator build of the 424,934-cell netlist grew past 8 GB within 10 minutes and was stopped, so the smoke test has never run at gate level.
 - OpenSTA warns that the XOR and XNOR cells of the platform's fast (BC) library have timing arcs that its slow library lacks (STA-1111). Their effect on the BC hold figures of `make pnr` has not been checked.
