@@ -290,6 +290,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - RREADY and BREADY are always high, so the R and B bins of the stall cover point count a due response that the AXI memory model held back, not backpressure from the block. The order-list bins come from the testbench's own allocation per the specification, not from the RTL.
 - `make pnr` does not yet cover every unit. The front of the port (`front_small`) is 88,003 cells after synthesis at the proof size, above the 40,000-cell limit, so it stops after synthesis and `make pnr` fails there. It has to be cut into smaller runs, for example the range matcher, the tracker with the AXI bridge, and the receive path. The boundary registers of `arn_port` and the connections in `arn_firewall` are in no layout run.
 - No layout run has routed. In the first attempt `merger_small` and `logger` failed hold at clock tree synthesis on their input paths (-171.0 ps and -182.8 ps after the flow's buffer limit). With a minimum input delay of 20% of the period both pass clock tree synthesis (+488.3/+23.3 ps and +320.9/0.0 ps in the third attempt) and then fail global routing on congestion in the 4 um channels between register files (`merger_small` a total overflow of 8 after 30 iterations, `logger` 3,588 after 10 iterations when it was stopped). Wider channels between the register files, from a larger `MACRO_PLACE_HALO` or a lower `CORE_UTILIZATION`, have not been run. `table_small` has never been laid out. No routed net count, DRC count or post-route slack exists for any unit.
+- The hold checks at the unit boundary of `make pnr` are not a bound for the block. After clock tree synthesis the clock reaches the registers and register files of `merger_small` 154.9 to 240.4 ps after the edge at the BC corner, and those of `logger` 238.8 to 427.0 ps, with estimated wires. A neighbouring unit with such a tree can launch from about 200 ps (`merger_small`) or 290 ps (`logger`) after the edge (the earliest clock arrival plus the 48 ps clock-to-output of a register), earlier than the 416.6 ps minimum input delay. It also captures up to 240.4 ps or 427.0 ps after the edge, which the minimum output delay of zero does not model. The worst input hold slack at that stage was +161.8 ps (`merger_small`) and +128.3 ps (`logger`). The figures were read from the clock tree database of `make pnr-merger_small` and `make pnr-logger` with the flow's `open_cts` target and `report_clock_latency`. No layout has been run with boundary delays taken from the measured latencies.
 - The range matcher's priority tree over 128 regions has been timed only after synthesis (`make synth-matcher`), never placed.
 - `make gate-smoke` has not completed. Its Verilator build of the 424,934-cell netlist grew past 8 GB within 10 minutes and was stopped, so the smoke test has never run at gate level.
 - OpenSTA warns that the XOR and XNOR cells of the platform's fast (BC) library have timing arcs that its slow library lacks (STA-1111). Their effect on the BC hold figures of `make pnr` has not been checked.
