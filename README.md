@@ -118,7 +118,7 @@ Every input and output has a maximum delay of 20% of the 2,083 ps period. Inputs
 | `table_small` | `arn_shared_table_syn` | The registers, the region table and the statistics counters | 8 regions | 28,872 |
 | `front_small` | `arn_port_front_syn` | One port ahead of its merger: `arn_flit_rx`, `arn_hdr_unpack`, `arn_range_matcher` with `arn_src_check`, `arn_req_tracker` and `arn_axi_bridge` with their submodules | 8 regions, 8 tags, 8 fault slots, 8 read lines, receive and write data buffers of 4 flits, decision queue of 8 | 88,003 |
 
-`make pnr` runs `merger_small`, `logger`, `table_small` and `front_small` in that order. Each run stops after synthesis when its unit is above 40,000 cells, which `front_small` is, so `make pnr` fails there until the front of the port is cut into smaller runs. When every run has finished, `syn/layout_summary.py` reads the flow's reports of each and fails on a missing report or figure, on an unrouted net, on a routing DRC violation, on negative setup or hold slack at either corner and on a unit above 40,000 cells. The per-corner slack and the routed net count come from `syn/signoff.tcl`, which the flow runs after its final extraction.
+`make pnr` runs `merger_small`, `logger`, `table_small` and `front_small` in that order. Each run stops after synthesis when its unit is above 40,000 cells, which `front_small` is, so `make pnr` fails there until the front of the port is cut into smaller runs. When every run has finished, `syn/layout_summary.py` reads the flow's reports of each and fails on a missing report or figure, on a report older than the unit's synthesis, on an unparsed line, on an unrouted net, on a routing DRC violation, on negative setup or hold slack at either corner and on a unit above 40,000 cells. The per-corner slack and the routed net count come from `syn/signoff.tcl`, which the flow runs after its final extraction.
 
 The reduced sizes keep some critical paths at their full-size depth and shorten others:
 
