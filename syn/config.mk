@@ -36,11 +36,17 @@ else ifeq ($(SYN_UNIT),merger_small)
 export DESIGN_NAME = arn_rsp_merger_syn
 export VERILOG_TOP_PARAMS = NumTags 8 NumFaultSlots 8 NumReadLines 8 NumOrderSets 2 NumOrderWays 2 \
 	NumOrderOverflow 2
+# Widen the channels between the register files, whose pins all lie on one edge, because
+# global routing overflowed there at a 2 um halo and 40% utilization
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 5 5
 else ifeq ($(SYN_UNIT),table_small)
 export DESIGN_NAME = arn_shared_table_syn
 export VERILOG_TOP_PARAMS = NumRegions 8
 else ifeq ($(SYN_UNIT),logger)
 export DESIGN_NAME = arn_viol_logger_syn
+export CORE_UTILIZATION = 25
+export MACRO_PLACE_HALO = 5 5
 else ifeq ($(SYN_UNIT),matcher_small)
 export DESIGN_NAME = arn_range_matcher_syn
 export VERILOG_TOP_PARAMS = NumRegions 16
@@ -67,10 +73,10 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY = 0.5
 
 # Count routed nets and report every corner on its own after the final extraction
