@@ -121,7 +121,7 @@ Every input and output has a maximum delay of 20% of the 2,083 ps period. Inputs
 | `tracker_small` | `arn_req_tracker_syn` | The request tracker of one port with its decision queue, free lists, output stage and tag state (`arn_tracker_*`) | 32 tags, 32 fault slots, 32 read lines | 37,124 |
 | `bridge` | `arn_axi_bridge_syn` | The AXI5 bridge of one port with its queues (`arn_bridge_queue`) and write data engine (`arn_bridge_wdata`), and the write data buffer on 16 `fakeregfile_64x64` macros | Full size | 32,152 |
 
-`make pnr` runs `merger_small`, `logger`, `table_small`, `receive`, `matcher_small`, `tracker_small` and `bridge` in that order. Each run stops after synthesis when its unit is above 40,000 cells. When every run has finished, `syn/layout_summary.py` reads the flow's reports of each and fails on a missing report or figure, on an unrouted net, on a routing DRC violation, on negative setup or hold slack at either corner and on a unit above 40,000 cells. The per-corner slack and the routed net count come from `syn/signoff.tcl`, which the flow runs after its final extraction.
+`make pnr` runs `merger_small`, `logger`, `table_small`, `receive`, `matcher_small`, `tracker_small` and `bridge` in that order. Each run stops after synthesis when its unit is above 40,000 cells. When every run has finished, `syn/layout_summary.py` reads the flow's reports of each and fails on a missing report or figure, on a report older than the unit's synthesis, on an unparsed line, on an unrouted net, on a routing DRC violation, on negative setup or hold slack at either corner and on a unit above 40,000 cells. The per-corner slack and the routed net count come from `syn/signoff.tcl`, which the flow runs after its final extraction.
 
 The reduced sizes keep some critical paths at their full-size depth and shorten others:
 
@@ -138,21 +138,23 @@ The top module `arn_firewall` only connects the units, and the boundary register
 
 Every run uses `CORE_UTILIZATION` 40 and `PLACE_DENSITY` 0.5, places its register files with a 2 um halo, and is timed at the WC corner (slow) and the BC corner (fast). After placement the reset input is timed like every other input, and no timing exception is set. `matcher_small` runs at a `CORE_UTILIZATION` of 20 instead, because its 3,218 input and output pins need a longer die edge than 40% gives. The pin placer keeps two tracks between pins, and at 40% the edge would hold about 3,100.
 
-No layout run has finished, so `syn/layout_summary.py` has no table to print yet. The first attempt at `merger_small` and `logger` used a minimum input delay of 5% of the period (104 ps). Both placed, and both stopped in clock tree synthesis when hold repair reached the flow's buffer limit (RSZ-0060). The figures below are from the flow's metrics and its clock tree log (`make pnr-merger_small`, `make pnr-logger`). The slack after detailed placement is the flow's worst over both corners, with ideal clocks and estimated wires.
+No layout run has reached detailed routing, so `syn/layout_summary.py` has no table to print yet. The first attempt at `merger_small` and `logger` used a minimum input delay of 5% of the period (104 ps). Both placed, and both stopped in clock tree synthesis when hold repair reached the flow's buffer limit (RSZ-0060). The figures below are from the flow's metrics and its clock tree log (`make pnr-merger_small`, `make pnr-logger`). The slack after detailed placement is the flow's worst over both corners, with ideal clocks and estimated wires.
 
 | Unit | Cells after synthesis | Instances after placement | Setup slack after placement | Hold slack after placement | Clock tree synthesis |
 | --- | --- | --- | --- | --- | --- |
 | `merger_small` | 25,882 | 29,368 | +281.5 ps | +37.9 ps | 1,528 endpoints failed hold. After 5,967 hold buffers the worst hold slack was -171.0 ps (total -117,958 ps), on the write data pins of the read data buffer, which are driven straight from the `done_data` inputs |
 | `logger` | 19,042 | 24,859 | +698.1 ps | +2.1 ps | 2,196 endpoints failed hold. After 5,046 hold buffers the worst hold slack was -182.8 ps (total -126,937 ps), on the entry registers that take the violation records from the inputs |
 
-No setup violation was found at clock tree synthesis in either unit. The second attempt raises the minimum input delay to 20% of the period. Both units then passed clock tree synthesis and had started global routing when these figures were written. `table_small` has not been started, because at most two layouts run at a time.
+No setup violation was found at clock tree synthesis in either unit. The second attempt raised the minimum input delay to 20% of the period. Both units then passed clock tree synthesis, and the attempt was stopped in global routing before it gave a result. The third attempt ran the same configuration on the current RTL. Both units passed clock tree synthesis again and then failed global routing on congestion:
 
-| Unit | Instances after clock tree synthesis | Setup slack | Hold slack | Hold repair |
-| --- | --- | --- | --- | --- |
-| `merger_small` | 29,830 | +269.3 ps | +17.2 ps | None needed |
-| `logger` | 27,694 | +320.9 ps | 0.0 ps | 2,472 buffers on 820 endpoints |
+| Unit | Cells after synthesis | Instances after clock tree synthesis | Setup slack | Hold slack | Hold buffers | Global routing |
+| --- | --- | --- | --- | --- | --- | --- |
+| `merger_small` | 26,538 | 30,542 | +488.3 ps | +23.3 ps | 0 | Failed (GRT-0116) with a total overflow of 8 after all 30 congestion iterations |
+| `logger` | 19,042 | 27,694 | +320.9 ps | 0.0 ps | 2,472 on 820 endpoints | Total overflow 4,835 on 3,442 routing cells after 5 congestion iterations and 3,588 on 3,054 cells after 10. The run was stopped there, because at that rate the overflow could not reach zero within 30 iterations |
 
-These are the flow's worst slacks over both corners after clock tree synthesis, with estimated wires (`make pnr-merger_small`, `make pnr-logger`).
+The slacks are the flow's worst over both corners after clock tree synthesis, with estimated wires. The overflow comes from the flow's global routing log and congestion reports (`make pnr-merger_small`, `make pnr-logger`).
+
+In both units the overflow sits in the 4 um channels that the 2 um halo leaves between register files. Every `fakeregfile` macro has all of its signal pins on one edge on M4, so the nets of two facing macros leave through the same channel. In `merger_small` the overflow is at the lower end of the channel between the two register files at the left die edge (x from 2 to 15 um, y 74 um), where the nets of the port pins behind them cross as well. In `logger` it fills the channels at x from 50 to 60 um and from 110 to 120 um over the full height of the die. The logger's hold repair at clock tree synthesis was on the write data pins of its register files and ended at 0.0 ps, so the logger has no hold margin left for routed wires. After clock tree synthesis the flow also counts 12 (`merger_small`) and 17 (`logger`) maximum slew violations, which the repair after global routing never reached. `table_small` has not been laid out, because at most two layouts run at a time.
 
 The front units `receive` and `matcher_small` passed clock tree synthesis and global routing (`make pnr-receive`, `make pnr-matcher_small`). Both were stopped after the first iteration of the detailed router, about an hour into detailed routing, with 4,027 and 5,323 violations left for the later iterations. Neither unit therefore has a routed net count, a final DRC count or a slack after routing. The slacks below are the flow's worst over both corners, with wires estimated from the global route.
 
@@ -329,8 +331,9 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - A simulator built with coverage draws other random stimulus for the same seed than one built with `COVERAGE=0` (the top-level test `smoke` at seed 1 answers a different share of its requests with OK and with FAULT in the two builds), so a run is reproduced only with the same setting. `make mutants` builds without coverage.
 - RREADY and BREADY are always high, so the R and B bins of the stall cover point count a due response that the AXI memory model held back, not backpressure from the block. The order-list bins come from the testbench's own allocation per the specification, not from the RTL.
 - The boundary registers of `arn_port` and the connections in `arn_firewall` are in no layout run. The write data, issue and allocation handshakes between the receiver, the bridge, the tracker and the merger cross a unit boundary without a register, so each is timed in two parts against the boundary delays and never end to end.
-- No layout run has reached routing. In the first attempt `merger_small` and `logger` failed hold at clock tree synthesis on their input paths (-171.0 ps and -182.8 ps after the flow's buffer limit). In the second attempt, with a minimum input delay of 20% of the period, both passed clock tree synthesis with positive setup and hold slack and had started global routing, with no routed result yet. `table_small` has never been laid out. No routed net count, DRC count or post-route slack exists for any unit.
+- No layout run has routed to the end. In the first attempt `merger_small` and `logger` failed hold at clock tree synthesis on their input paths (-171.0 ps and -182.8 ps after the flow's buffer limit). With a minimum input delay of 20% of the period both pass clock tree synthesis (+488.3/+23.3 ps and +320.9/0.0 ps in the third attempt) and then failed global routing on congestion in the 4 um channels between register files (`merger_small` a total overflow of 8 after 30 iterations, `logger` 3,588 after 10 iterations when it was stopped). The fourth attempt widens those channels (a 5 um halo, with a `CORE_UTILIZATION` of 30 for `merger_small` and 25 for `logger`), and both units passed global routing and reached detailed routing. `table_small` has never been laid out.
 - `receive` and `matcher_small` have not finished a layout run. Both passed global routing with positive setup and hold slack and were stopped after the first iteration of detailed routing. `tracker_small` (37,124 cells) and `bridge` (32,152 cells) have never been placed or routed. The bridge has 4,822 pins, which would fill about 81% of the pin positions on its die edge at 40% utilization. That figure is estimated from the positions the pin placer found for `receive` and `matcher_small`, not from a run of the bridge.
+- The hold checks at the unit boundary of `make pnr` are not a bound for the block. After clock tree synthesis the clock reaches the registers and register files of `merger_small` 154.9 to 240.4 ps after the edge at the BC corner, and those of `logger` 238.8 to 427.0 ps, with estimated wires. A neighbouring unit with such a tree can launch from about 200 ps (`merger_small`) or 290 ps (`logger`) after the edge (the earliest clock arrival plus the 48 ps clock-to-output of a register), earlier than the 416.6 ps minimum input delay. It also captures up to 240.4 ps or 427.0 ps after the edge, which the minimum output delay of zero does not model. The worst input hold slack at that stage was +161.8 ps (`merger_small`) and +128.3 ps (`logger`). The figures were read from the clock tree database of `make pnr-merger_small` and `make pnr-logger` with the flow's `open_cts` target and `report_clock_latency`. No layout has been run with boundary delays taken from the measured latencies.
 - The range matcher's priority resolution over 128 regions has been timed only after synthesis (`make synth-range_matcher`), never placed.
 - `make gate-smoke` runs only the test smoke, with one seed, and only in two-state Verilator with random initial state, so it sees no X. Reset from X is checked by `make gate-xcheck` alone. Its build takes about 22 minutes and 7 GB, so it stays outside CI.
 - The gate-level netlist runs all four ports on the module of port 0, with the identity bus rotated at each instance. That the ports differ only in this select rests on a one-time comparison of their elaborated RTLIL with internal names masked, not on an equivalence proof.
