@@ -136,9 +136,9 @@ The reduced sizes keep some critical paths at their full-size depth and shorten 
 
 The top module `arn_firewall` only connects the units, and the boundary registers of `arn_port` (violation records and statistics events) are not in any layout run. `arn_ram_sp` is not used in the block. Every other module of `rtl/arn_firewall.f`, apart from the package and the interfaces, is in at least one run.
 
-Every run uses `CORE_UTILIZATION` 40 and `PLACE_DENSITY` 0.5, places its register files with a 2 um halo, and is timed at the WC corner (slow) and the BC corner (fast). After placement the reset input is timed like every other input, and no timing exception is set. `matcher_small` runs at a `CORE_UTILIZATION` of 20 instead, because its 3,218 input and output pins need a longer die edge than 40% gives. The pin placer keeps two tracks between pins, and at 40% the edge would hold about 3,100.
+Every run uses `CORE_UTILIZATION` 40 and `PLACE_DENSITY` 0.5, places its register files with a 2 um halo, and is timed at the WC corner (slow) and the BC corner (fast). `merger_small` and `logger` place their register files with a 5 um halo at a `CORE_UTILIZATION` of 30 and 25, for the reason given below. After placement the reset input is timed like every other input, and no timing exception is set. `matcher_small` runs at a `CORE_UTILIZATION` of 20 instead, because its 3,218 input and output pins need a longer die edge than 40% gives. The pin placer keeps two tracks between pins, and at 40% the edge would hold about 3,100.
 
-No layout run has reached detailed routing, so `syn/layout_summary.py` has no table to print yet. The first attempt at `merger_small` and `logger` used a minimum input delay of 5% of the period (104 ps). Both placed, and both stopped in clock tree synthesis when hold repair reached the flow's buffer limit (RSZ-0060). The figures below are from the flow's metrics and its clock tree log (`make pnr-merger_small`, `make pnr-logger`). The slack after detailed placement is the flow's worst over both corners, with ideal clocks and estimated wires.
+No layout run has finished detailed routing, so `syn/layout_summary.py` has no table to print yet. The first attempt at `merger_small` and `logger` used a minimum input delay of 5% of the period (104 ps). Both placed, and both stopped in clock tree synthesis when hold repair reached the flow's buffer limit (RSZ-0060). The figures below are from the flow's metrics and its clock tree log (`make pnr-merger_small`, `make pnr-logger`). The slack after detailed placement is the flow's worst over both corners, with ideal clocks and estimated wires.
 
 | Unit | Cells after synthesis | Instances after placement | Setup slack after placement | Hold slack after placement | Clock tree synthesis |
 | --- | --- | --- | --- | --- | --- |
@@ -155,6 +155,15 @@ No setup violation was found at clock tree synthesis in either unit. The second 
 The slacks are the flow's worst over both corners after clock tree synthesis, with estimated wires. The overflow comes from the flow's global routing log and congestion reports (`make pnr-merger_small`, `make pnr-logger`).
 
 In both units the overflow sits in the 4 um channels that the 2 um halo leaves between register files. Every `fakeregfile` macro has all of its signal pins on one edge on M4, so the nets of two facing macros leave through the same channel. In `merger_small` the overflow is at the lower end of the channel between the two register files at the left die edge (x from 2 to 15 um, y 74 um), where the nets of the port pins behind them cross as well. In `logger` it fills the channels at x from 50 to 60 um and from 110 to 120 um over the full height of the die. The logger's hold repair at clock tree synthesis was on the write data pins of its register files and ended at 0.0 ps, so the logger has no hold margin left for routed wires. After clock tree synthesis the flow also counts 12 (`merger_small`) and 17 (`logger`) maximum slew violations, which the repair after global routing never reached. `table_small` has not been laid out, because at most two layouts run at a time.
+
+The fourth attempt widens the channels to 10 um with a 5 um halo, and lowers `CORE_UTILIZATION` to 30 for `merger_small` and 25 for `logger` so that the wider macro footprints fit. It ran on the current RTL. Both units passed global routing without overflow and had started detailed routing when these figures were written:
+
+| Unit | Cells after synthesis | Instances after clock tree synthesis | Setup and hold slack after clock tree synthesis | Setup and hold slack after global routing |
+| --- | --- | --- | --- | --- |
+| `merger_small` | 26,735 | 34,707 | +427.2 ps, +20.1 ps | +385.8 ps, +28.5 ps |
+| `logger` | 19,042 | 37,870 | +72.2 ps, +0.02 ps | +120.5 ps, +10.1 ps |
+
+The slacks are the flow's worst over both corners, with wires estimated from placement and then from the global route (`make pnr-merger_small`, `make pnr-logger`). The logger's larger die costs it 249 ps of setup slack against the third attempt, on longer wires between its banks and the entry registers.
 
 The front units `receive` and `matcher_small` passed clock tree synthesis and global routing (`make pnr-receive`, `make pnr-matcher_small`). Both were stopped after the first iteration of the detailed router, about an hour into detailed routing, with 4,027 and 5,323 violations left for the later iterations. Neither unit therefore has a routed net count, a final DRC count or a slack after routing. The slacks below are the flow's worst over both corners, with wires estimated from the global route.
 
