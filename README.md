@@ -163,7 +163,7 @@ The fourth attempt widens the channels to 10 um with a 5 um halo, and lowers `CO
 | `merger_small` | 26,735 | 34,707 | +427.2 ps, +20.1 ps | +385.8 ps, +28.5 ps |
 | `logger` | 19,042 | 37,870 | +72.2 ps, +0.02 ps | +120.5 ps, +10.1 ps |
 
-The slacks are the flow's worst over both corners, with wires estimated from placement and then from the global route (`make pnr-merger_small`, `make pnr-logger`). The logger's larger die costs it 249 ps of setup slack against the third attempt, on longer wires between its banks and the entry registers.
+The slacks are the flow's worst over both corners, with wires estimated from placement and then from the global route (`make pnr-merger_small`, `make pnr-logger`). After clock tree synthesis the logger has 249 ps less setup slack than in the third attempt, on its larger die. Its worst path there has not been examined.
 
 The front units `receive` and `matcher_small` passed clock tree synthesis and global routing (`make pnr-receive`, `make pnr-matcher_small`). Both were stopped after the first iteration of the detailed router, about an hour into detailed routing, with 4,027 and 5,323 violations left for the later iterations. Neither unit therefore has a routed net count, a final DRC count or a slack after routing. The slacks below are the flow's worst over both corners, with wires estimated from the global route.
 
