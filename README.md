@@ -331,7 +331,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
 - The Murphi models (`make model`) do not model the overflow table. With one set it acts as more ways, which the models already allow. The pipeline model writes COMMIT only while exactly one header is in flight, to stay within five minutes, so no older-epoch counter exceeds one there, and the two-cycle wait of the region table before it sets COMMIT_DONE is modelled by neither model.
 - Mutants M03 and M40 apply the same fault to the same line of `arn_regs.sv` (the reset test of its register process), so the table holds 39 distinct faults in 40 rows. Both rows stay, because the table rules remove a row only when it does not build or its line is gone.
-- Mutant M47 (reset value of the matcher's decision valid set to one) survives the `range_matcher` unit testbench, so `make mutants` fails on it. The flop then shows a decision in the cycle after reset ends that no request made. Neither the testbench nor `arn_range_matcher_checker` checks that a decision valid follows a request three cycles earlier. No such check has been added and the mutant is not waived, because the fault can be seen at the matcher's output.
+- Mutant M47 (reset value of the matcher's decision valid set to one) gives a decision in the cycle after reset ends that no request made. The `range_matcher` unit testbench's own checks miss it, and it is caught only by the assertion of `arn_range_matcher_checker` that every decision follows a request on its lane three cycles earlier.
 - Mutant M43 (one more read-line index copied into the allocation record) survives and is waived in `dv/mutants/waivers.tsv`, because the response flit packer reads only as many line entries as the data count. It is the only waiver, and the mutant rules allow two.
 - Verilator 5.052 never counts an `if` or `case` arm that returns from a function, so `make coverage` shows these arms as missed: `atomic_op` in `arn_axi_bridge`, `ident_word` in `arn_region_table`, `lines_needed` in `arn_req_tracker` and `final_reason` in `arn_tracker_tag_state`, and `candidate_first` in `arn_rsp_merger`, which is called with constant arguments only and so may be evaluated before the run (19 lines and 18 branches in the last run of `.ci/run`, when `pick` in `arn_range_matcher` was still among them). They are not excluded and count against the figures. The counters of the function bodies and of the arms not taken show that the `if` arms run, and every permitted atomic opcode reaches `atomic_op` (cover point `cg_opcode`).
 - In `arn_range_matcher` the implicit `else` of the region index check in the group resolve is never taken, because 128 and 8 regions are multiples of the group size. It counts as a missed branch.
