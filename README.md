@@ -156,7 +156,7 @@ The slacks are the flow's worst over both corners after clock tree synthesis, wi
 
 In both units the overflow sits in the 4 um channels that the 2 um halo leaves between register files. Every `fakeregfile` macro has all of its signal pins on one edge on M4, so the nets of two facing macros leave through the same channel. In `merger_small` the overflow is at the lower end of the channel between the two register files at the left die edge (x from 2 to 15 um, y 74 um), where the nets of the port pins behind them cross as well. In `logger` it fills the channels at x from 50 to 60 um and from 110 to 120 um over the full height of the die. The logger's hold repair at clock tree synthesis was on the write data pins of its register files and ended at 0.0 ps, so the logger has no hold margin left for routed wires. After clock tree synthesis the flow also counts 12 (`merger_small`) and 17 (`logger`) maximum slew violations, which the repair after global routing never reached. `table_small` has not been laid out, because at most two layouts run at a time.
 
-The fourth attempt widens the channels to 10 um with a 5 um halo, and lowers `CORE_UTILIZATION` to 30 for `merger_small` and 25 for `logger` so that the wider macro footprints fit. It ran on the current RTL. Both units passed global routing without overflow and had started detailed routing when these figures were written:
+The fourth attempt widens the channels to 10 um with a 5 um halo, and lowers `CORE_UTILIZATION` to 30 for `merger_small` and 25 for `logger` so that the wider macro footprints fit. It ran on the current RTL. Both units passed global routing without overflow. Both runs were stopped in the first iteration of the detailed router, after about 20 minutes and with up to 9 GB in use, on a machine shared with other jobs, so neither has a routed result:
 
 | Unit | Cells after synthesis | Instances after clock tree synthesis | Setup and hold slack after clock tree synthesis | Setup and hold slack after global routing |
 | --- | --- | --- | --- | --- |
@@ -340,7 +340,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - A simulator built with coverage draws other random stimulus for the same seed than one built with `COVERAGE=0` (the top-level test `smoke` at seed 1 answers a different share of its requests with OK and with FAULT in the two builds), so a run is reproduced only with the same setting. `make mutants` builds without coverage.
 - RREADY and BREADY are always high, so the R and B bins of the stall cover point count a due response that the AXI memory model held back, not backpressure from the block. The order-list bins come from the testbench's own allocation per the specification, not from the RTL.
 - The boundary registers of `arn_port` and the connections in `arn_firewall` are in no layout run. The write data, issue and allocation handshakes between the receiver, the bridge, the tracker and the merger cross a unit boundary without a register, so each is timed in two parts against the boundary delays and never end to end.
-- No layout run has routed to the end. In the first attempt `merger_small` and `logger` failed hold at clock tree synthesis on their input paths (-171.0 ps and -182.8 ps after the flow's buffer limit). With a minimum input delay of 20% of the period both pass clock tree synthesis (+488.3/+23.3 ps and +320.9/0.0 ps in the third attempt) and then failed global routing on congestion in the 4 um channels between register files (`merger_small` a total overflow of 8 after 30 iterations, `logger` 3,588 after 10 iterations when it was stopped). The fourth attempt widens those channels (a 5 um halo, with a `CORE_UTILIZATION` of 30 for `merger_small` and 25 for `logger`), and both units passed global routing and reached detailed routing. `table_small` has never been laid out.
+- No layout run has routed to the end. In the first attempt `merger_small` and `logger` failed hold at clock tree synthesis on their input paths (-171.0 ps and -182.8 ps after the flow's buffer limit). With a minimum input delay of 20% of the period both pass clock tree synthesis (+488.3/+23.3 ps and +320.9/0.0 ps in the third attempt) and then failed global routing on congestion in the 4 um channels between register files (`merger_small` a total overflow of 8 after 30 iterations, `logger` 3,588 after 10 iterations when it was stopped). The fourth attempt widens those channels (a 5 um halo, with a `CORE_UTILIZATION` of 30 for `merger_small` and 25 for `logger`). Both units passed global routing with +385.8/+28.5 ps and +120.5/+10.1 ps and were stopped in the first iteration of detailed routing. `table_small` has never been laid out.
 - `receive` and `matcher_small` have not finished a layout run. Both passed global routing with positive setup and hold slack and were stopped after the first iteration of detailed routing. `tracker_small` (37,124 cells) and `bridge` (32,152 cells) have never been placed or routed. The bridge has 4,822 pins, which would fill about 81% of the pin positions on its die edge at 40% utilization. That figure is estimated from the positions the pin placer found for `receive` and `matcher_small`, not from a run of the bridge.
 - The hold checks at the unit boundary of `make pnr` are not a bound for the block. After clock tree synthesis the clock reaches the registers and register files of `merger_small` 154.9 to 240.4 ps after the edge at the BC corner, and those of `logger` 238.8 to 427.0 ps, with estimated wires. A neighbouring unit with such a tree can launch from about 200 ps (`merger_small`) or 290 ps (`logger`) after the edge (the earliest clock arrival plus the 48 ps clock-to-output of a register), earlier than the 416.6 ps minimum input delay. It also captures up to 240.4 ps or 427.0 ps after the edge, which the minimum output delay of zero does not model. The worst input hold slack at that stage was +161.8 ps (`merger_small`) and +128.3 ps (`logger`). The figures were read from the clock tree database of `make pnr-merger_small` and `make pnr-logger` with the flow's `open_cts` target and `report_clock_latency`. No layout has been run with boundary delays taken from the measured latencies.
 - The range matcher's priority resolution over 128 regions has been timed only after synthesis (`make synth-range_matcher`), never placed.
