@@ -156,7 +156,7 @@ The slacks are the flow's worst over both corners after clock tree synthesis, wi
 
 In both units the overflow sits in the 4 um channels that the 2 um halo leaves between register files. Every `fakeregfile` macro has all of its signal pins on one edge on M4, so the nets of two facing macros leave through the same channel. In `merger_small` the overflow is at the lower end of the channel between the two register files at the left die edge (x from 2 to 15 um, y 74 um), where the nets of the port pins behind them cross as well. In `logger` it fills the channels at x from 50 to 60 um and from 110 to 120 um over the full height of the die. The logger's hold repair at clock tree synthesis was on the write data pins of its register files and ended at 0.0 ps, so the logger has no hold margin left for routed wires. After clock tree synthesis the flow also counts 12 (`merger_small`) and 17 (`logger`) maximum slew violations, which the repair after global routing never reached. `table_small` has not been laid out, because at most two layouts run at a time.
 
-The fourth attempt widens the channels to 10 um with a 5 um halo, and lowers `CORE_UTILIZATION` to 30 for `merger_small` and 25 for `logger` so that the wider macro footprints fit. It ran on the current RTL. Both units passed global routing without overflow. Both runs were stopped in the first iteration of the detailed router, after about 20 minutes and with up to 9 GB in use, on a machine shared with other jobs, so neither has a routed result:
+The fourth attempt widens the channels to 10 um with a 5 um halo, and lowers `CORE_UTILIZATION` to 30 for `merger_small` and 25 for `logger` so that the wider macro footprints fit. It ran on the current RTL. Both units passed global routing without overflow. Both runs were stopped in the first iteration of the detailed router, after 20 to 30 minutes and with up to 9 GB in use, on a machine shared with other jobs, so neither has a routed result:
 
 | Unit | Cells after synthesis | Instances after clock tree synthesis | Setup and hold slack after clock tree synthesis | Setup and hold slack after global routing |
 | --- | --- | --- | --- | --- |
