@@ -237,8 +237,8 @@ To show that `make gate-xcheck` can fail, its testbench was run once against a s
 | Range matcher alone, 128 regions, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +966.3 ps, no failing endpoint (+1,047.3 ps as synthesized), 132,101 cells, 2,046 flops, 14,800 um2. Before the groups were resolved from a registered pairwise order, +182.5 ps | `make synth-range_matcher` |
 | Shared units (registers, region table, logger, statistics), worst setup slack after synthesis and buffering at the slow corner, 480 MHz | 300 ps or more (wire allowance) | +845.3 ps | `make synth-shared` |
 | Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the merger with estimated wires | +441.1 ps, no failing endpoint (-6,681.3 ps as synthesized), 225,128 cells, 21,153 flops, 250 register files, 96,735 um2. Before the order-list lane was looked up in the read cycle and the slot state's head and successor bits were registered it had +195.6 ps, and before the pick budget was registered +44.8 ps | `make synth-merger` |
-| One port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the port with estimated wires | +240.1 ps, no failing endpoint (-6,713.6 ps as synthesized), 648,989 cells, 67,628 flops, 289 register files, 158,638 um2. Below target. Before the merger's pick budget was registered and its order-list RAM rebuilt, +39.3 ps, and before the pick was first restructured, -567.8 ps with 1,275 failing endpoints, every one in that pick | `make synth-port` |
-| Block, four ports and the shared units, added from the unit runs above | no target | 2,770,295 cells, 310,124 flops, 1,188 register files, 671,621 um2 | `make synth` |
+| One port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the port with estimated wires | +310.6 ps, no failing endpoint (-6,685.9 ps as synthesized), 649,005 cells, 67,748 flops, 289 register files, 158,649 um2, on the RTL before the range matcher's group order change. Before the merger's head bits were written a cycle after the order-list lookup, +240.1 ps, before its pick budget was registered, +39.3 ps, and before the pick was first restructured, -567.8 ps with 1,275 failing endpoints, every one in that pick | `make synth-port` |
+| Block, four ports and the shared units, added from the unit runs above | no target | 2,770,359 cells, 310,604 flops, 1,188 register files, 671,663 um2 | `make synth` |
 | Line coverage of the shipped RTL, unit and top-level runs together | 90% | 99.0% (1,977 of 1,996 lines) | `make coverage` |
 | Branch coverage of the shipped RTL, unit and top-level runs together | 90% | 97.0% (615 of 634 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 211 of 212 bins hit, 1 listed | `make coverage` |
@@ -252,13 +252,13 @@ Each column is one run of the make target in its header, timed at the slow corne
 
 | Figure | `make synth-range_matcher` | `make synth-shared` | `make synth-merger` | `make synth-port` |
 | --- | --- | --- | --- | --- |
-| Worst setup slack after buffering | +966.3 ps | +845.3 ps | +441.1 ps | +240.1 ps |
-| Worst setup slack as synthesized | +1,047.3 ps | +857.6 ps | -6,681.3 ps | -6,713.6 ps |
+| Worst setup slack after buffering | +966.3 ps | +845.3 ps | +441.1 ps | +310.6 ps |
+| Worst setup slack as synthesized | +1,047.3 ps | +857.6 ps | -6,681.3 ps | -6,685.9 ps |
 | Failing endpoints after buffering | 0 | 0 | 0 | 0 |
-| Cells | 132,101 | 174,339 | 225,128 | 648,989 |
-| Flops | 2,046 | 39,612 | 21,153 | 67,628 |
+| Cells | 132,101 | 174,339 | 225,128 | 649,005 |
+| Flops | 2,046 | 39,612 | 21,153 | 67,748 |
 | Register files | 0 | 32 | 250 | 289 |
-| Area | 14,800 um2 | 37,069 um2 | 96,735 um2 | 158,638 um2 |
+| Area | 14,800 um2 | 37,069 um2 | 96,735 um2 | 158,649 um2 |
 
 The ten worst endpoints after buffering are these:
 
@@ -294,24 +294,24 @@ The ten worst endpoints after buffering are these:
 | Response merger | +441.1 ps | `rsp_merger/g_queue[2].event_queue.g_lane[1].event_lane.stage.entry[2][8]$_DFFE_PP_/D` |
 | Response merger | +441.1 ps | `rsp_merger/g_queue[2].event_queue.g_lane[1].event_lane.stage.entry[2][9]$_DFFE_PP_/D` |
 | Response merger | +441.1 ps | `rsp_merger/g_queue[2].event_queue.g_lane[0].event_lane.stage.entry[2][1]$_DFFE_PP_/D` |
-| Port | +240.1 ps | `port_inst.rsp_merger/slot_state/tag_head[620]$_SDFF_PN0_/D` |
-| Port | +240.1 ps | `port_inst.rsp_merger/slot_state/tag_head[355]$_SDFF_PN0_/D` |
-| Port | +240.1 ps | `port_inst.rsp_merger/slot_state/tag_head[361]$_SDFF_PN0_/D` |
-| Port | +240.1 ps | `port_inst.rsp_merger/slot_state/tag_head[399]$_SDFF_PN0_/D` |
-| Port | +240.1 ps | `port_inst.rsp_merger/slot_state/tag_head[463]$_SDFF_PN0_/D` |
-| Port | +240.1 ps | `port_inst.rsp_merger/slot_state/tag_head[584]$_SDFF_PN0_/D` |
-| Port | +240.1 ps | `port_inst.rsp_merger/slot_state/tag_head[649]$_SDFF_PN0_/D` |
-| Port | +240.1 ps | `port_inst.rsp_merger/slot_state/tag_head[461]$_SDFF_PN0_/D` |
-| Port | +240.1 ps | `port_inst.rsp_merger/slot_state/tag_head[557]$_SDFF_PN0_/D` |
-| Port | +240.1 ps | `port_inst.rsp_merger/slot_state/tag_head[653]$_SDFF_PN0_/D` |
+| Port | +310.6 ps | `port_inst.rsp_merger/context_ram/g_parity.g_bank[0].g_copy[0].copy/g_macro.g_row[1].g_column[0].g_deep.macro/wen_in` |
+| Port | +310.6 ps | `port_inst.rsp_merger/context_ram/g_parity.g_bank[0].g_copy[0].copy/g_macro.g_row[1].g_column[1].g_deep.macro/wen_in` |
+| Port | +310.6 ps | `port_inst.rsp_merger/context_ram/g_parity.g_bank[0].g_copy[0].copy/g_macro.g_row[2].g_column[0].g_deep.macro/wen_in` |
+| Port | +310.6 ps | `port_inst.rsp_merger/context_ram/g_parity.g_bank[0].g_copy[0].copy/g_macro.g_row[2].g_column[1].g_deep.macro/wen_in` |
+| Port | +310.6 ps | `port_inst.rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[1].g_column[0].g_deep.macro/wen_in` |
+| Port | +310.6 ps | `port_inst.rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[1].g_column[1].g_deep.macro/wen_in` |
+| Port | +310.6 ps | `port_inst.rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[2].g_column[0].g_deep.macro/wen_in` |
+| Port | +310.6 ps | `port_inst.rsp_merger/context_ram/g_parity.g_bank[0].g_copy[1].copy/g_macro.g_row[2].g_column[1].g_deep.macro/wen_in` |
+| Port | +310.9 ps | `port_inst.rsp_merger/context_ram/g_parity.g_bank[1].g_copy[0].copy/g_macro.g_row[0].g_column[0].g_deep.macro/waddr_in[0]` |
+| Port | +310.9 ps | `port_inst.rsp_merger/context_ram/g_parity.g_bank[1].g_copy[0].copy/g_macro.g_row[0].g_column[0].g_deep.macro/waddr_in[1]` |
 
 
 ## Known issues
 
 Each line is a feature not built, a target not yet measured, or a weakness found so far.
 
-- The merger meets the wire allowance of +300 ps after synthesis and pre-placement buffering with +441.1 ps (`make synth-merger`). The port had +240.1 ps (`make synth-port`) on the RTL before the change below, and its run on the current RTL has not finished. No timing here includes wires, and global placement with estimated wires has not been run for either. Before the change, the worst paths of both ended at the head bits of the slot state (`tag_head`) and ran through the order-list decision, in the merger from the lookup stage (`context_write`) with +195.6 ps, and in the port from the held read address of an order-list way's `arn_merger_lane_ram`. The change looks up the lane of each order-list way in the read cycle, registers the lane table writes of `arn_merger_lane_ram`, and writes the head and successor bits of the slot state one cycle after the lookup. In the merger the worst paths now run from the held read address of the next-pointer RAM through its lane lookup and the done check of the successor into the successor event queue. In the run before the change, Yosys had merged the four registered copies of the pick budget (one per successor pattern) into one set of four flops. A keep attribute now holds them apart, and the netlist of the run above has all 16. Before the pick budget was registered, the port's worst path had +39.3 ps and the merger's +44.8 ps, from the response queue count through the budget and the pick to the context RAM read ports.
-- Of the four synthesized units the shared units, the range matcher and the merger meet the 300 ps wire allowance after buffering. The range matcher had +182.5 ps (+316.2 ps as synthesized), with its worst path from the `priority_stage1` input through the serial priority compare of a group of 16 into `second_group`, and its compare stage at +190.7 ps through the increment of the start page for the straddle test. One change was made and synthesized: each group is resolved from a pairwise order that the region table registers, the winning group from pairwise level compares, and the straddle test needs no increment. It gives +966.3 ps (+1,047.3 ps as synthesized), and the 200 worst endpoints are all compare-stage registers (`first_hit`, `first_grant`, `first_covered`, `first_carry`), the worst from a request start page bit through the page compare into `first_grant`. The region table changed with it (the group order replaces the second priority copy), and `make synth-port`, `make synth-shared`, `make coverage` and the synthesis of the layout unit `front_small` have not been run since, so their figures above are from the RTL before.
+- The merger meets the wire allowance of +300 ps after synthesis and pre-placement buffering with +441.1 ps (`make synth-merger`). The port meets it with +310.6 ps (`make synth-port`), in a run on the RTL with the change below but before the range matcher's group order change, and its worst endpoints are the write enable and write address pins of the context RAM's register files. The port had +240.1 ps before the change. No timing here includes wires, and global placement with estimated wires has not been run for either. Before the change, the worst paths of both ended at the head bits of the slot state (`tag_head`) and ran through the order-list decision, in the merger from the lookup stage (`context_write`) with +195.6 ps, and in the port from the held read address of an order-list way's `arn_merger_lane_ram`. The change looks up the lane of each order-list way in the read cycle, registers the lane table writes of `arn_merger_lane_ram`, and writes the head and successor bits of the slot state one cycle after the lookup. In the merger the worst paths now run from the held read address of the next-pointer RAM through its lane lookup and the done check of the successor into the successor event queue. In the run before the change, Yosys had merged the four registered copies of the pick budget (one per successor pattern) into one set of four flops. A keep attribute now holds them apart, and the netlist of the run above has all 16. Before the pick budget was registered, the port's worst path had +39.3 ps and the merger's +44.8 ps, from the response queue count through the budget and the pick to the context RAM read ports.
+- Of the four synthesized units the shared units, the range matcher and the merger meet the 300 ps wire allowance after buffering. The range matcher had +182.5 ps (+316.2 ps as synthesized), with its worst path from the `priority_stage1` input through the serial priority compare of a group of 16 into `second_group`, and its compare stage at +190.7 ps through the increment of the start page for the straddle test. One change was made and synthesized: each group is resolved from a pairwise order that the region table registers, the winning group from pairwise level compares, and the straddle test needs no increment. It gives +966.3 ps (+1,047.3 ps as synthesized), and the 200 worst endpoints are all compare-stage registers (`first_hit`, `first_grant`, `first_covered`, `first_carry`), the worst from a request start page bit through the page compare into `first_grant`. The region table changed with it (the group order replaces the second priority copy), and `make synth-port` and `make synth-shared` have not been run since, so their figures above are from the RTL before. A run of `make synth-port` on the current RTL was lost when its synthesis process ended without writing a netlist.
 - With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the runs of `make top-macros` they occur in the packed arrays (slot successor, event queues, read-line sets, order-list keys and tails), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write. In the order-list copies the write can also hit the entry being read, and the merger then uses the write laid over the row instead of the value read. They also occur in the log banks, where the logger reads the entry again in the next cycle before it counts it, so the value returned in the collision cycle is never used.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
 - A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port. No full-size layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
