@@ -311,7 +311,7 @@ The ten worst endpoints after buffering are these:
 Each line is a feature not built, a target not yet measured, or a weakness found so far.
 
 - The merger meets the wire allowance of +300 ps after synthesis and pre-placement buffering with +441.1 ps (`make synth-merger`). The port meets it with +310.6 ps (`make synth-port`), in a run on the RTL with the change below but before the range matcher's group order change, and its worst endpoints are the write enable and write address pins of the context RAM's register files. The port had +240.1 ps before the change. No timing here includes wires, and global placement with estimated wires has not been run for either. Before the change, the worst paths of both ended at the head bits of the slot state (`tag_head`) and ran through the order-list decision, in the merger from the lookup stage (`context_write`) with +195.6 ps, and in the port from the held read address of an order-list way's `arn_merger_lane_ram`. The change looks up the lane of each order-list way in the read cycle, registers the lane table writes of `arn_merger_lane_ram`, and writes the head and successor bits of the slot state one cycle after the lookup. In the merger the worst paths now run from the held read address of the next-pointer RAM through its lane lookup and the done check of the successor into the successor event queue. In the run before the change, Yosys had merged the four registered copies of the pick budget (one per successor pattern) into one set of four flops. A keep attribute now holds them apart, and the netlist of the run above has all 16. Before the pick budget was registered, the port's worst path had +39.3 ps and the merger's +44.8 ps, from the response queue count through the budget and the pick to the context RAM read ports.
-- Of the four synthesized units the shared units, the range matcher and the merger meet the 300 ps wire allowance after buffering. The range matcher had +182.5 ps (+316.2 ps as synthesized), with its worst path from the `priority_stage1` input through the serial priority compare of a group of 16 into `second_group`, and its compare stage at +190.7 ps through the increment of the start page for the straddle test. One change was made and synthesized: each group is resolved from a pairwise order that the region table registers, the winning group from pairwise level compares, and the straddle test needs no increment. It gives +966.3 ps (+1,047.3 ps as synthesized), and the 200 worst endpoints are all compare-stage registers (`first_hit`, `first_grant`, `first_covered`, `first_carry`), the worst from a request start page bit through the page compare into `first_grant`. The region table changed with it (the group order replaces the second priority copy), and `make synth-port` and `make synth-shared` have not been run since, so their figures above are from the RTL before. A run of `make synth-port` on the current RTL was lost when its synthesis process ended without writing a netlist.
+- All four synthesized units meet the 300 ps wire allowance after buffering, the port and the shared units in runs on earlier RTL as said below. The range matcher had +182.5 ps (+316.2 ps as synthesized), with its worst path from the `priority_stage1` input through the serial priority compare of a group of 16 into `second_group`, and its compare stage at +190.7 ps through the increment of the start page for the straddle test. One change was made and synthesized: each group is resolved from a pairwise order that the region table registers, the winning group from pairwise level compares, and the straddle test needs no increment. It gives +966.3 ps (+1,047.3 ps as synthesized), and the 200 worst endpoints are all compare-stage registers (`first_hit`, `first_grant`, `first_covered`, `first_carry`), the worst from a request start page bit through the page compare into `first_grant`. The region table changed with it (the group order replaces the second priority copy), and `make synth-port` and `make synth-shared` have not been run since, so their figures above are from the RTL before. A run of `make synth-port` on the current RTL was stopped before it wrote a netlist, to free the machine for other runs.
 - With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the runs of `make top-macros` they occur in the packed arrays (slot successor, event queues, read-line sets, order-list keys and tails), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write. In the order-list copies the write can also hit the entry being read, and the merger then uses the write laid over the row instead of the value read. They also occur in the log banks, where the logger reads the entry again in the next cycle before it counts it, so the value returned in the collision cycle is never used.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
 - A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port. No full-size layout has been run, and these two structures are the most likely to exceed what a full-size layout can place and route.
