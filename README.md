@@ -239,8 +239,8 @@ To show that `make gate-xcheck` can fail, its testbench was run once against a s
 | Response merger of one port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the merger with estimated wires | +441.1 ps, no failing endpoint (-6,681.3 ps as synthesized), 225,128 cells, 21,153 flops, 250 register files, 96,735 um2. Before the order-list lane was looked up in the read cycle and the slot state's head and successor bits were registered it had +195.6 ps, and before the pick budget was registered +44.8 ps | `make synth-merger` |
 | One port, worst setup slack after synthesis and buffering at the slow corner, 480 MHz | +300 ps or more, or 0 ps or more after global placement of the port with estimated wires | +310.6 ps, no failing endpoint (-6,685.9 ps as synthesized), 649,005 cells, 67,748 flops, 289 register files, 158,649 um2, on the RTL before the range matcher's group order change. Before the merger's head bits were written a cycle after the order-list lookup, +240.1 ps, before its pick budget was registered, +39.3 ps, and before the pick was first restructured, -567.8 ps with 1,275 failing endpoints, every one in that pick | `make synth-port` |
 | Block, four ports and the shared units, added from the unit runs above | no target | 2,770,359 cells, 310,604 flops, 1,188 register files, 671,663 um2 | `make synth` |
-| Line coverage of the shipped RTL, unit and top-level runs together | 90% | 99.0% (1,977 of 1,996 lines) | `make coverage` |
-| Branch coverage of the shipped RTL, unit and top-level runs together | 90% | 97.0% (615 of 634 branches) | `make coverage` |
+| Line coverage of the shipped RTL, unit and top-level runs together | 90% | 99.1% (2,054 of 2,072 lines) | `make coverage` |
+| Branch coverage of the shipped RTL, unit and top-level runs together | 90% | 97.1% (641 of 660 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 211 of 212 bins hit, 1 listed | `make coverage` |
 | Top-level tests smoke, random and latency with `ARN_ASAP7_MACROS` defined, on the register file models | every run passes | 3 of 3 passed, with the same latency as the default build | `make top-macros` |
 | Control outputs of the top known after reset, ASAP7 netlist at the proof size with full receive buffers started from X in Icarus Verilog | every cycle after reset | 43 outputs known in each of 200 cycles after 4 cycles of reset | `make gate-xcheck` |
@@ -333,8 +333,9 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - Mutants M03 and M40 apply the same fault to the same line of `arn_regs.sv` (the reset test of its register process), so the table holds 39 distinct faults in 40 rows. Both rows stay, because the table rules remove a row only when it does not build or its line is gone.
 - Mutant M47 (reset value of the matcher's decision valid set to one) gives a decision in the cycle after reset ends that no request made. The `range_matcher` unit testbench's own checks miss it, and it is caught only by the assertion of `arn_range_matcher_checker` that every decision follows a request on its lane three cycles earlier.
 - Mutant M43 (one more read-line index copied into the allocation record) survives and is waived in `dv/mutants/waivers.tsv`, because the response flit packer reads only as many line entries as the data count. It is the only waiver, and the mutant rules allow two.
-- Verilator 5.052 never counts an `if` or `case` arm that returns from a function, so `make coverage` shows these arms as missed: `atomic_op` in `arn_axi_bridge`, `ident_word` in `arn_region_table`, `lines_needed` in `arn_req_tracker` and `final_reason` in `arn_tracker_tag_state`, and `candidate_first` in `arn_rsp_merger`, which is called with constant arguments only and so may be evaluated before the run (19 lines and 18 branches in the last run of `.ci/run`, when `pick` in `arn_range_matcher` was still among them). They are not excluded and count against the figures. The counters of the function bodies and of the arms not taken show that the `if` arms run, and every permitted atomic opcode reaches `atomic_op` (cover point `cg_opcode`).
+- Verilator 5.052 never counts an `if` or `case` arm that returns from a function, so `make coverage` shows these arms as missed: `atomic_op` in `arn_axi_bridge`, `ident_word` in `arn_region_table`, `lines_needed` in `arn_req_tracker` and `final_reason` in `arn_tracker_tag_state`, and `candidate_first` in `arn_rsp_merger`, which is called with constant arguments only and so may be evaluated before the run (18 lines and 17 branches in the run of `.ci/run` on the current RTL). They are not excluded and count against the figures. The counters of the function bodies and of the arms not taken show that the `if` arms run, and every permitted atomic opcode reaches `atomic_op` (cover point `cg_opcode`).
 - In `arn_range_matcher` the implicit `else` of the region index check in the group resolve is never taken, because 128 and 8 regions are multiples of the group size. It counts as a missed branch.
+- In `arn_merger_lane_ram` the implicit `else` of the read enable test in the lookup beside the read is never taken, because the order-list ways that use that lookup read in every cycle. It counts as a missed branch.
 - The flop model of `arn_ram_sp` is elaborated by no test, because the design instantiates no single-port RAM and the `ram_macro` unit testbench builds the wrapper only with `ARN_ASAP7_MACROS` defined. Its lines are excluded in `dv/coverage/exclusions.txt`.
 - The top-level test `commit_inflight` commits with all 1,024 tags of port 0 in use, and no test commits with 1,000 to 1,023 requests in flight, so the cover point bin `cg_commit.cp_in_flight.most_tags` is listed as not reached.
 - A simulator built with coverage draws other random stimulus for the same seed than one built with `COVERAGE=0` (the top-level test `smoke` at seed 1 answers a different share of its requests with OK and with FAULT in the two builds), so a run is reproduced only with the same setting. `make mutants` builds without coverage.
