@@ -35,7 +35,7 @@ The flow needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, SymbiYosys 
 make lint test elab coverage formal mutants
 ```
 
-CI runs this command through `.ci/run` on a clean clone. On the current RTL, `.ci/run` took 65 min 15 s pinned to two cores (`taskset -c 6,7`), and 35 min 12 s on six cores while two full-size syntheses shared them (it started on eight cores and was pinned to the other six after its first minute, so that the two-core run had its cores to itself). It has not been timed on an idle machine with eight cores.
+CI runs this command through `.ci/run` on a clean clone. On the current RTL, `.ci/run` took 72 min 47 s on a six-core machine that was running two layouts, a synthesis and other builds beside it. On the RTL before the last range matcher and merger changes and the four newest top-level tests, it took 65 min 15 s pinned to two cores (`taskset -c 6,7`). It has not been timed on an idle machine with eight cores, and not on two cores since those changes.
 
 | Target | What it runs |
 | --- | --- |
