@@ -1,59 +1,73 @@
 #!/usr/bin/env bash
-# Run the formal proofs and summarize
+# Run every SymbiYosys proof under dv/formal and summarize
 set -u
 
 build=${BUILD:-build}/formal
 jobs=${JOBS:-2}
-sby_file=dv/formal/arn_formal.sby
-proofs=(deny response order owner)
-
-declare -A property=(
-  [deny]="No denied or malformed request reaches AR or AW"
-  [response]="Exactly one response per request, with the specified fields, within the bound"
-  [order]="Responses of an ordered key leave in request order"
-  [owner]="One owner per AXI ID, tag, fault slot and read line"
-)
-
 mkdir -p "$build"
+
+# Collect the tasks of every proof file, named file.task
+proofs=()
+for sby_file in dv/formal/*.sby; do
+  file=$(basename "$sby_file" .sby)
+  tasks=$(sby --dumptasks "$sby_file") || { echo "formal: cannot read $sby_file"; exit 1; }
+  for task in $tasks; do
+    proofs+=("$file.$task")
+  done
+done
+if [ "${#proofs[@]}" -eq 0 ]; then
+  echo "formal: no proofs found"
+  exit 1
+fi
 
 # Run one proof and leave its verdict and time beside its log
 run_one() {
-  local task=$1
+  local proof=$1
+  local file=${proof%%.*} task=${proof#*.}
   local started=$SECONDS
-  echo "-- $task started"
-  sby -f -d "$build/$task" "$sby_file" "$task" > "$build/$task.log" 2>&1
-  echo "$((SECONDS - started))" > "$build/$task.seconds"
-  echo "-- $task finished: $(awk '{print $1}' "$build/$task/status" 2>/dev/null || echo ERROR)"
+  echo "-- $proof started"
+  sby -f -d "$build/$proof" "dv/formal/$file.sby" "$task" > "$build/$proof.log" 2>&1
+  echo "$((SECONDS - started))" > "$build/$proof.seconds"
+  echo "-- $proof finished: $(awk '{print $1}' "$build/$proof/status" 2>/dev/null || echo ERROR)"
 }
 
 running=0
-for task in "${proofs[@]}"; do
+for proof in "${proofs[@]}"; do
   if [ "$running" -ge "$jobs" ]; then
     wait -n
     running=$((running - 1))
   fi
-  run_one "$task" &
+  run_one "$proof" &
   running=$((running + 1))
 done
 wait
 
 # Report each proof, and fail on anything but a pass
 failed=0
-printf "\n%-9s %-8s %-18s %-9s %-6s %-8s %s\n" proof result engine kind depth seconds property
-for task in "${proofs[@]}"; do
+printf "\n%-22s %-8s %-18s %-12s %-6s %-8s %s\n" proof result engine kind depth seconds property
+for proof in "${proofs[@]}"; do
+  file=${proof%%.*}
+  task=${proof#*.}
+  sby_file=dv/formal/$file.sby
   config=$(sby --dumpcfg "$sby_file" "$task")
   mode=$(echo "$config" | awk '$1 == "mode" {print $2}')
   depth=$(echo "$config" | awk '$1 == "depth" {print $2}')
   engine=$(echo "$config" | awk '/^\[engines\]/ {getline; print $1 "-" $2; exit}')
-  kind=$([ "$mode" = prove ] && echo k-induction || echo bounded)
-  result=$(awk '{print $1}' "$build/$task/status" 2>/dev/null)
+  case "$mode:$engine" in
+    prove:abc-pdr) kind=pdr ;;
+    prove:*) kind=k-induction ;;
+    *) kind=bounded ;;
+  esac
+  property=$(sed -n "s/^# $task: //p" "$sby_file" | head -n 1)
+  result=$(awk '{print $1}' "$build/$proof/status" 2>/dev/null)
   result=${result:-ERROR}
-  seconds=$(cat "$build/$task.seconds" 2>/dev/null || echo "?")
-  printf "%-9s %-8s %-18s %-9s %-6s %-8s %s\n" "$task" "$result" "$engine" "$kind" "$depth" \
-    "$seconds" "${property[$task]}"
+  seconds=$(cat "$build/$proof.seconds" 2>/dev/null || echo "?")
+  printf "%-22s %-8s %-18s %-12s %-6s %-8s %s\n" "$proof" "$result" "$engine" "$kind" "${depth:--}" \
+    "$seconds" "${property:-(no description)}"
   if [ "$result" != PASS ]; then
     failed=$((failed + 1))
-    grep -E "Assert failed|summary: .*failed assertion|ERROR" "$build/$task.log" | head -n 3 | sed 's/^/   /'
+    grep -E "Assert failed|summary: .*failed assertion|ERROR|timeout|UNKNOWN" "$build/$proof.log" | head -n 3 \
+      | sed 's/^/   /'
   fi
 done
 

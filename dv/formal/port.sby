@@ -1,3 +1,9 @@
+# Port proofs at the proof size
+# deny: No denied or malformed request reaches AR or AW
+# response: Exactly one response per request, with the specified fields, within the bound
+# order: Responses of an ordered key leave in request order
+# owner: One owner per AXI ID, tag, fault slot and read line
+
 [tasks]
 deny
 response
