@@ -16,7 +16,6 @@ rtl/arn_alloc_if.sv
 rtl/arn_done_if.sv
 rtl/arn_retire_if.sv
 rtl/arn_ram_1r1w.sv
-rtl/arn_ram_sp.sv
 rtl/arn_fifo.sv
 rtl/arn_flit_rx.sv
 rtl/arn_hdr_unpack.sv

@@ -3,7 +3,6 @@
 module ram_macro_case #(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 64,
-    parameter bit SinglePort = 1'b0,
     parameter int unsigned Cycles = 4000,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
@@ -24,32 +23,18 @@ module ram_macro_case #(
   logic [Depth-1:0] written;
   logic expect_valid;
 
-  if (SinglePort) begin : g_sp
-    arn_ram_sp #(
-        .Width(Width),
-        .Depth(Depth)
-    ) dut (
-        .clk(clk),
-        .enable(write_enable || read_enable),
-        .write(write_enable),
-        .addr(write_enable ? write_addr : read_addr),
-        .write_data(write_data),
-        .read_data(read_data)
-    );
-  end else begin : g_1r1w
-    arn_ram_1r1w #(
-        .Width(Width),
-        .Depth(Depth)
-    ) dut (
-        .clk(clk),
-        .write_enable(write_enable),
-        .write_addr(write_addr),
-        .write_data(write_data),
-        .read_enable(read_enable),
-        .read_addr(read_addr),
-        .read_data(read_data)
-    );
-  end
+  arn_ram_1r1w #(
+      .Width(Width),
+      .Depth(Depth)
+  ) dut (
+      .clk(clk),
+      .write_enable(write_enable),
+      .write_addr(write_addr),
+      .write_data(write_data),
+      .read_enable(read_enable),
+      .read_addr(read_addr),
+      .read_data(read_data)
+  );
 
   // Draw a random word of the full width
   function automatic logic [Width-1:0] random_word();
@@ -79,9 +64,6 @@ module ram_macro_case #(
       write_addr = AddrW'($urandom % Depth);
       read_addr = AddrW'($urandom % Depth);
       write_data = random_word();
-      if (SinglePort && write_enable) begin
-        read_enable = 1'b0;
-      end
       if (write_enable && read_enable && write_addr == read_addr) begin
         read_enable = 1'b0;
       end
@@ -100,8 +82,8 @@ module ram_macro_case #(
       if (expect_valid && read_data !== expected) begin
         errors++;
         if (errors <= 5) begin
-          $display("[ram_macro] %0d x %0d%s cycle %0d: read %h, expected %h", Depth, Width,
-                   SinglePort ? " single-port" : "", cycle, read_data, expected);
+          $display("[ram_macro] %0d x %0d cycle %0d: read %h, expected %h", Depth, Width, cycle,
+                   read_data, expected);
         end
       end
     end

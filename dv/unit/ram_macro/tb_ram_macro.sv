@@ -2,7 +2,7 @@
 
 module tb_ram_macro;
 
-  localparam int unsigned NumCases = 10;
+  localparam int unsigned NumCases = 9;
 
   logic clk = 1'b0;
   logic start = 1'b0;
@@ -21,7 +21,6 @@ module tb_ram_macro;
   ram_macro_case #(.Width(1), .Depth(8192)) single_bit (clk, start, done[6], errors[6]);
   ram_macro_case #(.Width(40), .Depth(200)) uneven_depth (clk, start, done[7], errors[7]);
   ram_macro_case #(.Width(100), .Depth(48)) shallow (clk, start, done[8], errors[8]);
-  ram_macro_case #(.Width(11), .Depth(1024), .SinglePort(1'b1)) single_port (clk, start, done[9], errors[9]);
 
   initial begin
     int unsigned passed;
