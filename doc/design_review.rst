@@ -12,8 +12,7 @@ and 22 came from the first synthesis of a whole port. Case 23 came from a code
 review of the port's intake, and cases 24 to 33 from a review of the intake
 change that fixed it. Case 34 came from the synthesis figures of a whole port,
 and case 35 from the change that registers the merger's head bits.
-The last
-column names the test that shows the fix holds. Top-level tests are
+The last column names the test that shows the fix holds. Top-level tests are
 listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
 
 .. list-table::
@@ -51,8 +50,8 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - Changing per-tag state is kept in flops with separate allocation, R and
        B update ports and same-tag forwarding. Fixed context is banked or
        duplicated for two writes and two reads per cycle.
-     - The same-cycle directed test of the ``req_tracker`` unit testbench,
-       and top-level tests ``tracker_collisions`` and ``throughput``
+     - Test ``same_cycle`` of the ``req_tracker`` unit testbench, and
+       top-level tests ``tracker_collisions`` and ``throughput``
    * - 4
      - 256 denied requests queued behind a read with a 1,500-cycle latency
        used every fault slot. A denied request on an idle stream then waited
@@ -175,9 +174,9 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - The tracker hands out the two slots of one cycle, tags or fault slots,
        with opposite parity, so the context RAM is split into an even and an
        odd bank of half the depth with one copy per read port.
-     - ``rsp_merger`` unit testbench (parity pairs, tag and fault slot in one
-       cycle), ``req_tracker`` unit test ``slot_parity``, and the slot RAM
-       checker in every top-level test
+     - Test ``context pairs across the parity banks`` of the ``rsp_merger``
+       unit testbench, test ``slot_parity`` of the ``req_tracker`` unit
+       testbench, and the slot RAM checker in every top-level test
    * - 17
      - Eight violations of one reason arrive in the cycle after the log
        fills. A drop counter that adds one per cycle would count one of them.
