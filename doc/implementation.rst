@@ -1,0 +1,507 @@
+==========================
+Arnsberg-FW implementation
+==========================
+
+Arnsberg-FW is built for the ASAP7 PDK with the stock OpenROAD flow, on one
+480 MHz clock (a period of 2,083 ps). At full size the block is about 2.8
+million cells, which is too large for one synthesis run on a machine with
+24 GB and far above the 40,000 cells that one layout run may hold. You
+therefore synthesize it unit by unit at full size, lay it out unit by unit at
+reduced sizes, and simulate a gate-level netlist of the whole top at the proof
+size. Every run reads the same file list (``rtl/arn_firewall.f``), the same
+flow configuration (``syn/config.mk``, one unit selected by ``SYN_UNIT``) and
+the same constraint file (``syn/constraint.sdc``).
+
+The flow is found through ``FLOW_HOME``, which must point to the
+``flow`` folder of OpenROAD-flow-scripts. Netlists, reports and logs stay in
+the build folder (``build/syn``, ``build/pnr`` and ``build/gate`` by default)
+and are never committed.
+
+Register files
+==============
+
+Every RAM of the design sits behind the wrapper ``arn_ram_1r1w`` (one write
+port, one read port, read data registered and held while no read is issued).
+By default the wrapper is a flop array. With ``ARN_ASAP7_MACROS`` defined,
+which the flow always does, every array above 4,096 bits is built from the
+platform's register files, so every run keeps the flow's default
+``SYNTH_MEMORY_MAX_BITS`` of 4,096.
+
+Each array is tiled in rows and 64-bit columns of ``fakeregfile_64x64``
+when it needs at most 64 words, and of ``fakeregfile_128x64`` otherwise.
+Entries of 32 bits or less are packed, a power of two of them to a word, and
+written with the macro's bit mask. This relies on the macro keeping the
+unwritten bits of a word stable under a masked write, which its LIB does not
+state (see the known issues of the README).
+
+The Verilog models that the platform ships for these macros have other ports
+than their LEF and LIB (one address, ``ce_in``, ``rd_out``). You therefore
+simulate the macro build with the models in ``dv/macros/``, which follow the
+LIB. They return the old word when the word being read is written in the same
+cycle, keep their read data while ``ren_in`` is low, and count such
+collisions. ``make top-macros`` builds the top-level testbench with
+``ARN_ASAP7_MACROS`` defined on these models and runs the tests ``smoke``
+(seed 1), ``random`` (seed 4) and ``latency`` (seed 20). The unit testbench
+``ram_macro`` runs nine wrapper shapes, those of the design and a few uneven
+depths, against an array model on the same models.
+
+Constraints
+===========
+
+Every input and output is timed against a register in a neighbouring unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Constraint
+     - Value
+   * - Clock ``clk``
+     - 2,083 ps (480 MHz)
+   * - Maximum input delay, maximum output delay
+     - 416.6 ps (20% of the period)
+   * - Minimum input delay
+     - 416.6 ps
+   * - Minimum output delay
+     - 0 ps
+
+The minimum input delay equals the maximum because the neighbouring register
+launches after the same clock tree, so its output moves only after the tree's
+insertion delay and its clock-to-output delay. Only the hold checks of
+``make pnr`` use the minimum delays. Before placement ``syn/sta.tcl`` leaves
+the reset input out of timing, because its net is buffered only at
+placement. The layout flow times it like every other input.
+No other timing exception is set.
+
+Synthesis
+=========
+
+``make synth`` synthesizes the port, the shared units and the range matcher at
+full size, one after another, and ``make synth-<unit>`` runs one of them. It
+is not part of CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 26 40
+
+   * - Unit
+     - Make target
+     - Top module
+     - Contents
+   * - ``port``
+     - ``make synth-port``
+     - ``arn_port_syn``
+     - One ``arn_port`` with flat ports, and the active region table as inputs
+   * - ``shared``
+     - ``make synth-shared``
+     - ``arn_shared_syn``
+     - The registers, the region table, the violation logger and the
+       statistics counters
+   * - ``range_matcher``
+     - ``make synth-range_matcher``
+     - ``arn_range_matcher_syn``
+     - The two matcher lanes of one port
+   * - ``rsp_merger``
+     - ``make synth-merger``
+     - ``arn_rsp_merger_syn``
+     - The response merger of one port
+
+The port, the merger and the shared units keep their hierarchy, so
+``synth_stat.txt`` in the unit's report folder under ``build/syn/reports``
+gives cells and area per module. They are mapped with ABC's area script
+(``ABC_AREA``), and the range matcher with the speed script. The timing
+reports (``paths.txt`` and ``endpoints.txt``) are written to
+``build/syn/sta/<unit>``.
+
+``syn/sta.tcl`` times each netlist at the slow corner twice, as it leaves
+synthesis and after OpenROAD's ``repair_design -pre_placement`` has buffered
+its high-fanout nets. ABC buffers only inside each kept module, so a register
+that drives several modules can reach timing with hundreds of loads on one
+wire, and the first figure is then set by that slew alone. The buffered
+figure is the one you compare with the target. Neither includes wires, so the
+target keeps a wire allowance: a worst setup slack of at least 300 ps after
+buffering, or zero or more after global placement of the unit at full size
+with estimated wires.
+
+.. list-table:: Synthesis at full size, slow corner
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Figure
+     - ``make synth-range_matcher``
+     - ``make synth-shared``
+     - ``make synth-merger``
+     - ``make synth-port``
+   * - Worst setup slack after buffering
+     - +966.3 ps
+     - +845.3 ps
+     - +441.1 ps
+     - +310.6 ps
+   * - Worst setup slack as synthesized
+     - +1,047.3 ps
+     - +857.6 ps
+     - -6,681.3 ps
+     - -6,685.9 ps
+   * - Failing endpoints after buffering
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Cells
+     - 132,101
+     - 174,339
+     - 225,128
+     - 649,005
+   * - Flops
+     - 2,046
+     - 39,612
+     - 21,153
+     - 67,748
+   * - Register files
+     - 0
+     - 32
+     - 250
+     - 289
+   * - Area
+     - 14,800 um2
+     - 37,069 um2
+     - 96,735 um2
+     - 158,649 um2
+   * - Worst endpoints
+     - Compare-stage registers (``first_grant``, ``first_hit``), from a
+       request start page bit through the page compare
+     - The ``pslverr`` output, then the logger's write pointer and the
+       shadow bank of the region table
+     - The successor event queue, from the held read address of the
+       next-pointer RAM through its lane lookup and the done check of the
+       successor
+     - Write enable and write address pins of the context RAM's register
+       files in the merger
+
+The ``make synth-port`` and ``make synth-shared`` figures are from the RTL
+before the range matcher's group order change (see the known issues of the
+README).
+
+The block is four ports and the shared units. Added from the unit runs above,
+it is 2,770,359 cells, 310,604 flops, 1,188 register files and 671,663 um2
+(``make synth``).
+
+Layout
+======
+
+``make pnr`` places and routes seven layout units, each at most 40,000 cells
+after synthesis and each at reduced sizes where its full size is larger. It
+runs them in the order of the table below, and ``make pnr-<unit>`` runs one.
+It is not part of CI. The cell counts are those printed by the synthesis step
+of ``make pnr-<unit>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 36 18 12
+
+   * - Unit
+     - Top module
+     - Contents
+     - Sizes
+     - Cells after synthesis
+   * - ``merger_small``
+     - ``arn_rsp_merger_syn``
+     - The response merger of one port with every ``arn_merger_*`` module,
+       and its read data buffer on 16 ``fakeregfile_64x64``
+     - 8 tags, 8 fault slots, 8 read lines, 2 order-list sets of 2 ways,
+       2 overflow entries
+     - 26,735
+   * - ``logger``
+     - ``arn_viol_logger_syn``
+     - The violation logger with its eight banks on 32
+       ``fakeregfile_128x64``
+     - Full size
+     - 19,042
+   * - ``table_small``
+     - ``arn_shared_table_syn``
+     - The registers, the region table and the statistics counters
+     - 8 regions
+     - 28,872 (earlier RTL)
+   * - ``receive``
+     - ``arn_flit_rx_syn``
+     - ``arn_flit_rx`` with its receive buffer on 17 ``fakeregfile_64x64``,
+       and ``arn_hdr_unpack``
+     - Full size
+     - 10,543
+   * - ``matcher_small``
+     - ``arn_range_matcher_syn``
+     - The two matcher lanes of one port, ``arn_range_matcher`` with
+       ``arn_src_check``
+     - 16 regions
+     - 17,136 (earlier RTL)
+   * - ``tracker_small``
+     - ``arn_req_tracker_syn``
+     - The request tracker of one port with its decision queue, free lists,
+       output stage and tag state (``arn_tracker_*``)
+     - 32 tags, 32 fault slots, 32 read lines
+     - 37,124
+   * - ``bridge``
+     - ``arn_axi_bridge_syn``
+     - The AXI5 bridge of one port with ``arn_bridge_queue`` and
+       ``arn_bridge_wdata``, and its write data buffer on 16
+       ``fakeregfile_64x64``
+     - Full size
+     - 32,152
+
+The counts marked as earlier RTL were taken before the range matcher's group
+order change, which also changed the region table.
+
+Every module of ``rtl/arn_firewall.f`` apart from the package, the interfaces
+and ``arn_firewall`` itself is in at least one unit. The connections in
+``arn_firewall`` and the boundary registers of ``arn_port`` (violation records
+and statistics events) are in none.
+
+Configuration
+-------------
+
+Every unit is placed at a ``CORE_UTILIZATION`` of 40 and a ``PLACE_DENSITY``
+of 0.5, with a 2 um halo around each register file, and is timed at the WC
+(slow) and BC (fast) corners. Three units differ:
+
+- ``merger_small`` and ``logger`` use a 5 um halo, at a ``CORE_UTILIZATION``
+  of 30 and 25. Every register file has its signal pins on one edge on M4, so
+  the nets of two facing macros leave through the same channel, and a 2 um
+  halo leaves channels too narrow for them.
+- ``matcher_small`` uses a ``CORE_UTILIZATION`` of 20, because its inputs and
+  outputs (3,218 pins on the RTL before the group order change) need a longer
+  die edge. The pin placer keeps two tracks between pins, and at 40% the edge
+  holds about 3,100.
+
+Reduced sizes
+-------------
+
+The reduced sizes keep some critical paths at their full-size depth and
+shorten others. Note these when you read the results.
+
+- The merger keeps the structure of its pick, whose number of sources does
+  not depend on the sizes, and its 1,024-bit flit packing. The slot and
+  order-list indices are 4 and 1 bits wide instead of 11 and 8, and the slot
+  and order-list RAMs are flops, not register files. The path from the pick to
+  the context RAM read ports, the worst one at full size, is therefore
+  shallower here than in the block.
+- The table unit keeps the APB decode and the commit logic, but the region
+  table and the register read multiplexer hold 8 regions instead of 128.
+- The receive unit holds the receiver and the unpacker together, because the
+  unpacker decodes the receiver's head register with no register in between.
+- The matcher keeps the per-region compare of page, source range, partition
+  and permissions, but it resolves 16 regions in four groups of four instead of
+  128 in eight groups of 16.
+- The tracker keeps its two lanes, its decision queue of 16 and its output
+  stage. Its tag, fault-slot and read-line indices are 5 bits wide instead of
+  10, so the per-tag counters are read by response tag through 5 multiplexer
+  levels instead of 10. Its read-line free list and the line sets of its tag
+  state are flops, where the full size puts them in register files.
+- The logger, the receive unit and the bridge are placed at full size, the
+  bridge with its write data buffer of 64 flits and 10-bit AXI IDs.
+
+Three handshakes of a port cross a unit boundary with no register, so each is
+timed in two parts against the boundary delays, never as one path:
+
+- The receiver's head select feeds the bridge's write data buffer, and the
+  bridge's write data ready steers the receiver's head register.
+- The tracker's issue valid depends on the bridge's issue ready in the same
+  cycle.
+- The tracker's allocation valid depends on the merger's allocation ready in
+  the same cycle.
+
+Results
+-------
+
+When every unit has finished, ``syn/layout_summary.py`` prints one row per
+unit from the flow's reports. The slacks and the routed net count come from
+``syn/signoff.tcl``, which the flow runs after its final extraction. The
+target fails on a missing report or figure, on a report older than the unit's
+synthesis, on an unparsed line, on an unrouted net, on a routing DRC
+violation, on negative setup or hold slack at either corner and on a unit
+above 40,000 cells. The current state of each unit is given in the known
+issues of the README.
+
+.. list-table:: Layout results (``make pnr``)
+   :header-rows: 1
+   :widths: 16 9 9 9 11 9 9 9 9 10
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Utilization
+     - Routed nets
+     - DRC violations
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - ``merger_small``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``logger``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``table_small``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``receive``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``matcher_small``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``tracker_small``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``bridge``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+
+Gate-level netlist
+==================
+
+``make gate-netlist`` synthesizes ``arn_firewall`` with Yosys
+(``syn/gate.tcl``) into ``build/gate``. The sizes are those of the formal
+proofs (8 regions, 8 tags, 8 fault slots, 8 read lines, 2 order-list sets of 2
+ways with 2 overflow entries, write data buffers of 4, decision queues of 8),
+except that the receive buffers keep their full depth of 64 flits. The
+top-level testbench's link starts with 64 credits and treats ``rx_ready`` low
+while it holds credits as an error, so it cannot drive shallower buffers.
+
+Everything below the port, and the shared units in the top, are flattened and
+mapped onto the ASAP7 RVT cells, with the register files as black boxes.
+``arn_port`` stays one module that the top instantiates four times. Yosys
+elaborates each port as its own module, because ``PortIndex`` differs, but
+``PortIndex`` only selects the port's own identity from the region table's
+identity bus. The script therefore maps all four instances onto the module of
+port 0 and rotates the identity bus at each instance, so that each port finds
+its own identity where port 0 reads it.
+
+.. list-table:: Netlist (``make gate-netlist``)
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Part
+     - Standard cells
+     - Flops
+     - Register files
+   * - ``arn_port``, each of four
+     - 98,837
+     - 20,669
+     - 33
+   * - ``arn_firewall`` outside the ports
+     - 34,374
+     - 7,931
+     - 32
+   * - Whole top
+     - 429,722
+     - 90,607
+     - 164
+
+Two netlists are written. ``arn_firewall.v`` holds the cells.
+``arn_firewall_sim.v`` replaces each cell by the function of its LIB entry,
+because Verilator cannot run the user-defined primitives of the platform's
+cell models.
+
+``make gate-xcheck`` runs ``dv/gate/arn_gate_xcheck_tb.sv`` in Icarus Verilog
+on ``arn_firewall.v`` with the platform's RVT cell models and the register
+file models of ``dv/macros/``. Every flop and register file starts at X. The
+testbench holds reset for 4 cycles with every input idle and every downstream
+ready high, and then checks in each of the next 200 cycles that none of the 43
+control outputs (every valid, ready and credit output of the four ports,
+``pready``, ``pslverr`` and ``irq``) is X or Z.
+
+``make gate-smoke`` builds the top-level testbench on ``arn_firewall_sim.v``
+and runs the test ``smoke`` with seed 1 in Verilator, with random initial
+state. The build differs from the RTL build in these points:
+
+- The netlist takes no parameters, so the testbench passes its sizes with
+  ``-G`` and the parameter overrides of its ``arn_firewall`` instance are
+  accepted without a match (``-Wno-PINNOTFOUND``).
+- With ``ARN_GATE_NETLIST`` defined, the logger and statistics models read the
+  violation records and statistics events under the escaped names that Yosys
+  keeps in the top of the netlist (``\viol[0].valid``).
+- ``dv/gate/arn_gate.vlt`` keeps Verilator from inlining ``arn_port``, so the
+  port is compiled once.
+- The build has no coverage, its C++ is compiled without optimization, and the
+  bound checker modules are left out, because the netlist has no modules to
+  bind them to.
+
+The testbench's own checks are unchanged.
+
+.. list-table:: Gate-level runs, six shared cores, ``JOBS=2``
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Run
+     - Wall time
+     - Peak memory
+   * - ``make gate-netlist``
+     - 9 min 18 s
+     - 1.7 GB
+   * - ``make gate-xcheck``
+     - 7 min 35 s
+     - 4.1 GB
+   * - ``make gate-smoke``, build
+     - 21 min 42 s, about 10 min of it in Verilator's front end
+     - 3.8 GB in Verilator, 7.1 GB for the whole build
+   * - ``make gate-smoke``, run
+     - 18 s
+     - 27 MB
+
+Each check was shown to fail once on a deliberate test bug. Run against a
+stand-in top whose ``pslverr`` stays X, the ``make gate-xcheck`` testbench
+reported all 200 cycles as failing. With bit 0 of the response flit of port 0
+inverted in a copy of ``arn_firewall_sim.v``, the ``make gate-smoke`` build
+reported responses that differ from the model from cycle 83 on, and with the
+cycle watchdog at 4,000 cycles (``+max_cycles=4000``) 908 of its 4,555 checks
+failed.
