@@ -1,0 +1,342 @@
+========================
+Arnsberg-FW verification
+========================
+
+Arnsberg-FW is checked against the interface specification at three levels.
+The hardest units have testbenches of their own, the whole block runs in a
+class-based top-level testbench whose transaction-level reference model
+predicts every response, AXI transfer, log entry and counter, and SymbiYosys
+proves the block's ordering and ownership rules on one port at small sizes.
+The concurrent assertions on handshakes, FIFOs and invariants sit in bound
+checker modules (``rtl/*_checker.sv``, listed in ``rtl/arn_checkers.f``),
+which are bound in every simulation. One-line RTL faults (mutants) show which
+faults the tests catch. The testbench, its top-level measurements and the
+cover points are described in the test plan.
+
+Running the tests
+=================
+
+``make test`` builds and runs every unit testbench under ``dv/unit/`` and every
+top-level test of ``dv/tb/tests.txt`` (one test name and seed a line), with
+assertions on and random initial state (``--x-initial unique`` and
+``+verilator+rand+reset+2``). The top-level build starts first, the unit
+testbenches are built and run beside it, and the top-level tests then run one
+per job, those with long traffic runs first. ``JOBS`` sets the number of jobs
+(every core by default). Each test reports its progress, its wall and CPU time
+and its verdict, and the target ends with a list of the failures.
+
+You can run one unit testbench with ``make unit-<name>`` and one top-level test
+with ``make top-run TEST=<name> SEED=<seed>``. Pass ``BUILD=<folder>`` to keep
+your builds apart from others.
+
+A run named in ``dv/known_failures.txt`` (``top-<test>-<seed>`` or
+``unit-<name>``) is expected to fail. Its failure is reported but does not fail
+``make test``, and a listed run that passes fails the target, so that the list
+is updated. Every listed run appears in the known issues of the README.
+
+.. list-table:: Unit testbenches
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - What it checks
+   * - ``flit_rx``
+     - Receive buffer, credit return and framing, the head refill, bypass
+       latency, backpressure, a full buffer, reset in mid-traffic and the
+       intake rate behind a consumer that checks headers as the unpacker does
+   * - ``hdr_unpack``
+     - Malformed-header checks, AtomicCompare windows, request geometry,
+       decision queue credits, the second pair's timing and backpressure, the
+       intake rate of fixed mixes, reset in mid-flit and random flits
+   * - ``range_matcher``
+     - The access decision of both lanes against its own model, page
+       straddles, source and partition identity, random tables, and commits
+       around the compare stage with two tables that disagree
+   * - ``region_table``
+     - The register block and the region table: reset values, random
+       accesses with strobes, commits accepted, refused, back to back and in
+       the cycle of a drain, COMMIT_DONE and ``irq``, and accesses across the
+       end of reset
+   * - ``req_tracker``
+     - Same-cycle allocation, R and B updates, slot parity, tag, read-line
+       and fault-slot exhaustion, backpressure and random traffic
+   * - ``axi_bridge``
+     - Zero-load latency, throughput, atomics, AW held until the write's data
+       is in the buffer, AW stalls, random traffic with slow fabric and slow
+       data, and reset in mid-traffic
+   * - ``rsp_merger``
+     - Order lists, appends and lookups in consecutive cycles, a full set and
+       a full overflow table, the single-key drain rate, the parity banks of
+       the context RAM and random traffic
+   * - ``viol_logger``
+     - The logger against a model in every cycle, with first-error cases,
+       pops and clears, beside a second logger with 5-bit drop counters
+       (``DropCountW``) that must saturate and hold at their maximum
+   * - ``stats``
+     - The statistics counters at 6 bits, so that they wrap, with clears and
+       resets in mid-run
+   * - ``ram_macro``
+     - The RAM wrapper on the register file models of ``dv/macros/``, in nine
+       shapes
+
+Coverage
+========
+
+``make test`` builds every simulator with line and user coverage, and
+``make coverage`` merges the data of all runs and checks 90% of the lines and
+of the branches of the shipped RTL and every cover point bin of the test plan.
+The test plan gives the targets, the cover points and the exclusions rule.
+This section says how the lines and branches are counted.
+
+Verilator 5.052 has no branch coverage option of its own. With
+``--coverage-line`` it gives a counter to every statement block, to each way of
+an ``if``, to every ``case`` arm and to each side of a ``?:``, and types some of
+the arm counters ``branch`` and the rest ``line``. ``make coverage`` therefore
+counts these:
+
+- A line is a ``DA`` record of ``coverage.info``, hit when any counter on that
+  line was hit.
+- A branch is each counter of an ``if``, ``else``, ``elsif``, ``case``,
+  ``cond_then`` or ``cond_else`` arm in the merged data, summed over
+  instances.
+
+The ``BRDA`` records that ``verilator_coverage --write-info`` writes are not
+used. It makes one for every counter of a source line that holds more than
+one, so two statements on one line count as two branches and a ``case`` arm on
+a line of its own as none. Without ``--annotate-min 1`` its ``BRH`` also
+counts a record as hit only from 10 hits.
+
+Continuous assignments and package functions get no counter, so
+``arn_firewall.sv``, ``arn_src_check.sv`` and ``arn_pkg.sv`` have none, and
+``build/coverage/summary.txt`` says so. Some arms are never counted as hit and
+stay in the figures as misses, because no exclusion is taken for them:
+
+- Verilator never counts an ``if`` or ``case`` arm that returns from a
+  function. This affects ``atomic_op`` in ``arn_axi_bridge``,
+  ``ident_word`` in ``arn_region_table``, ``lines_needed`` in
+  ``arn_req_tracker``, ``final_reason`` in ``arn_tracker_tag_state`` and
+  ``candidate_first`` in ``arn_rsp_merger``, which is called with constant
+  arguments only and so may be evaluated before the run. Together they are 18
+  lines and 17 branches (``make coverage`` after the last run of
+  ``.ci/run``). The counters of the function bodies show that the arms run,
+  and every permitted atomic opcode reaches ``atomic_op`` (cover point
+  ``cg_opcode``).
+- In ``arn_range_matcher`` the implicit ``else`` of the region index check in
+  the group resolve is never taken, because 128 and 8 regions are multiples of
+  the group size.
+- In ``arn_merger_lane_ram`` the implicit ``else`` of the read enable test in
+  the lookup beside the read is never taken, because the order-list ways that
+  use that lookup read in every cycle.
+
+Formal proofs
+=============
+
+``make formal`` runs every task of every proof file ``dv/formal/*.sby``,
+``JOBS`` at a time, and prints a line per proof with its result, engine, kind,
+depth, time and property. A proof that fails, errors or stays undecided fails
+the target.
+
+Port harness
+------------
+
+The port proofs (``dv/formal/port.sby``) check one ``arn_port`` at the proof
+size (8 regions, 8 tags, 8 fault slots, 8 read lines, 2 order-list sets of 2
+ways with 2 overflow entries, receive and write data buffers of 4, a decision
+queue of 8), with every RAM wrapper on its flop model. The request link, the
+AXI5 subordinate, the response link and the region table are driven from free
+inputs under the specification's rules:
+
+- A flit is held until it is taken.
+- R beats and B responses come only for outstanding IDs, with RLAST on the
+  last beat of each burst, and a B only after the last W beat of its burst.
+- The active table changes only by a COMMIT, which the harness may issue in
+  any cycle and which is refused while the next epoch is busy.
+
+Each proof follows one request that the solver picks. The harness numbers the
+headers in request order and places the number in the requester tag and in
+the cache and QoS fields, which the port echoes on the response and on AR or
+AW. The expected outcome is computed in the harness from the specification's
+malformed-header checks and access decision, never from the RTL. A header
+accepted before a COMMIT may be compared under either table, so a request
+counts as permitted when a table active between its acceptance and its AR or
+AW permits it.
+
+.. list-table:: Proofs (``make formal``)
+   :header-rows: 1
+   :widths: 40 8 16 7 8 8
+
+   * - Property
+     - Unit
+     - Kind
+     - Depth
+     - Result
+     - Time
+   * - ``port.deny``: a request reaches AR or AW only if it is well formed and
+       a table active between its acceptance and the transfer permits it, on
+       the channel of its opcode, with the header address on its first burst
+       and the next page's base on its second, and with no more bursts than
+       its geometry gives
+     - port
+     - bounded (smtbmc, bitwuzla)
+     - 10
+     - pass
+     - 92 s
+   * - ``port.response``: every response header belongs to an accepted
+       request. The tracked request is answered at most once, with opcode,
+       requester tag, source and stream echoed and status, reason and dcount
+       as specified, and within the bound of the specification (Flow control
+       and freedom from deadlock). Response flits are framed as specified and
+       hold valid and header fields while stalled, and RREADY and BREADY stay
+       high
+     - port
+     - bounded (ABC ``bmc3``)
+     - 15
+     - pass
+     - 333 s
+   * - ``port.order``: no later ordered response of the tracked request's key
+       leaves before it, in an earlier cycle or in an earlier slot of the same
+       header flit
+     - port
+     - bounded (ABC ``bmc3``)
+     - 15
+     - pass
+     - 257 s
+   * - ``port.owner``: a tag, fault slot or read line is taken only while free
+       and freed only while owned, never by both lanes in one cycle, and an AXI
+       ID is reused only after the response of its previous request has left
+     - port
+     - bounded (ABC ``bmc3``)
+     - 13
+     - pass
+     - 96 s
+
+The times are from one run of ``make formal JOBS=2`` on a shared machine with
+a load average of about 33, which took 7 min 11 s in all. Yosys spent 60 to
+110 s of each ABC proof building the AIG model, and the last step of the
+response and order proofs took about two minutes each in ABC.
+
+The port proofs are bounded and close nothing by induction. The first AR or AW
+can appear in step 9 and the first response in step 12, so the deny proof
+sees the first one or two requests issued, and the response and order proofs
+see the first response flits. To keep the solvers within time, each proof
+leaves this out:
+
+- Addresses lie in the lowest 16 pages and sources in 0 to 15. Only header
+  slots 0 and 1 are used, so the second pair of a flit is not exercised, and a
+  trace carries at most six requests. The requester tag, cache and QoS fields
+  carry the request number and are not free.
+- ``arn_region_table`` is not in the proofs. The harness takes its place on the
+  table interface, delays the priority copies as the interface expects and
+  refuses a COMMIT as the specification does.
+- Data flits and R data are zero. No property reads payload beyond the header
+  fields, so the tools cut the data path.
+- The response proof checks the status and reason of a fabric or malformed
+  response exactly, but for a denied request only that it is POISON or FAULT
+  with an access reason. It checks the progress bound for malformed requests
+  and for permitted ones whose fabric responses are in, but not for
+  well-formed denied ones, because telling those apart needs the access
+  decision, which only the deny proof carries.
+- The ownership proof checks AXI IDs at the link, and tags, fault slots and
+  read lines through a checker bound to the port's allocation and retirement
+  interfaces (``arn_formal_owner_check``). The same rules run in simulation as
+  concurrent assertions in ``arn_port_checker``.
+
+Yosys with ``read_slang`` turns a variable that is never driven into an
+independent free value at each place it is read, so an ``anyseq`` or
+``anyconst`` attribute does not give one shared value. The harnesses therefore
+take every free choice from top-level inputs and pick the tracked request with
+a register that holds its own unset initial value.
+
+Deliberate test bugs
+--------------------
+
+Each property was shown to fail. A one-line fault was applied to a copy of the
+RTL outside the repository and the proof run on it. The faulty copies are not
+kept. The step is the cycle after reset in which the counterexample fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 28 12
+
+   * - Proof
+     - Fault applied to the copy
+     - Assertion that failed
+     - Step
+   * - ``port.deny``
+     - ``arn_axi_bridge``: the AW queue no longer checks the permit bit
+       (``aw_push[lane] = issue.valid[lane] && req[lane].opcode != OP_READ;``)
+     - The tracked request reaches AW although no table permits it
+     - 9
+   * - ``port.response``
+     - ``arn_merger_flit_packer``: the response queue is never popped
+       (``assign response_pop_count = '0;``)
+     - The tracked request is answered a second time
+     - 13
+   * - ``port.order``
+     - ``arn_req_tracker``: every request is taken as unordered
+       (``alloc_record[lane].ordered = 1'b0;``)
+     - A later response of the tracked request's key leaves first
+     - 12
+   * - ``port.owner``
+     - ``arn_req_tracker``: both lanes get slots of the same parity
+       (``slot_odd[1] = slot_odd[0];``)
+     - One tag is allocated on both lanes in one cycle
+     - 7
+
+With the bound lowered from 11 to 10 cycles in a copy of the response
+harness, the response proof fails in step 12, so a lone malformed request does
+use all 11 cycles.
+
+Mutants
+=======
+
+``make mutants`` applies each one-line fault of ``dv/mutants/mutants.tsv`` to a
+copy of the tree and runs the test named for it, a unit testbench or a
+top-level test on its first seed. The table gives each fault as id, file,
+line, kind (control or data), old text, new text and test. Its lines were
+drawn with ``shuf`` by ``dv/mutants/draw.py``, which picks each fault from a
+fixed list of operators. A row leaves the table only if it does not build or
+its line is gone, and a later draw only adds rows.
+
+A fault counts as caught when its test fails. A build error or a run past
+900 s is never counted as caught. A survivor must be proved equivalent by eqy
+(``dv/mutants/equivalent.tsv``) or waived with its reason
+(``dv/mutants/waivers.tsv``, at most two). Otherwise the target fails.
+
+The faults of one test are applied one after another to a shared copy, the
+line is put back after each, and through ccache each rebuild compiles only the
+C++ files that the changed line reaches. ``MUTANT_JOBS`` sets how many copies
+run at a time (by default one per core, but at most one per 3 GB of available
+memory), and each fault reports its build, run and proof times. A fault whose
+copy does not build is built once more alone after the others, and its first
+build log is printed, so that a machine short of memory or disk is told apart
+from a fault that does not compile. A fault that fails both builds counts as
+failed. The mutants are built with ``COVERAGE=0``.
+
+The table holds 40 rows, 22 in control logic and 18 in data paths. These rows
+need a note:
+
+- M03 and M40 apply the same fault to the same line of ``arn_regs.sv`` (the
+  reset test of its register process), so the table holds 39 distinct faults.
+  Both rows stay, because a row leaves only when it does not build or its line
+  is gone.
+- M16 (``arn_bridge_wdata``) and M18 (``arn_req_tracker``) survive their tests
+  and are proved equivalent by eqy.
+- M43 (one more read-line index copied into the allocation record) survives
+  and is waived, because the response flit packer reads only as many line
+  entries as the data count. It is the only waiver.
+- M47 (the reset value of the matcher's decision valid set to one) gives a
+  decision in the cycle after reset ends that no request made. The
+  ``range_matcher`` unit testbench's own checks miss it, and it is caught only
+  by the assertion of ``arn_range_matcher_checker`` that every decision
+  follows a request on its lane three cycles earlier.
+
+Protocol models
+===============
+
+``make model`` runs two Murphi models of the protocol between the request
+tracker and the response merger, a message model and a cycle model of the
+merger's pipeline, with the rumur model checker. It needs the ``rumur``
+package and is not part of CI. The document Protocol models beside the models
+in ``dv/model`` gives their sizes, the properties they check, what they leave
+out and their results.
