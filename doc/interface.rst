@@ -212,9 +212,9 @@ and register it with the read, so that only a 2:1 select follows the register
 file. The next-pointer RAM, whose read address comes late from the pick, holds
 the read address and looks up the lane in the next cycle.
 
-No layout has been run. The read data buffer and the slot context are the
-structures that a full-size layout is least likely to hold, because together
-they need 192 register files per port and 768 in the block. With the 2 um
+No full-size layout has been run. The read data buffer and the slot context
+are the structures that a full-size layout is least likely to hold, because
+together they need 192 register files per port and 768 in the block. With the 2 um
 placement halo the register files of one port cover about 0.17 mm2.
 
 Slot context
