@@ -1,6 +1,6 @@
-==========================
-Arnsberg-FW implementation
-==========================
+================================
+Arnsberg-FW implementation guide
+================================
 
 Arnsberg-FW is built for the ASAP7 PDK with the stock OpenROAD flow, on one
 480 MHz clock (a period of 2,083 ps). At full size the block is about 2.8
@@ -32,7 +32,7 @@ when it needs at most 64 words, and of ``fakeregfile_128x64`` otherwise.
 Entries of 32 bits or less are packed, a power of two of them to a word, and
 written with the macro's bit mask. This relies on the macro keeping the
 unwritten bits of a word stable under a masked write, which its LIB does not
-state (see the known issues of the README).
+state (see the section Known issues of the README).
 
 The Verilog models that the platform ships for these macros have other ports
 than their LEF and LIB (one address, ``ce_in``, ``rd_out``). You therefore
@@ -70,8 +70,8 @@ launches after the same clock tree, so its output moves only after the tree's
 insertion delay and its clock-to-output delay. Only the hold checks of
 ``make pnr`` use the minimum delays. Before placement ``syn/sta.tcl`` leaves
 the reset input out of timing, because its net is buffered only at
-placement. The layout flow times it like every other input.
-No other timing exception is set.
+placement. The layout flow times it like every other input. No other timing
+exception is set.
 
 Synthesis
 =========
@@ -179,11 +179,11 @@ with estimated wires.
        files in the merger
 
 The ``make synth-port`` and ``make synth-shared`` figures are from the RTL
-before the range matcher's group order change (see the known issues of the
-README).
+before the range matcher's group order change (see the section Known issues
+of the README).
 
 The block is four ports and the shared units. Added from the unit runs above,
-it is 2,770,359 cells, 310,604 flops, 1,188 register files and 671,663 um2
+and so also from the earlier RTL, it is 2,770,359 cells, 310,604 flops, 1,188 register files and 671,663 um2
 (``make synth``).
 
 Layout
@@ -251,10 +251,10 @@ of ``make pnr-<unit>``.
 The counts marked as earlier RTL were taken before the range matcher's group
 order change, which also changed the region table.
 
-Every module of ``rtl/arn_firewall.f`` apart from the package, the interfaces
-and ``arn_firewall`` itself is in at least one unit. The connections in
-``arn_firewall`` and the boundary registers of ``arn_port`` (violation records
-and statistics events) are in none.
+Every module of ``rtl/arn_firewall.f`` is in at least one unit, apart from the
+package, the interfaces, and ``arn_port`` and ``arn_firewall``, which connect
+the units. The boundary registers of ``arn_port`` (violation records and
+statistics events) are in no unit.
 
 Configuration
 -------------
@@ -312,14 +312,15 @@ timed in two parts against the boundary delays, never as one path:
 Results
 -------
 
-When every unit has finished, ``syn/layout_summary.py`` prints one row per
-unit from the flow's reports. The slacks and the routed net count come from
+A unit above 40,000 cells stops after synthesis. When every unit has
+finished, ``syn/layout_summary.py`` prints one row per unit from the flow's
+reports. The slacks and the routed net count come from
 ``syn/signoff.tcl``, which the flow runs after its final extraction. The
 target fails on a missing report or figure, on a report older than the unit's
 synthesis, on an unparsed line, on an unrouted net, on a routing DRC
 violation, on negative setup or hold slack at either corner and on a unit
-above 40,000 cells. The current state of each unit is given in the known
-issues of the README.
+above 40,000 cells. The current state of each unit is given in the section
+Known issues of the README.
 
 .. list-table:: Layout results (``make pnr``)
    :header-rows: 1

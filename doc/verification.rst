@@ -1,6 +1,6 @@
-========================
-Arnsberg-FW verification
-========================
+==============================
+Arnsberg-FW verification guide
+==============================
 
 Arnsberg-FW is checked against the interface specification at three levels.
 The hardest units have testbenches of their own, the whole block runs in a
@@ -32,7 +32,8 @@ your builds apart from others.
 A run named in ``dv/known_failures.txt`` (``top-<test>-<seed>`` or
 ``unit-<name>``) is expected to fail. Its failure is reported but does not fail
 ``make test``, and a listed run that passes fails the target, so that the list
-is updated. Every listed run appears in the known issues of the README.
+is updated. Every listed run appears in the section Known issues of the
+README.
 
 .. list-table:: Unit testbenches
    :header-rows: 1

@@ -14,7 +14,7 @@ Arnsberg-FW is a four-port ingress security firewall for a load-store scale-up l
              +---------------------------------------------------------------------------+
 ```
 
-The doc folder holds the Arnsberg-FW interface specification (ports, registers, timing and ordering rules), the implementation guide (synthesis, layout and gate-level netlist), the verification guide (tests, coverage counting, formal proofs and mutants), the test plan and the design review. Software sees the block through the register header `sw/arn_firewall_regs.h`.
+The doc folder holds the Arnsberg-FW interface specification (ports, registers, timing and ordering rules), the Arnsberg-FW implementation guide (synthesis, layout and gate-level netlist), the Arnsberg-FW verification guide (tests, coverage counting, formal proofs and mutants), the test plan and the design review. Software sees the block through the register header `sw/arn_firewall_regs.h`.
 
 ## Features
 
