@@ -47,7 +47,7 @@ make lint test elab coverage formal mutants
 | `make top-run TEST=<name> SEED=<n>` | One top-level test. |
 | `make model` | The Murphi models of `dv/model/` (not in CI). |
 | `make synth`, `make synth-<unit>` | Full-size synthesis of the port, the shared units, the range matcher or the merger, with slow-corner timing (not in CI). |
-| `make pnr`, `make pnr-<unit>` | Layout of the seven layout units, at reduced sizes where a unit is too large (not in CI). |
+| `make pnr`, `make pnr-<unit>` | Layout of the seven layout units (not in CI). |
 | `make top-macros` | Top-level tests on the register file models that the ASAP7 build maps to (not in CI). |
 | `make gate-netlist` | A proof-size ASAP7 netlist of the top (not in CI). |
 | `make gate-xcheck` | Reset from X on that netlist in Icarus Verilog (not in CI). |
@@ -55,6 +55,8 @@ make lint test elab coverage formal mutants
 | `make clean` | Removes the build folder. |
 
 `BUILD` sets the build folder (`build` by default) and `JOBS` the number of parallel jobs (every core by default). `COVERAGE=0` builds the simulators without coverage, and `MUTANT_JOBS` sets the number of mutant copies that run at a time. Lint waivers and their reasons are in `rtl/lint_waivers.vlt`, coverage exclusions in `dv/coverage/exclusions.txt`, and runs that are expected to fail in `dv/known_failures.txt`.
+
+The block is laid out unit by unit, from one flow configuration (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). The logger, the receive path and the AXI5 bridge of one port are placed at full size, and the response merger (8 tags, 2 order-list sets of 2 ways), the registers with the region table and statistics (8 regions), the range matcher (16 regions) and the request tracker (32 tags) at reduced sizes. The Arnsberg-FW implementation guide gives every unit with its sizes.
 
 ## Measured results
 
