@@ -261,7 +261,11 @@ Configuration
 
 Every unit is placed at a ``CORE_UTILIZATION`` of 40 and a ``PLACE_DENSITY``
 of 0.5, with a 2 um halo around each register file, and is timed at the WC
-(slow) and BC (fast) corners. Three units differ:
+(slow) and BC (fast) corners. Hold is repaired after clock tree synthesis and
+after global routing to a margin of 40 ps (``HOLD_SLACK_MARGIN``), because the
+routed clock wires reach the register files later than the estimates of those
+steps. The margin was added after the first ``receive`` run below. Three units
+differ:
 
 - ``merger_small`` and ``logger`` use a 5 um halo, at a ``CORE_UTILIZATION``
   of 30 and 25. Every register file has its signal pins on one edge on M4, so
@@ -322,7 +326,7 @@ violation, on negative setup or hold slack at either corner and on a unit
 above 40,000 cells. The current state of each unit is given in the section
 Known issues of the README.
 
-.. list-table:: Layout results (``make pnr``)
+.. list-table:: Layout results (``make pnr-<unit>``, read by ``syn/layout_summary.py``)
    :header-rows: 1
    :widths: 16 9 9 9 11 9 9 9 9 10
 
@@ -336,76 +340,30 @@ Known issues of the README.
      - WC hold
      - BC setup
      - BC hold
-   * - ``merger_small``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``logger``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``table_small``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
    * - ``receive``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``matcher_small``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``tracker_small``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``bridge``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 13,918
+     - 5,564
+     - 41.6%
+     - 14,386 of 14,386
+     - 0
+     - +451.4 ps
+     - +67.9 ps
+     - +1,052.5 ps
+     - -11.1 ps
+
+``receive`` ran from synthesis to the final report in 67 minutes on eight
+cores shared with other jobs, 59 of them in detailed routing, which needed
+seven iterations to reach zero violations (4,027 after the first). It misses
+hold at BC on two endpoints, the write address pins of one receive-buffer
+register file. The path runs from the write pointer register straight to
+``waddr_in``, and the register file's clock arrives 174.7 ps after the edge
+through a leaf net with 51 ps of routed wire, against the macro's hold time of
+50 ps. With wires estimated from placement and from the global route, the same
+unit had +1.0 ps and +1.6 ps of hold slack, so no hold buffer was placed. This
+run used no hold margin.
+
+No other unit has a routed result. The state of each is given in the section
+Known issues of the README.
 
 Gate-level netlist
 ==================

@@ -83,6 +83,10 @@ export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION ?= 40
+# Repair hold to 40 ps above zero after clock tree synthesis and global routing. The routed clock
+# wires reach the register files up to about 13 ps later than the global route estimates, and
+# receive missed hold at BC by 11.1 ps without a margin.
+export HOLD_SLACK_MARGIN = 40
 export PLACE_DENSITY = 0.5
 
 # Count routed nets and report every corner on its own after the final extraction
