@@ -456,6 +456,10 @@ module arn_rsp_merger
   // Candidates are numbered by source: allocation queue 0-1, allocation events 2-3, done queue
   // 4-5, successor queue 6-7, successors 8-9. Within a source a later entry is valid only with
   // the earlier one, so the first two valid candidates in source order are the pick.
+  //
+  // Allocation events go ahead of the successors in every rotation. The third and fourth header
+  // of a flit become eligible in the cycle the successor of the first header is picked, and
+  // their stage budget leaves them no cycle to wait. A successor that loses joins its queue.
   function automatic int candidate_first(int source);
     case (source)
       0: return 0;
@@ -492,16 +496,35 @@ module arn_rsp_merger
       for (int rotation = 0; rotation < NumSources; rotation++) begin
         int order[NumCandidates];
         int position;
+        logic fresh_placed;
         position = 0;
+        fresh_placed = 1'b0;
         for (int step = 0; step < NumSources; step++) begin
           int source;
           source = rotation + step;
           if (source >= NumSources) begin
             source = source - NumSources;
           end
+
+          // Rank allocation events ahead of the successors
+          if (source == int'(SuccessorSource) && !fresh_placed) begin
+            order[position]   = FreshCandidate;
+            order[position+1] = FreshCandidate + 1;
+            position += 2;
+            fresh_placed = 1'b1;
+          end
+
           for (int member = 0; member < candidate_count(source); member++) begin
-            order[position] = candidate_first(source) + member;
-            position++;
+            int candidate;
+            candidate = candidate_first(source) + member;
+            if (candidate < FreshCandidate || candidate >= FreshCandidate + 2 || !fresh_placed)
+            begin
+              order[position] = candidate;
+              position++;
+            end
+          end
+          if (source == int'(AllocSource)) begin
+            fresh_placed = 1'b1;
           end
         end
         for (int rank = 0; rank < NumCandidates; rank++) begin

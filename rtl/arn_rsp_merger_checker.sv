@@ -54,6 +54,7 @@ module arn_rsp_merger_checker
     input logic [NumTags-1:0] tag_done,
     input logic [1:0] fresh_valid,
     input logic [1:0][SlotW-1:0] fresh_slot,
+    input logic [1:0] fresh_taken,
     input logic [1:0] push_valid,
     input logic [RoomW-1:0] room,
     input logic [NumPatterns-1:0][1:0] budget,
@@ -171,6 +172,10 @@ module arn_rsp_merger_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (fresh_valid == 2'b11) |-> (fresh_slot[0] != fresh_slot[1]))
   else $error("arn_rsp_merger: one slot in both allocation event lanes");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (successor_picked != '0) |-> ((fresh_valid & ~fresh_taken) == '0))
+  else $error("arn_rsp_merger: successor picked ahead of an allocation event");
 
   assert property (@(posedge clk) disable iff (!rst_n) push_valid[1] |-> push_valid[0])
   else $error("arn_rsp_merger: response lane 1 pushed without lane 0");
@@ -303,6 +308,7 @@ bind arn_rsp_merger arn_rsp_merger_checker #(
     .tag_done(slot_state.tag_done),
     .fresh_valid(fresh_valid),
     .fresh_slot(fresh_slot),
+    .fresh_taken(fresh_taken),
     .push_valid(push_valid),
     .room(room),
     .budget(budget),

@@ -1002,6 +1002,60 @@ module rsp_merger_env
     end_test("fault latency beside a slow request");
   endtask
 
+  // Fault that sends no data flits, so only the pick decides its latency
+  function automatic alloc_item make_plain_fault(order_key key);
+    alloc_item item;
+    item = make_fault(key, 1'b1);
+    item.opcode = OP_WRITE;
+    item.status = ST_FAULT;
+    item.reason = RSN_PERMISSION;
+    item.dcount = '0;
+    return item;
+  endfunction
+
+  // Faults on idle keys one cycle behind a pair of faults on one key, at every phase of the pick
+  // rotation. The second pair meets the successor of the first in its pick cycle.
+  task automatic test_second_pair_chain();
+    begin_test("second pair beside a successor");
+    for (int round = 0; round < 16; round++) begin
+      order_key keys[$];
+      alloc_item first[2];
+      alloc_item second[2];
+      longint start;
+      keys_in_set($urandom_range(NumOrderSets - 1, 0), 3, keys);
+      start = cycle + 2 + round % 8;
+      first[0] = make_plain_fault(keys[0]);
+      first[1] = make_plain_fault(keys[0]);
+
+      // Append the second pair's first fault to the chain in odd rounds
+      second[0] = make_plain_fault((round % 2 == 0) ? keys[1] : keys[0]);
+      second[1] = make_plain_fault(keys[2]);
+      first[0].pair_next = 1'b1;
+      second[0].pair_next = 1'b1;
+      first[0].send_cycle = start;
+      second[0].send_cycle = start + 1;
+      foreach (first[index]) send_queue.push_back(first[index]);
+      foreach (second[index]) send_queue.push_back(second[index]);
+      wait_cycles(int'(start - cycle) + 16);
+
+      if (!second[0].sent || second[0].alloc_cycle != first[0].alloc_cycle + 1) begin
+        error($sformatf("round %0d: second pair not allocated one cycle behind the first", round));
+      end
+      check_latency(first[0]);
+      check_latency(second[1]);
+      if (round % 2 == 0) begin
+        check_latency(second[0]);
+      end else begin
+        check_before(first[1], second[0], "second pair appended to the chain");
+      end
+      check_before(first[0], first[1], "chained pair");
+      drain();
+    end
+    $display("[%s]   %0d latency checks, worst %0d cycles from allocation to header", Name,
+             latency_checks, worst_latency);
+    end_test("second pair beside a successor");
+  endtask
+
   // Check that one response left before another
   function automatic void check_before(alloc_item earlier, alloc_item later, string what);
     if (!earlier.answered || !later.answered) begin
@@ -1841,6 +1895,7 @@ module rsp_merger_env
     test_tail_forward();
     test_set_full();
     test_fault_latency();
+    test_second_pair_chain();
     test_full_set_fault();
     test_parity_banks();
     test_overflow();
