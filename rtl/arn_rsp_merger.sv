@@ -497,6 +497,7 @@ module arn_rsp_merger
         int order[NumCandidates];
         int position;
         logic fresh_placed;
+        order = '{default: 0};
         position = 0;
         fresh_placed = 1'b0;
         for (int step = 0; step < NumSources; step++) begin
