@@ -52,8 +52,7 @@ model, and they also compare their figure with the specification's number.
    * - ``second_pair_fault_chain`` (37)
      - The same, with both headers of slots 0 and 1 on one key.
      - A fault in slot 2 or 3 is valid more than 12 cycles after its flit, or
-       the denied header in slot 0 more than 11 cycles after it. The test
-       fails and is listed in ``dv/known_failures.txt``.
+       the denied header in slot 0 more than 11 cycles after it.
    * - ``intake_random_mix`` (34)
      - Every port is offered a flit in every cycle for 20,000 cycles. Each
        header flit holds four 64-byte headers, each a read or a write at

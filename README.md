@@ -310,7 +310,7 @@ The ten worst endpoints after buffering are these:
 
 Each line is a feature not built, a target not yet measured, or a weakness found so far.
 
-- The merger meets the wire allowance of +300 ps after synthesis and pre-placement buffering with +441.1 ps (`make synth-merger`). The port meets it with +310.6 ps (`make synth-port`), in a run on the RTL with the change below but before the range matcher's group order change, and its worst endpoints are the write enable and write address pins of the context RAM's register files. The port had +240.1 ps before the change. No timing here includes wires, and global placement with estimated wires has not been run for either. Before the change, the worst paths of both ended at the head bits of the slot state (`tag_head`) and ran through the order-list decision, in the merger from the lookup stage (`context_write`) with +195.6 ps, and in the port from the held read address of an order-list way's `arn_merger_lane_ram`. The change looks up the lane of each order-list way in the read cycle, registers the lane table writes of `arn_merger_lane_ram`, and writes the head and successor bits of the slot state one cycle after the lookup. In the merger the worst paths now run from the held read address of the next-pointer RAM through its lane lookup and the done check of the successor into the successor event queue. In the run before the change, Yosys had merged the four registered copies of the pick budget (one per successor pattern) into one set of four flops. A keep attribute now holds them apart, and the netlist of the run above has all 16. Before the pick budget was registered, the port's worst path had +39.3 ps and the merger's +44.8 ps, from the response queue count through the budget and the pick to the context RAM read ports.
+- The merger meets the wire allowance of +300 ps after synthesis and pre-placement buffering with +441.1 ps (`make synth-merger`). The port meets it with +310.6 ps (`make synth-port`), in a run on the RTL with the change below but before the range matcher's group order change, and its worst endpoints are the write enable and write address pins of the context RAM's register files. The port had +240.1 ps before the change. No timing here includes wires, and global placement with estimated wires has not been run for either. Before the change, the worst paths of both ended at the head bits of the slot state (`tag_head`) and ran through the order-list decision, in the merger from the lookup stage (`context_write`) with +195.6 ps, and in the port from the held read address of an order-list way's `arn_merger_lane_ram`. The change looks up the lane of each order-list way in the read cycle, registers the lane table writes of `arn_merger_lane_ram`, and writes the head and successor bits of the slot state one cycle after the lookup. In the merger the worst paths now run from the held read address of the next-pointer RAM through its lane lookup and the done check of the successor into the successor event queue. In the run before the change, Yosys had merged the four registered copies of the pick budget (one per successor pattern) into one set of four flops. A keep attribute now holds them apart, and the netlist of the run above has all 16. Before the pick budget was registered, the port's worst path had +39.3 ps and the merger's +44.8 ps, from the response queue count through the budget and the pick to the context RAM read ports. The later change that ranks allocation events ahead of successors in the pick has not been synthesized at full size. At the proof size, Yosys without ABC gives the same gate depth before and after it at every output of the pick. Mapped to AND gates by ABC, the path into the successor event queue keeps its 61 levels and the pick's read address goes from 34 to 33, while the pick's valid bits go from 30 to 31, on a path of 32 levels that ends at the RAM read enables and the emission stage.
 - All four synthesized units meet the 300 ps wire allowance after buffering, the port and the shared units in runs on earlier RTL as said below. The range matcher had +182.5 ps (+316.2 ps as synthesized), with its worst path from the `priority_stage1` input through the serial priority compare of a group of 16 into `second_group`, and its compare stage at +190.7 ps through the increment of the start page for the straddle test. One change was made and synthesized: each group is resolved from a pairwise order that the region table registers, the winning group from pairwise level compares, and the straddle test needs no increment. It gives +966.3 ps (+1,047.3 ps as synthesized), and the 200 worst endpoints are all compare-stage registers (`first_hit`, `first_grant`, `first_covered`, `first_carry`), the worst from a request start page bit through the page compare into `first_grant`. The region table changed with it (the group order replaces the second priority copy), and `make synth-port` and `make synth-shared` have not been run since, so their figures above are from the RTL before. A run of `make synth-port` on the current RTL was stopped before it wrote a netlist, to free the machine for other runs.
 - With `ARN_ASAP7_MACROS` defined, every array above 4,096 bits maps onto `fakeregfile_128x64` and `fakeregfile_64x64`. The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle. The models in `dv/macros/` return the old word, keep their read data while `ren_in` is low, and count such cycles. In the runs of `make top-macros` they occur in the packed arrays (slot successor, event queues, read-line sets, order-list keys and tails), where the write changes another entry of the word, so a real register file must keep the unwritten bits of a word stable under a masked write. In the order-list copies the write can also hit the entry being read, and the merger then uses the write laid over the row instead of the value read. They also occur in the log banks, where the logger reads the entry again in the next cycle before it counts it, so the value returned in the collision cycle is never used.
 - The Verilog models that the platform ships for the register files have other ports than their LEF and LIB (one address, `ce_in`, `rd_out`), so the testbench uses its own models in `dv/macros/`.
@@ -320,7 +320,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The top-level test `throughput_key_space` reaches at most 242 requests in flight and at most 9 active keys in one set at the 400-cycle latency. The overflow table at the port's sized load is exercised by `key_space_scale` (1,000 or more requests in flight, 30,000 cycles rather than 100,000 to save test time), and beside it by `set_conflict_isolation`, `full_set_fault_latency` and the merger unit testbench.
 - When WREADY stays low and the 64-entry write data buffer is full, the data flit at the head of the receive buffer holds back every flit behind it, so the FAULT or POISON of a later denied or malformed header waits for W. The specification lists this stop condition with its progress argument. The top-level test `wdb_full_faults` holds WREADY low on port 0 until the link is held off, releases it, and checks that every response of the headers behind the full buffer comes after the first W beat and each fault on an idle key within its stage budget from the cycle its header flit can leave the receive buffer. It runs on one port with WREADY low and then high in every cycle, and WREADY that toggles while the buffer is full is not tested.
 - AW waits for the write's own data, so a permitted write whose data flits follow those of other headers in its header flit is presented no earlier than the cycle after its last data flit. Behind three three-line writes that is later than 10 cycles after the header flit. The latency target is measured on lone requests and on reads behind denied one-line writes (`latency`), never on such a write.
-- A fault on an idle key as the third or fourth header of a flit is valid 13 cycles after its flit, not by cycle 12 as the stage budget gives, when the first two headers are denied on one key and slots 2 and 3 both hold faults. It stays within the 14-cycle target. In cycle 9 the second denied header, as successor of the first, meets both faults of the second pair, and the merger picks at most two slots per cycle (Ordering and pick rate). That would explain the extra cycle, but only the ports were observed. The top-level test `second_pair_fault_chain` shows it and is listed in `dv/known_failures.txt`. Behind two headers on two keys, `second_pair_fault_latency` measures 12 cycles. The intake rate of header flits whose slots are reads or writes at random is measured by `intake_random_mix` over 20,000 cycles, not 100,000. The top-level test `commit_latency` checks that a commit switches tables at one point in each port's request order. The `hdr_unpack` and `flit_rx` unit testbenches measure the intake rate of fixed mixes.
+- The intake rate of header flits whose slots are reads or writes at random is measured by `intake_random_mix` over 20,000 cycles, not 100,000. The top-level test `commit_latency` checks that a commit switches tables at one point in each port's request order. The `hdr_unpack` and `flit_rx` unit testbenches measure the intake rate of fixed mixes.
 - The drop counters saturate at 2^32 - 1, which the top level never reaches, because it needs 2^29 cycles of eight drops. The `viol_logger` unit testbench runs a second logger with 5-bit drop counters (parameter `DropCountW` of `arn_viol_logger`) beside the full-width one, checks both against its model in every cycle, and fails unless the narrow counters saturate and are held at their maximum.
 - A decision that waits for an order-list entry cannot be seen at the ports. In `key_space_scale` the testbench allocates entries by the specification's rule, which fills the overflow table and finds it full for up to 5 new keys per port, and sorts the cycles in which the link has no credit by the resource that its model sees within 24 of its end. Every such cycle (about 2,200 to 2,600 per port) falls where tags or read lines are that close to running out, and none where all of them and the overflow table are free. The model's tag and line counts start at the first AR or AW and end at the response header, so they lag the port's own by a few cycles.
 - Statistics wrap at 32 bits. The top level is never run to the wrap, which the `stats` unit testbench checks with 6-bit counters.
