@@ -219,7 +219,7 @@ To show that `make gate-xcheck` can fail, its testbench was run once against a s
 | Flit to response valid, fault with nothing pending on its stream | 14 cycles | 11 cycles | `make test` (top-level tests `latency`, `fault_bypass`, `fault_bypass_same_set`) |
 | Flit to response valid, three faults in one flit on idle keys whose order-list set is full | 14 cycles | 11 to 12 cycles | `make test` (top-level test `full_set_fault_latency`) |
 | Flit to response valid, fault on an idle key as the third or fourth header of its flit, behind two permitted or two denied headers on two other keys | 14 cycles (12 by the specification's stage budget) | 12 cycles at most over 40 faults | `make test` (top-level test `second_pair_fault_latency`) |
-| The same with both headers ahead of the faults on one key | 14 cycles (12 by the specification's stage budget) | 12 cycles behind permitted headers, 13 cycles behind denied ones in 3 of 4 flits with faults in both slots 2 and 3. Listed as a known failure | `make test` (top-level test `second_pair_fault_chain`) |
+| The same with both headers ahead of the faults on one key | 14 cycles (12 by the specification's stage budget) | 12 cycles at most over 40 faults | `make test` (top-level test `second_pair_fault_chain`) |
 | Throughput per port, 100,000 cycles, random mix with 20% violating, 400-cycle mean AXI latency with reordering, a commit every 5,000 cycles, 0.81 flits per cycle offered | 97% of offered load | 100% on every port | `make test` (top-level test `throughput`) |
 | The same with every request of a port on one source and one ordered stream | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_one_stream`) |
 | The same with 64-byte writes only on one ordered stream | 97% of offered load | 100% on every port | `make test` (top-level test `throughput_one_stream_writes`) |
@@ -330,7 +330,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The top-level test of tracker collisions times the RLAST and B pair from the specification's stage budget, so it cannot see that the two headers were being decided in exactly that cycle. The tracker unit testbench forces the case directly.
 - The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
 - The Murphi models (`make model`) do not model the overflow table. With one set it acts as more ways, which the models already allow. The pipeline model writes COMMIT only while exactly one header is in flight, to stay within five minutes, so no older-epoch counter exceeds one there, and the two-cycle wait of the region table before it sets COMMIT_DONE is modelled by neither model.
-- Mutants M03 and M40 apply the same fault to the same line of `arn_regs.sv` (the reset test of its register process), so the table holds 39 distinct faults in 40 rows. Both rows stay, because the table rules remove a row only when it does not build or its line is gone.
+- Mutants M03 and M40 apply the same fault to the same line of `arn_regs.sv` (the reset test of its register process), so the table holds 40 distinct faults in 41 rows. Both rows stay, because the table rules remove a row only when it does not build or its line is gone.
 - Mutant M47 (reset value of the matcher's decision valid set to one) gives a decision in the cycle after reset ends that no request made. The `range_matcher` unit testbench's own checks miss it, and it is caught only by the assertion of `arn_range_matcher_checker` that every decision follows a request on its lane three cycles earlier.
 - Mutant M43 (one more read-line index copied into the allocation record) survives and is waived in `dv/mutants/waivers.tsv`, because the response flit packer reads only as many line entries as the data count. It is the only waiver, and the mutant rules allow two.
 - Verilator 5.052 never counts an `if` or `case` arm that returns from a function, so `make coverage` shows these arms as missed: `atomic_op` in `arn_axi_bridge`, `ident_word` in `arn_region_table`, `lines_needed` in `arn_req_tracker` and `final_reason` in `arn_tracker_tag_state`, and `candidate_first` in `arn_rsp_merger`, which is called with constant arguments only and so may be evaluated before the run (18 lines and 17 branches in the run of `.ci/run` on the current RTL). They are not excluded and count against the figures. The counters of the function bodies and of the arms not taken show that the `if` arms run, and every permitted atomic opcode reaches `atomic_op` (cover point `cg_opcode`).
