@@ -1967,8 +1967,8 @@ When more slots are eligible than the pick can take, its sources take turns to
 go first, but a slot that became eligible at its order-list lookup always goes
 ahead of a successor. The third and fourth header of a flit become eligible in
 the cycle that the successor of a header of the first pair is picked, and this
-keeps them within the stage budget. A successor that is not picked waits in a
-queue of its own.
+keeps them within the stage budget. A complete successor that is not picked
+waits in a queue of its own.
 
 Flow control and freedom from deadlock
 ======================================

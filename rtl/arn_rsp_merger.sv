@@ -459,7 +459,7 @@ module arn_rsp_merger
   //
   // Allocation events go ahead of the successors in every rotation. The third and fourth header
   // of a flit become eligible in the cycle the successor of the first header is picked, and
-  // their stage budget leaves them no cycle to wait. A successor that loses joins its queue.
+  // their stage budget leaves them no cycle to wait. A done successor that loses joins its queue.
   function automatic int candidate_first(int source);
     case (source)
       0: return 0;
