@@ -67,6 +67,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 | Flit to response valid, fault with nothing pending on its stream | 14 cycles | 11 cycles | `make test` (`latency`, `fault_bypass`, `fault_bypass_same_set`) |
 | Flit to response valid, three faults in one flit on idle keys whose order-list set is full | 14 cycles | 11 to 12 cycles | `make test` (`full_set_fault_latency`) |
 | Flit to response valid, fault on an idle key as the third or fourth header, behind two permitted or two denied headers on two other keys | 14 cycles (12 by the specification's stage budget) | 12 cycles at most over 40 faults | `make test` (`second_pair_fault_latency`) |
+| The same with both headers ahead of the faults on one key | 14 cycles (12 by the specification's stage budget) | 12 cycles at most | `make test` (`second_pair_fault_chain`) |
 | Throughput per port over 100,000 cycles at 0.81 flits per cycle offered, random 64 to 256-byte mix with 20% violating, 400-cycle mean AXI latency with reordering, a commit every 5,000 cycles. Keys drawn at random, one source and stream per port, 64-byte writes on one stream, keys over the whole key space, and four headers in every header flit | 97% of offered load | 100% on every port in each test (4.2 data flits per header flit with four headers) | `make test` (`throughput`, `throughput_one_stream`, `throughput_one_stream_writes`, `throughput_key_space`, `throughput_full_flits`) |
 | The same conditions with 64-byte reads and writes, two of each in every header flit, responses taken in every cycle | 97% of offered load | 100% on ports 0 and 1 | `make test` (`intake_one_line`) |
 | The same traffic with a flit offered in every cycle | 0.97 flits per cycle | 1.000 flits per cycle on ports 2 and 3 | `make test` (`intake_one_line`) |
@@ -93,7 +94,6 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 
 ## Known issues
 
-- A fault on an idle key as the third or fourth header of a flit is valid 13 cycles after its flit, not by cycle 12 as the stage budget gives, when the first two headers are denied on one key and slots 2 and 3 both hold faults. It stays within the 14-cycle target. In cycle 9 the second denied header, as successor of the first, meets both faults of the second pair, and the merger picks at most two slots per cycle (Ordering and pick rate). That would explain the extra cycle, but only the ports were observed. The top-level test `second_pair_fault_chain` shows it and is listed in `dv/known_failures.txt`. Behind two headers on two keys, `second_pair_fault_latency` measures 12 cycles.
 - `merger_small` has not been routed. Its first attempt, with a minimum input delay of 104 ps, failed hold at clock tree synthesis (-171.0 ps after the flow's hold buffer limit, on the read data buffer's write data pins), and its third failed global routing on congestion between register files (total overflow 8 after 30 iterations). With the current 5 um halo it passed global routing at +385.8 ps setup and +28.5 ps hold and was stopped in detailed routing (`make pnr-merger_small`).
 - `logger` has not been routed. Its first attempt failed hold at clock tree synthesis (-182.8 ps after the hold buffer limit, on the entry registers fed from the inputs), and its third failed global routing on congestion between register files (total overflow 3,588 after 10 iterations, too slow a fall to reach zero). With the current 5 um halo it passed global routing at +120.5 ps setup and +10.1 ps hold and was stopped in detailed routing. Its setup slack after clock tree synthesis (+72.2 ps) has not been traced to a path (`make pnr-logger`).
 - `table_small` has never been laid out, because at most two layouts run at a time (`make pnr-table_small`).
@@ -105,6 +105,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 - The hold checks at the unit boundary are no bound for the block. With the earlier 2 um halo, the clock reached the registers of `merger_small` 154.9 to 240.4 ps and those of `logger` 238.8 to 427.0 ps after the edge at BC (`make pnr-merger_small`, `make pnr-logger`, read with `report_clock_latency`), so a neighbour with such a tree launches earlier than the 416.6 ps minimum input delay and captures later than the zero minimum output delay assumes.
 - The 128-region resolve of the range matcher has been timed only after synthesis and never placed, because `matcher_small` holds 16 regions.
 - A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port (`make synth-port`, `make synth`). No full-size layout has been run, and these two structures are the most likely not to fit.
+- The response merger's pick ranks allocation events ahead of successors, so that the third and fourth header of a flit meet the stage budget. That change has not been synthesized at full size, so the merger and port slacks above are from the RTL before it. At the proof size, Yosys without ABC gives the pick the same gate depth before and after the change.
 - `make synth-port` and `make synth-shared` have not been run since the range matcher's group order change, which also changed the region table, so their figures are from the RTL before it. A run of `make synth-port` on the current RTL was stopped before it wrote a netlist, to free the machine for other runs.
 - The figures of `make top-macros`, `make gate-netlist`, `make gate-xcheck` and `make gate-smoke` and of `make formal` were measured before the last merger and range matcher changes and have not been repeated, because of their run times.
 - The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle, nor that unwritten bits stay stable under a masked write. The design relies on both, and the models of `dv/macros/` return the old word and count such cycles in `make top-macros`.
