@@ -1,0 +1,4 @@
+formal/arn_formal_tracker_pkg.sv
+formal/arn_formal_tracker_list.sv
+formal/arn_formal_tracker_owner.sv
+formal/arn_formal_tracker.sv

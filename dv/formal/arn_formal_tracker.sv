@@ -1,0 +1,571 @@
+// Tracker ownership proof
+
+module arn_formal_tracker
+  import arn_pkg::*;
+  import arn_formal_tracker_pkg::*;
+#(
+    parameter int unsigned NumTags = 8,
+    parameter int unsigned NumFaultSlots = 8,
+    parameter int unsigned NumReadLines = 8,
+    parameter int unsigned DqDepth = 4,
+    localparam int unsigned TagW = $clog2(NumTags),
+    localparam int unsigned FaultW = $clog2(NumFaultSlots),
+    localparam int unsigned LineIdxW = $clog2(NumReadLines)
+) (
+    input logic clk,
+
+    input logic [1:0] free_dec_valid,
+    input logic [1:0] free_permit,
+    input logic [1:0][OPCODE_W-1:0] free_opcode,
+    input logic [1:0][1:0] free_lines,
+    input logic [1:0] free_straddle,
+    input logic [1:0][DCOUNT_W-1:0] free_dcount,
+    input logic [1:0] free_malformed,
+    input logic [1:0] free_unordered,
+
+    input logic free_issue_ready,
+    input logic free_alloc_ready,
+
+    input logic free_r_valid,
+    input logic [TagW-1:0] free_r_tag,
+    input logic free_r_last,
+    input logic [AXI_RESP_W-1:0] free_r_resp,
+    input logic free_b_valid,
+    input logic [TagW-1:0] free_b_tag,
+    input logic [AXI_RESP_W-1:0] free_b_resp,
+
+    input logic [1:0] free_retire_tag_valid,
+    input logic [1:0][TagW-1:0] free_retire_tag,
+    input logic [1:0] free_retire_fault_valid,
+    input logic [1:0][FaultW-1:0] free_retire_fault,
+    input logic free_retire_line_valid,
+    input logic [LineIdxW-1:0] free_retire_line
+);
+
+  localparam int unsigned CreditW = $clog2(DqDepth + 1) + 1;
+  localparam int unsigned IndexW = (TagW > FaultW) ? TagW : FaultW;
+  localparam int unsigned CopyW = 5;
+  localparam int unsigned OwnerChecks = 9;
+  localparam int unsigned CountChecks = 11;
+  localparam int unsigned IdChecks = 7;
+
+  typedef logic [MAX_LINES-1:0][LineIdxW-1:0] line_set_t;
+
+  // Records as the tracker's output stage holds them
+  typedef struct packed {
+    logic fault;
+    logic [IndexW-1:0] index;
+    logic ordered;
+    logic [SRC_W-1:0] source_id;
+    logic [STREAM_W-1:0] stream;
+    logic [RTAG_W-1:0] rtag;
+    opcode_e opcode;
+    status_e status;
+    reason_e reason;
+    logic [DCOUNT_W-1:0] dcount;
+    logic [EPOCH_W-1:0] epoch;
+    line_set_t line;
+  } alloc_record_t;
+
+  typedef struct packed {
+    logic permit;
+    logic [TagW-1:0] tag;
+    req_t req;
+  } issue_record_t;
+
+  typedef struct packed {
+    logic [1:0] alloc_valid;
+    alloc_record_t [1:0] alloc;
+    logic [1:0] issue_valid;
+    issue_record_t [1:0] issue;
+  } out_record_t;
+
+  logic rst_n = 1'b0;
+  logic [OwnerChecks-1:0] owner_holds;
+  logic [CountChecks-1:0] count_holds;
+  logic [IdChecks-1:0] id_holds;
+  logic [IndexW-1:0] tracked;
+  logic [TagW-1:0] tracked_tag;
+
+  arn_dec_if decision ();
+  arn_epoch_if epoch ();
+  arn_issue_if #(.TagW(TagW)) issue ();
+  arn_fabric_rsp_if #(.TagW(TagW)) fabric_rsp ();
+  arn_alloc_if #(
+      .TagW(TagW),
+      .FaultW(FaultW),
+      .LineIdxW(LineIdxW)
+  ) alloc ();
+  arn_done_if #(
+      .TagW(TagW),
+      .LineIdxW(LineIdxW)
+  ) done ();
+  arn_retire_if #(
+      .TagW(TagW),
+      .FaultW(FaultW),
+      .LineIdxW(LineIdxW)
+  ) retire ();
+
+  arn_req_tracker #(
+      .NumTags(NumTags),
+      .NumFaultSlots(NumFaultSlots),
+      .NumReadLines(NumReadLines),
+      .DqDepth(DqDepth)
+  ) tracker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dec_in(decision),
+      .issue(issue),
+      .fabric_rsp(fabric_rsp),
+      .alloc(alloc),
+      .done(done),
+      .retire(retire),
+      .epoch(epoch)
+  );
+
+  // Hold reset in the first cycle
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  // Pick the tracked tag, fault slot and read line once. The register has no initial value,
+  // so the solver chooses it, and a proof for it holds for every index.
+  always_ff @(posedge clk) tracked <= tracked;
+
+  assign tracked_tag = TagW'(tracked);
+
+  // Drive decisions. Only the fields that steer intake are free. Addresses, sources, streams,
+  // regions and epochs feed no ownership property, so they are tied off.
+  always_comb begin
+    decision.valid = free_dec_valid;
+    decision.dec   = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      decision.dec[lane].permit = free_permit[lane];
+      decision.dec[lane].req.opcode = opcode_e'(free_opcode[lane]);
+      decision.dec[lane].req.lines = free_lines[lane];
+      decision.dec[lane].req.straddle = free_straddle[lane];
+      decision.dec[lane].req.dcount = free_dcount[lane];
+      decision.dec[lane].req.unordered = free_unordered[lane];
+      decision.dec[lane].req.malformed = free_malformed[lane] ? RSN_OPCODE : RSN_NONE;
+      decision.dec[lane].reason = free_permit[lane] ? RSN_NONE : RSN_PERMISSION;
+    end
+  end
+
+  // Tie off the epoch counters, which no ownership property reads
+  assign epoch.count_valid = '0;
+  assign epoch.count_epoch = '0;
+  assign epoch.uncount_valid = '0;
+  assign epoch.uncount_epoch = '0;
+
+  assign issue.ready = free_issue_ready;
+  assign alloc.ready = free_alloc_ready;
+
+  // Drive fabric responses, with the data path cut
+  assign fabric_rsp.r_valid = free_r_valid;
+  assign fabric_rsp.r_tag = free_r_tag;
+  assign fabric_rsp.r_data = '0;
+  assign fabric_rsp.r_resp = axi_resp_e'(free_r_resp);
+  assign fabric_rsp.r_last = free_r_last;
+  assign fabric_rsp.b_valid = free_b_valid;
+  assign fabric_rsp.b_tag = free_b_tag;
+  assign fabric_rsp.b_resp = axi_resp_e'(free_b_resp);
+
+  assign retire.tag_valid = free_retire_tag_valid;
+  assign retire.tag = free_retire_tag;
+  assign retire.fault_valid = free_retire_fault_valid;
+  assign retire.fault = free_retire_fault;
+  assign retire.line_valid = free_retire_line_valid;
+  assign retire.line = free_retire_line;
+
+  // Decisions held by the tracker, as the unpacker's credits bound them
+  logic [CreditW-1:0] decisions_held;
+  logic [CreditW-1:0] decisions_next;
+
+  assign decisions_next = decisions_held + CreditW'(decision.valid[0])
+      + CreditW'(decision.valid[1]) - CreditW'(decision.release_count);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decisions_held <= '0;
+    end else begin
+      decisions_held <= decisions_next;
+    end
+  end
+
+  logic response_legal;
+  logic retire_legal;
+
+  arn_formal_tracker_owner #(
+      .NumTags(NumTags),
+      .NumFaultSlots(NumFaultSlots),
+      .NumReadLines(NumReadLines)
+  ) owner (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tracked(tracked_tag),
+      .alloc_valid(alloc.valid),
+      .alloc_fault(alloc.fault),
+      .alloc_index(alloc.index),
+      .alloc_opcode(alloc.opcode),
+      .alloc_dcount(alloc.dcount),
+      .alloc_line(alloc.line),
+      .issue_valid(issue.valid),
+      .issue_permit(issue.permit),
+      .issue_tag(issue.tag),
+      .issue_req(issue.req),
+      .r_valid(fabric_rsp.r_valid),
+      .r_tag(fabric_rsp.r_tag),
+      .r_last(fabric_rsp.r_last),
+      .b_valid(fabric_rsp.b_valid),
+      .b_tag(fabric_rsp.b_tag),
+      .done_valid(done.valid),
+      .done_tag(done.tag),
+      .retire_tag_valid(retire.tag_valid),
+      .retire_tag(retire.tag),
+      .retire_fault_valid(retire.fault_valid),
+      .retire_fault(retire.fault),
+      .retire_line_valid(retire.line_valid),
+      .retire_line(retire.line),
+      .holds(owner_holds),
+      .response_legal(response_legal),
+      .retire_legal(retire_legal)
+  );
+
+  // Locate every tag, fault slot and read line
+  logic [CopyW-1:0] tag_even_free;
+  logic [NumTags / 2-1:0][CopyW-1:0] tag_even_listed;
+  logic tag_even_consistent;
+  logic [CopyW-1:0] tag_odd_free;
+  logic [NumTags / 2-1:0][CopyW-1:0] tag_odd_listed;
+  logic tag_odd_consistent;
+  logic [CopyW-1:0] fault_even_free;
+  logic [NumFaultSlots / 2-1:0][CopyW-1:0] fault_even_listed;
+  logic fault_even_consistent;
+  logic [CopyW-1:0] fault_odd_free;
+  logic [NumFaultSlots / 2-1:0][CopyW-1:0] fault_odd_listed;
+  logic fault_odd_consistent;
+  logic [CopyW-1:0] line_free;
+  logic [NumReadLines-1:0][CopyW-1:0] line_listed;
+  logic line_consistent;
+
+  arn_formal_tracker_list #(
+      .Depth(NumTags / 2)
+  ) tag_even_count (
+      .fresh_next(tracker.tag_even_list.fresh_next),
+      .fresh_left(tracker.tag_even_list.fresh_left),
+      .write_ptr(tracker.tag_even_list.write_ptr),
+      .read_ptr(tracker.tag_even_list.read_ptr),
+      .supply_count(tracker.tag_even_list.supply_count),
+      .even_bank(tracker.tag_even_list.g_bank[0].free_ram.g_model.mem),
+      .odd_bank(tracker.tag_even_list.g_bank[1].free_ram.g_model.mem),
+      .pending_count(tracker.tag_even_list.pending_count),
+      .fill_value(tracker.tag_even_list.fill_value),
+      .prefetch(tracker.tag_even_list.prefetch),
+      .prefetch_read_ptr(tracker.tag_even_list.prefetch_read_ptr),
+      .prefetch_write_ptr(tracker.tag_even_list.prefetch_write_ptr),
+      .prefetch_count(tracker.tag_even_list.prefetch_count),
+      .free_count(tag_even_free),
+      .copies(tag_even_listed),
+      .consistent(tag_even_consistent)
+  );
+
+  arn_formal_tracker_list #(
+      .Depth(NumTags / 2)
+  ) tag_odd_count (
+      .fresh_next(tracker.tag_odd_list.fresh_next),
+      .fresh_left(tracker.tag_odd_list.fresh_left),
+      .write_ptr(tracker.tag_odd_list.write_ptr),
+      .read_ptr(tracker.tag_odd_list.read_ptr),
+      .supply_count(tracker.tag_odd_list.supply_count),
+      .even_bank(tracker.tag_odd_list.g_bank[0].free_ram.g_model.mem),
+      .odd_bank(tracker.tag_odd_list.g_bank[1].free_ram.g_model.mem),
+      .pending_count(tracker.tag_odd_list.pending_count),
+      .fill_value(tracker.tag_odd_list.fill_value),
+      .prefetch(tracker.tag_odd_list.prefetch),
+      .prefetch_read_ptr(tracker.tag_odd_list.prefetch_read_ptr),
+      .prefetch_write_ptr(tracker.tag_odd_list.prefetch_write_ptr),
+      .prefetch_count(tracker.tag_odd_list.prefetch_count),
+      .free_count(tag_odd_free),
+      .copies(tag_odd_listed),
+      .consistent(tag_odd_consistent)
+  );
+
+  arn_formal_tracker_list #(
+      .Depth(NumFaultSlots / 2)
+  ) fault_even_count (
+      .fresh_next(tracker.fault_even_list.fresh_next),
+      .fresh_left(tracker.fault_even_list.fresh_left),
+      .write_ptr(tracker.fault_even_list.write_ptr),
+      .read_ptr(tracker.fault_even_list.read_ptr),
+      .supply_count(tracker.fault_even_list.supply_count),
+      .even_bank(tracker.fault_even_list.g_bank[0].free_ram.g_model.mem),
+      .odd_bank(tracker.fault_even_list.g_bank[1].free_ram.g_model.mem),
+      .pending_count(tracker.fault_even_list.pending_count),
+      .fill_value(tracker.fault_even_list.fill_value),
+      .prefetch(tracker.fault_even_list.prefetch),
+      .prefetch_read_ptr(tracker.fault_even_list.prefetch_read_ptr),
+      .prefetch_write_ptr(tracker.fault_even_list.prefetch_write_ptr),
+      .prefetch_count(tracker.fault_even_list.prefetch_count),
+      .free_count(fault_even_free),
+      .copies(fault_even_listed),
+      .consistent(fault_even_consistent)
+  );
+
+  arn_formal_tracker_list #(
+      .Depth(NumFaultSlots / 2)
+  ) fault_odd_count (
+      .fresh_next(tracker.fault_odd_list.fresh_next),
+      .fresh_left(tracker.fault_odd_list.fresh_left),
+      .write_ptr(tracker.fault_odd_list.write_ptr),
+      .read_ptr(tracker.fault_odd_list.read_ptr),
+      .supply_count(tracker.fault_odd_list.supply_count),
+      .even_bank(tracker.fault_odd_list.g_bank[0].free_ram.g_model.mem),
+      .odd_bank(tracker.fault_odd_list.g_bank[1].free_ram.g_model.mem),
+      .pending_count(tracker.fault_odd_list.pending_count),
+      .fill_value(tracker.fault_odd_list.fill_value),
+      .prefetch(tracker.fault_odd_list.prefetch),
+      .prefetch_read_ptr(tracker.fault_odd_list.prefetch_read_ptr),
+      .prefetch_write_ptr(tracker.fault_odd_list.prefetch_write_ptr),
+      .prefetch_count(tracker.fault_odd_list.prefetch_count),
+      .free_count(fault_odd_free),
+      .copies(fault_odd_listed),
+      .consistent(fault_odd_consistent)
+  );
+
+  arn_formal_tracker_list #(
+      .Depth(NumReadLines)
+  ) line_count (
+      .fresh_next(tracker.line_list.fresh_next),
+      .fresh_left(tracker.line_list.fresh_left),
+      .write_ptr(tracker.line_list.write_ptr),
+      .read_ptr(tracker.line_list.read_ptr),
+      .supply_count(tracker.line_list.supply_count),
+      .even_bank(tracker.line_list.g_bank[0].free_ram.g_model.mem),
+      .odd_bank(tracker.line_list.g_bank[1].free_ram.g_model.mem),
+      .pending_count(tracker.line_list.pending_count),
+      .fill_value(tracker.line_list.fill_value),
+      .prefetch(tracker.line_list.prefetch),
+      .prefetch_read_ptr(tracker.line_list.prefetch_read_ptr),
+      .prefetch_write_ptr(tracker.line_list.prefetch_write_ptr),
+      .prefetch_count(tracker.line_list.prefetch_count),
+      .free_count(line_free),
+      .copies(line_listed),
+      .consistent(line_consistent)
+  );
+
+  out_record_t [1:0] stage_record;
+  logic [1:0] stage_valid;
+  logic [1:0][CopyW-1:0] stage_tags;
+  logic [1:0][CopyW-1:0] stage_faults;
+  logic [CopyW-1:0] stage_lines;
+  logic [NumTags-1:0][CopyW-1:0] tag_copies;
+  logic [NumFaultSlots-1:0][CopyW-1:0] fault_copies;
+  logic [NumReadLines-1:0][CopyW-1:0] line_copies;
+  logic stage_tag;
+  logic stage_issue;
+  req_t stage_req;
+  logic [1:0][CopyW-1:0] owned_tags;
+  logic [1:0][CopyW-1:0] owned_faults;
+  logic [CopyW-1:0] owned_lines;
+  logic [1:0][CopyW-1:0] retiring_tags;
+  logic [1:0][CopyW-1:0] retiring_faults;
+  logic [CopyW-1:0] retiring_lines;
+
+  // Decode the output stage and its skid entry
+  assign stage_record[0] = out_record_t'(tracker.out_stage.out_data);
+  assign stage_record[1] = out_record_t'(tracker.out_stage.skid_data);
+  assign stage_valid = {tracker.out_stage.skid_valid, tracker.out_stage.out_valid};
+
+  // Count each index in the free lists, the output stage, the owners and the registered retires
+  always_comb begin
+    for (int index = 0; index < NumTags; index++) begin
+      tag_copies[index] = (index % 2 == 1) ? tag_odd_listed[index/2] : tag_even_listed[index/2];
+      tag_copies[index] = tag_copies[index] + CopyW'(owner.tag_owned[index]);
+    end
+    for (int index = 0; index < NumFaultSlots; index++) begin
+      fault_copies[index] = (index % 2 == 1) ? fault_odd_listed[index/2]
+                                             : fault_even_listed[index/2];
+      fault_copies[index] = fault_copies[index] + CopyW'(owner.fault_owned[index]);
+    end
+    for (int index = 0; index < NumReadLines; index++) begin
+      line_copies[index] = line_listed[index] + CopyW'(owner.line_owned[index]);
+    end
+
+    stage_tags = '0;
+    stage_faults = '0;
+    stage_lines = '0;
+    stage_tag = 1'b0;
+    stage_issue = 1'b0;
+    stage_req = '0;
+    for (int entry = 0; entry < 2; entry++) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        alloc_record_t record;
+        issue_record_t issued;
+        record = stage_record[entry].alloc[lane];
+        issued = stage_record[entry].issue[lane];
+        if (stage_valid[entry] && stage_record[entry].alloc_valid[lane]) begin
+          if (record.fault) begin
+            stage_faults[record.index[0]] = stage_faults[record.index[0]] + 1'b1;
+            fault_copies[FaultW'(record.index)] = fault_copies[FaultW'(record.index)] + 1'b1;
+          end else begin
+            stage_tags[record.index[0]] = stage_tags[record.index[0]] + 1'b1;
+            tag_copies[TagW'(record.index)] = tag_copies[TagW'(record.index)] + 1'b1;
+            if (TagW'(record.index) == tracked_tag) begin
+              stage_tag = 1'b1;
+            end
+            for (int line = 0; line < MAX_LINES; line++) begin
+              if (returns_data(record.opcode) && DCOUNT_W'(line) < record.dcount) begin
+                stage_lines = stage_lines + 1'b1;
+                line_copies[record.line[line]] = line_copies[record.line[line]] + 1'b1;
+              end
+            end
+          end
+        end
+        if (stage_valid[entry] && stage_record[entry].issue_valid[lane] && issued.permit
+            && issued.tag == tracked_tag) begin
+          stage_issue = 1'b1;
+          stage_req = issued.req;
+        end
+      end
+    end
+
+    owned_tags = '0;
+    owned_faults = '0;
+    owned_lines = '0;
+    for (int index = 0; index < NumTags; index++) begin
+      owned_tags[index%2] = owned_tags[index%2] + CopyW'(owner.tag_owned[index]);
+    end
+    for (int index = 0; index < NumFaultSlots; index++) begin
+      owned_faults[index%2] = owned_faults[index%2] + CopyW'(owner.fault_owned[index]);
+    end
+    for (int index = 0; index < NumReadLines; index++) begin
+      owned_lines = owned_lines + CopyW'(owner.line_owned[index]);
+    end
+
+    retiring_tags = '0;
+    retiring_faults = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (tracker.retire_tag_valid[lane]) begin
+        retiring_tags[tracker.retire_tag[lane][0]] = retiring_tags[tracker.retire_tag[lane][0]]
+            + 1'b1;
+        tag_copies[tracker.retire_tag[lane]] = tag_copies[tracker.retire_tag[lane]] + 1'b1;
+      end
+      if (tracker.retire_fault_valid[lane]) begin
+        retiring_faults[tracker.retire_fault[lane][0]] =
+            retiring_faults[tracker.retire_fault[lane][0]] + 1'b1;
+        fault_copies[tracker.retire_fault[lane]] = fault_copies[tracker.retire_fault[lane]] + 1'b1;
+      end
+    end
+    retiring_lines = CopyW'(tracker.retire_line_valid);
+    if (tracker.retire_line_valid) begin
+      line_copies[tracker.retire_line] = line_copies[tracker.retire_line] + 1'b1;
+    end
+  end
+
+  // Nothing is lost or doubled, and the free counts add up
+  always_comb begin
+    count_holds = '1;
+`ifdef FORMAL_TAG_COUNT
+    count_holds[0] = tag_even_consistent && tag_odd_consistent;
+    for (int index = 0; index < NumTags; index++) begin
+      count_holds[1] &= tag_copies[index] == CopyW'(1);
+    end
+    count_holds[2] = tag_even_free + stage_tags[0] + owned_tags[0] + retiring_tags[0]
+        == CopyW'(NumTags / 2);
+    count_holds[3] = tag_odd_free + stage_tags[1] + owned_tags[1] + retiring_tags[1]
+        == CopyW'(NumTags / 2);
+`endif
+`ifdef FORMAL_FAULT
+    count_holds[4] = fault_even_consistent && fault_odd_consistent;
+    for (int index = 0; index < NumFaultSlots; index++) begin
+      count_holds[5] &= fault_copies[index] == CopyW'(1);
+    end
+    count_holds[6] = fault_even_free + stage_faults[0] + owned_faults[0] + retiring_faults[0]
+        == CopyW'(NumFaultSlots / 2);
+    count_holds[7] = fault_odd_free + stage_faults[1] + owned_faults[1] + retiring_faults[1]
+        == CopyW'(NumFaultSlots / 2);
+`endif
+`ifdef FORMAL_LINE
+    count_holds[8] = line_consistent;
+    for (int index = 0; index < NumReadLines; index++) begin
+      count_holds[9] &= line_copies[index] == CopyW'(1);
+    end
+    count_holds[10] = line_free + stage_lines + owned_lines + retiring_lines
+        == CopyW'(NumReadLines);
+`endif
+  end
+
+  // Follow the tracked tag's response counts from allocation to retire
+  logic tracked_owned;
+  logic tracked_done;
+  owed_t tracked_owed_r;
+  owed_t tracked_owed_b;
+  owed_t expected_r;
+  owed_t expected_b;
+  owed_t received_r;
+  owed_t received_b;
+  logic write_pending;
+  owed_t write_r;
+  owed_t write_b;
+  logic done_pending;
+
+  assign tracked_owned = owner.tag_owned[tracked_tag];
+  assign tracked_done = owner.tag_done[tracked_tag];
+  assign tracked_owed_r = owner.owed_r[tracked_tag];
+  assign tracked_owed_b = owner.owed_b[tracked_tag];
+  assign expected_r = tracker.tag_state.expected_r[tracked_tag];
+  assign expected_b = tracker.tag_state.expected_b[tracked_tag];
+  assign received_r = tracker.tag_state.received_r[tracked_tag];
+  assign received_b = tracker.tag_state.received_b[tracked_tag];
+
+  always_comb begin
+    write_pending = 1'b0;
+    write_r = '0;
+    write_b = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (tracker.tag_state.write_valid[lane] && tracker.tag_state.write_tag[lane] == tracked_tag)
+      begin
+        write_pending = 1'b1;
+        write_r = tracker.tag_state.write_r_bursts[lane];
+        write_b = tracker.tag_state.write_b_count[lane];
+      end
+    end
+    done_pending = (done.valid[0] && done.tag[0] == tracked_tag)
+        || (done.valid[1] && done.tag[1] == tracked_tag);
+  end
+
+  always_comb begin
+    id_holds = '1;
+`ifdef FORMAL_AXI_ID
+    id_holds[0] = stage_issue == stage_tag;
+    id_holds[1] = !write_pending || stage_issue;
+    id_holds[2] = !stage_issue || (write_pending ? (write_r == read_bursts(stage_req)
+        && write_b == write_responses(stage_req)) : (expected_r == read_bursts(stage_req)
+        && expected_b == write_responses(stage_req) && received_r == '0 && received_b == '0));
+    id_holds[3] = tracked_owned || (tracked_owed_r == '0 && tracked_owed_b == '0);
+    id_holds[4] = !tracked_done || (tracked_owned && tracked_owed_r == '0
+        && tracked_owed_b == '0);
+    id_holds[5] = !tracked_owned || tracked_done || (expected_r == received_r + tracked_owed_r
+        && expected_b == received_b + tracked_owed_b);
+    id_holds[6] = !tracked_owned || tracked_done || tracked_owed_r != '0 || tracked_owed_b != '0
+        || (expected_r == '0 && expected_b == '0) || done_pending;
+`endif
+  end
+
+  // Prove every property and invariant of the task together, so that each one may lean on
+  // the others in the induction step
+  always_comb begin
+    if (rst_n) begin
+      assert (&{owner_holds, count_holds, id_holds});
+    end
+  end
+
+  // Keep the inputs to the rules of their drivers
+  always_comb begin
+    if (rst_n) begin
+      assume (!decision.valid[1] || decision.valid[0]);
+      assume (decisions_next <= CreditW'(DqDepth));
+      assume (response_legal);
+      assume (retire_legal);
+    end
+  end
+
+endmodule

@@ -1,0 +1,229 @@
+// Owners of the tracker's tags, fault slots and read lines
+
+module arn_formal_tracker_owner
+  import arn_pkg::*;
+  import arn_formal_tracker_pkg::*;
+#(
+    parameter int unsigned NumTags = 8,
+    parameter int unsigned NumFaultSlots = 8,
+    parameter int unsigned NumReadLines = 8,
+    localparam int unsigned TagW = $clog2(NumTags),
+    localparam int unsigned FaultW = $clog2(NumFaultSlots),
+    localparam int unsigned LineIdxW = $clog2(NumReadLines),
+    localparam int unsigned IndexW = (TagW > FaultW) ? TagW : FaultW,
+    localparam int unsigned Checks = 9
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [TagW-1:0] tracked,
+
+    input logic [1:0] alloc_valid,
+    input logic [1:0] alloc_fault,
+    input logic [1:0][IndexW-1:0] alloc_index,
+    input opcode_e [1:0] alloc_opcode,
+    input logic [1:0][DCOUNT_W-1:0] alloc_dcount,
+    input logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] alloc_line,
+
+    input logic [1:0] issue_valid,
+    input logic [1:0] issue_permit,
+    input logic [1:0][TagW-1:0] issue_tag,
+    input req_t [1:0] issue_req,
+
+    input logic r_valid,
+    input logic [TagW-1:0] r_tag,
+    input logic r_last,
+    input logic b_valid,
+    input logic [TagW-1:0] b_tag,
+
+    input logic [1:0] done_valid,
+    input logic [1:0][TagW-1:0] done_tag,
+
+    input logic [1:0] retire_tag_valid,
+    input logic [1:0][TagW-1:0] retire_tag,
+    input logic [1:0] retire_fault_valid,
+    input logic [1:0][FaultW-1:0] retire_fault,
+    input logic retire_line_valid,
+    input logic [LineIdxW-1:0] retire_line,
+
+    output logic [Checks-1:0] holds,
+    output logic response_legal,
+    output logic retire_legal
+);
+
+  localparam int unsigned Takers = 2 * MAX_LINES;
+  // Owners from the alloc record until retire
+  logic [NumTags-1:0] tag_owned;
+  logic [NumTags-1:0] tag_done;
+  logic [NumFaultSlots-1:0] fault_owned;
+  logic [NumReadLines-1:0] line_owned;
+
+  // Responses the fabric still owes each AXI ID
+  owed_t [NumTags-1:0] owed_r;
+  owed_t [NumTags-1:0] owed_b;
+
+  logic [TagW-1:0] tracked_tag;
+  logic [1:0] tag_taken;
+  logic [1:0] fault_taken;
+  logic [Takers-1:0] line_taken;
+  logic [Takers-1:0][LineIdxW-1:0] line_index;
+  logic lines_distinct;
+  logic [1:0] issue_permitted;
+  logic [1:0] issue_with_alloc;
+
+  // Decode the takers of one cycle
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      tag_taken[lane]   = alloc_valid[lane] && !alloc_fault[lane];
+      fault_taken[lane] = alloc_valid[lane] && alloc_fault[lane];
+      for (int line = 0; line < MAX_LINES; line++) begin
+        line_taken[lane*MAX_LINES+line] = tag_taken[lane] && returns_data(alloc_opcode[lane])
+            && DCOUNT_W'(line) < alloc_dcount[lane];
+        line_index[lane*MAX_LINES+line] = alloc_line[lane][line];
+      end
+    end
+
+    lines_distinct = 1'b1;
+    for (int first = 0; first < Takers; first++) begin
+      for (int second = first + 1; second < Takers; second++) begin
+        if (line_taken[first] && line_taken[second]
+            && line_index[first] == line_index[second]) begin
+          lines_distinct = 1'b0;
+        end
+      end
+    end
+
+    for (int lane = 0; lane < 2; lane++) begin
+      issue_permitted[lane]  = issue_valid[lane] && issue_permit[lane];
+      issue_with_alloc[lane] = 1'b0;
+      for (int slot = 0; slot < 2; slot++) begin
+        if (tag_taken[slot] && TagW'(alloc_index[slot]) == issue_tag[lane]) begin
+          issue_with_alloc[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Free on retire, then take on allocation
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_owned   <= '0;
+      tag_done    <= '0;
+      fault_owned <= '0;
+      line_owned  <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (retire_tag_valid[lane]) begin
+          tag_owned[retire_tag[lane]] <= 1'b0;
+          tag_done[retire_tag[lane]]  <= 1'b0;
+        end
+        if (retire_fault_valid[lane]) begin
+          fault_owned[retire_fault[lane]] <= 1'b0;
+        end
+        if (done_valid[lane]) begin
+          tag_done[done_tag[lane]] <= 1'b1;
+        end
+      end
+      if (retire_line_valid) begin
+        line_owned[retire_line] <= 1'b0;
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (tag_taken[lane]) begin
+          tag_owned[TagW'(alloc_index[lane])] <= 1'b1;
+        end
+        if (fault_taken[lane]) begin
+          fault_owned[FaultW'(alloc_index[lane])] <= 1'b1;
+        end
+      end
+      for (int taker = 0; taker < Takers; taker++) begin
+        if (line_taken[taker]) begin
+          line_owned[line_index[taker]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count responses owed from the issue on
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_r <= '0;
+      owed_b <= '0;
+    end else begin
+      if (r_valid && r_last) begin
+        owed_r[r_tag] <= owed_r[r_tag] - 1'b1;
+      end
+      if (b_valid) begin
+        owed_b[b_tag] <= owed_b[b_tag] - 1'b1;
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (issue_permitted[lane]) begin
+          owed_r[issue_tag[lane]] <= read_bursts(issue_req[lane]);
+          owed_b[issue_tag[lane]] <= write_responses(issue_req[lane]);
+        end
+      end
+    end
+  end
+
+  // Rules of the bridge and the merger
+  always_comb begin
+    response_legal = (!r_valid || owed_r[r_tag] != '0) && (!b_valid || owed_b[b_tag] != '0);
+
+    retire_legal = 1'b1;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (retire_tag_valid[lane] && !(tag_owned[retire_tag[lane]] && tag_done[retire_tag[lane]]))
+      begin
+        retire_legal = 1'b0;
+      end
+      if (retire_fault_valid[lane] && !fault_owned[retire_fault[lane]]) begin
+        retire_legal = 1'b0;
+      end
+    end
+    if (retire_tag_valid == 2'b11 && retire_tag[0] == retire_tag[1]) begin
+      retire_legal = 1'b0;
+    end
+    if (retire_fault_valid == 2'b11 && retire_fault[0] == retire_fault[1]) begin
+      retire_legal = 1'b0;
+    end
+    if (retire_line_valid && !line_owned[retire_line]) begin
+      retire_legal = 1'b0;
+    end
+  end
+
+  // Take only what is free, never the same to both lanes
+  always_comb begin
+    holds = '1;
+`ifdef FORMAL_TAG
+    for (int lane = 0; lane < 2; lane++) begin
+      holds[0] &= !tag_taken[lane] || !tag_owned[TagW'(alloc_index[lane])];
+    end
+    holds[1] = !(tag_taken == 2'b11 && alloc_index[0] == alloc_index[1]);
+`endif
+`ifdef FORMAL_FAULT
+    for (int lane = 0; lane < 2; lane++) begin
+      holds[2] &= !fault_taken[lane] || !fault_owned[FaultW'(alloc_index[lane])];
+    end
+    holds[3] = !(fault_taken == 2'b11 && alloc_index[0] == alloc_index[1]);
+`endif
+`ifdef FORMAL_LINE
+    for (int taker = 0; taker < Takers; taker++) begin
+      holds[4] &= !line_taken[taker] || !line_owned[line_index[taker]];
+    end
+    holds[5] = lines_distinct;
+`endif
+
+    // Reuse the tracked AXI ID only after every response of its previous request has
+    // arrived and left
+`ifdef FORMAL_AXI_ID
+    for (int lane = 0; lane < 2; lane++) begin
+      holds[6] &= !(issue_permitted[lane] && issue_tag[lane] == tracked_tag)
+          || (issue_with_alloc[lane] && !tag_owned[tracked_tag] && owed_r[tracked_tag] == '0
+          && owed_b[tracked_tag] == '0);
+      holds[7] &= !(done_valid[lane] && done_tag[lane] == tracked_tag)
+          || (tag_owned[tracked_tag] && !tag_done[tracked_tag] && owed_r[tracked_tag] == '0
+          && owed_b[tracked_tag] == '0);
+    end
+    holds[8] = !(done_valid == 2'b11 && done_tag[0] == tracked_tag
+        && done_tag[1] == tracked_tag);
+`endif
+  end
+
+endmodule
