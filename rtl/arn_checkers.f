@@ -12,3 +12,4 @@ rtl/arn_regs_checker.sv
 rtl/arn_req_tracker_checker.sv
 rtl/arn_rsp_merger_checker.sv
 rtl/arn_viol_logger_checker.sv
+rtl/arn_tracker_inputs_checker.sv

@@ -21,7 +21,8 @@ module arn_tracker_inputs_checker
     input logic [1:0] issue_valid,
     input logic [1:0] issue_permit,
     input logic [1:0][TagW-1:0] issue_tag,
-    input req_t [1:0] issue_req,
+    input logic [1:0][OPCODE_W-1:0] issue_opcode,
+    input logic [1:0] issue_straddle,
 
     input logic r_valid,
     input logic [TagW-1:0] r_tag,
@@ -62,17 +63,17 @@ module arn_tracker_inputs_checker
   logic [NumReadLines-1:0] line_owned;
 
   // A straddling READ or WRITE is split into two bursts with one ID
-  function automatic owed_t read_bursts(req_t req);
-    case (req.opcode)
-      OP_READ: return req.straddle ? owed_t'(2) : owed_t'(1);
+  function automatic owed_t read_bursts(logic [OPCODE_W-1:0] opcode, logic straddle);
+    case (opcode_e'(opcode))
+      OP_READ: return straddle ? owed_t'(2) : owed_t'(1);
       OP_ATOMIC_LOAD, OP_ATOMIC_SWAP, OP_ATOMIC_COMPARE: return owed_t'(1);
       default: return '0;
     endcase
   endfunction
 
-  function automatic owed_t write_responses(req_t req);
-    case (req.opcode)
-      OP_WRITE: return req.straddle ? owed_t'(2) : owed_t'(1);
+  function automatic owed_t write_responses(logic [OPCODE_W-1:0] opcode, logic straddle);
+    case (opcode_e'(opcode))
+      OP_WRITE: return straddle ? owed_t'(2) : owed_t'(1);
       OP_ATOMIC_STORE, OP_ATOMIC_LOAD, OP_ATOMIC_SWAP, OP_ATOMIC_COMPARE: return owed_t'(1);
       default: return '0;
     endcase
@@ -104,8 +105,8 @@ module arn_tracker_inputs_checker
       end
       for (int lane = 0; lane < 2; lane++) begin
         if (issue_valid[lane] && issue_permit[lane]) begin
-          owed_r[issue_tag[lane]] <= read_bursts(issue_req[lane]);
-          owed_b[issue_tag[lane]] <= write_responses(issue_req[lane]);
+          owed_r[issue_tag[lane]] <= read_bursts(issue_opcode[lane], issue_straddle[lane]);
+          owed_b[issue_tag[lane]] <= write_responses(issue_opcode[lane], issue_straddle[lane]);
         end
       end
     end
@@ -202,7 +203,8 @@ bind arn_port arn_tracker_inputs_checker #(
     .issue_valid(issue.valid),
     .issue_permit(issue.permit),
     .issue_tag(issue.tag),
-    .issue_req(issue.req),
+    .issue_opcode({issue.req[1].opcode, issue.req[0].opcode}),
+    .issue_straddle({issue.req[1].straddle, issue.req[0].straddle}),
     .r_valid(fabric_rsp.r_valid),
     .r_tag(fabric_rsp.r_tag),
     .r_last(fabric_rsp.r_last),

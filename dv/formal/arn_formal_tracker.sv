@@ -192,6 +192,12 @@ module arn_formal_tracker
 
   logic response_legal;
   logic retire_legal;
+  logic [NumTags-1:0] owner_tag_owned;
+  logic [NumTags-1:0] owner_tag_done;
+  logic [NumFaultSlots-1:0] owner_fault_owned;
+  logic [NumReadLines-1:0] owner_line_owned;
+  owed_t [NumTags-1:0] owner_owed_r;
+  owed_t [NumTags-1:0] owner_owed_b;
 
   arn_formal_tracker_owner #(
       .NumTags(NumTags),
@@ -225,6 +231,12 @@ module arn_formal_tracker
       .retire_line_valid(retire.line_valid),
       .retire_line(retire.line),
       .holds(owner_holds),
+      .tag_owned(owner_tag_owned),
+      .tag_done(owner_tag_done),
+      .fault_owned(owner_fault_owned),
+      .line_owned(owner_line_owned),
+      .owed_r(owner_owed_r),
+      .owed_b(owner_owed_b),
       .response_legal(response_legal),
       .retire_legal(retire_legal)
   );
@@ -359,6 +371,16 @@ module arn_formal_tracker
   logic [NumTags-1:0][CopyW-1:0] tag_copies;
   logic [NumFaultSlots-1:0][CopyW-1:0] fault_copies;
   logic [NumReadLines-1:0][CopyW-1:0] line_copies;
+  logic [NumTags-1:0] tag_single;
+  logic [NumFaultSlots-1:0] fault_single;
+  logic [NumReadLines-1:0] line_single;
+  alloc_record_t record;
+  issue_record_t issued;
+  alloc_record_t partner;
+  issue_record_t partner_issue;
+  logic issue_found;
+  logic alloc_found;
+  logic stage_paired;
   logic stage_tag;
   logic stage_issue;
   req_t stage_req;
@@ -378,27 +400,26 @@ module arn_formal_tracker
   always_comb begin
     for (int index = 0; index < NumTags; index++) begin
       tag_copies[index] = (index % 2 == 1) ? tag_odd_listed[index/2] : tag_even_listed[index/2];
-      tag_copies[index] = tag_copies[index] + CopyW'(owner.tag_owned[index]);
+      tag_copies[index] = tag_copies[index] + CopyW'(owner_tag_owned[index]);
     end
     for (int index = 0; index < NumFaultSlots; index++) begin
       fault_copies[index] = (index % 2 == 1) ? fault_odd_listed[index/2]
                                              : fault_even_listed[index/2];
-      fault_copies[index] = fault_copies[index] + CopyW'(owner.fault_owned[index]);
+      fault_copies[index] = fault_copies[index] + CopyW'(owner_fault_owned[index]);
     end
     for (int index = 0; index < NumReadLines; index++) begin
-      line_copies[index] = line_listed[index] + CopyW'(owner.line_owned[index]);
+      line_copies[index] = line_listed[index] + CopyW'(owner_line_owned[index]);
     end
 
     stage_tags = '0;
     stage_faults = '0;
     stage_lines = '0;
+    stage_paired = 1'b1;
     stage_tag = 1'b0;
     stage_issue = 1'b0;
     stage_req = '0;
     for (int entry = 0; entry < 2; entry++) begin
       for (int lane = 0; lane < 2; lane++) begin
-        alloc_record_t record;
-        issue_record_t issued;
         record = stage_record[entry].alloc[lane];
         issued = stage_record[entry].issue[lane];
         if (stage_valid[entry] && stage_record[entry].alloc_valid[lane]) begin
@@ -419,6 +440,29 @@ module arn_formal_tracker
             end
           end
         end
+        // Pair every permitted issue lane with a tag lane of its own record, and back
+        issue_found = 1'b0;
+        alloc_found = 1'b0;
+        for (int other = 0; other < 2; other++) begin
+          partner = stage_record[entry].alloc[other];
+          partner_issue = stage_record[entry].issue[other];
+          if (stage_record[entry].alloc_valid[other] && !partner.fault
+              && TagW'(partner.index) == issued.tag) begin
+            alloc_found = 1'b1;
+          end
+          if (stage_record[entry].issue_valid[other] && partner_issue.permit
+              && partner_issue.tag == TagW'(record.index)) begin
+            issue_found = 1'b1;
+          end
+        end
+        if (stage_valid[entry] && stage_record[entry].issue_valid[lane] && issued.permit
+            && !alloc_found) begin
+          stage_paired = 1'b0;
+        end
+        if (stage_valid[entry] && stage_record[entry].alloc_valid[lane] && !record.fault
+            && !issue_found) begin
+          stage_paired = 1'b0;
+        end
         if (stage_valid[entry] && stage_record[entry].issue_valid[lane] && issued.permit
             && issued.tag == tracked_tag) begin
           stage_issue = 1'b1;
@@ -431,13 +475,13 @@ module arn_formal_tracker
     owned_faults = '0;
     owned_lines = '0;
     for (int index = 0; index < NumTags; index++) begin
-      owned_tags[index%2] = owned_tags[index%2] + CopyW'(owner.tag_owned[index]);
+      owned_tags[index%2] = owned_tags[index%2] + CopyW'(owner_tag_owned[index]);
     end
     for (int index = 0; index < NumFaultSlots; index++) begin
-      owned_faults[index%2] = owned_faults[index%2] + CopyW'(owner.fault_owned[index]);
+      owned_faults[index%2] = owned_faults[index%2] + CopyW'(owner_fault_owned[index]);
     end
     for (int index = 0; index < NumReadLines; index++) begin
-      owned_lines = owned_lines + CopyW'(owner.line_owned[index]);
+      owned_lines = owned_lines + CopyW'(owner_line_owned[index]);
     end
 
     retiring_tags = '0;
@@ -463,11 +507,15 @@ module arn_formal_tracker
   // Nothing is lost or doubled, and the free counts add up
   always_comb begin
     count_holds = '1;
+    tag_single = '1;
+    fault_single = '1;
+    line_single = '1;
 `ifdef FORMAL_TAG_COUNT
     count_holds[0] = tag_even_consistent && tag_odd_consistent;
     for (int index = 0; index < NumTags; index++) begin
-      count_holds[1] &= tag_copies[index] == CopyW'(1);
+      tag_single[index] = tag_copies[index] == CopyW'(1);
     end
+    count_holds[1] = &tag_single;
     count_holds[2] = tag_even_free + stage_tags[0] + owned_tags[0] + retiring_tags[0]
         == CopyW'(NumTags / 2);
     count_holds[3] = tag_odd_free + stage_tags[1] + owned_tags[1] + retiring_tags[1]
@@ -476,8 +524,9 @@ module arn_formal_tracker
 `ifdef FORMAL_FAULT
     count_holds[4] = fault_even_consistent && fault_odd_consistent;
     for (int index = 0; index < NumFaultSlots; index++) begin
-      count_holds[5] &= fault_copies[index] == CopyW'(1);
+      fault_single[index] = fault_copies[index] == CopyW'(1);
     end
+    count_holds[5] = &fault_single;
     count_holds[6] = fault_even_free + stage_faults[0] + owned_faults[0] + retiring_faults[0]
         == CopyW'(NumFaultSlots / 2);
     count_holds[7] = fault_odd_free + stage_faults[1] + owned_faults[1] + retiring_faults[1]
@@ -486,8 +535,9 @@ module arn_formal_tracker
 `ifdef FORMAL_LINE
     count_holds[8] = line_consistent;
     for (int index = 0; index < NumReadLines; index++) begin
-      count_holds[9] &= line_copies[index] == CopyW'(1);
+      line_single[index] = line_copies[index] == CopyW'(1);
     end
+    count_holds[9] = &line_single;
     count_holds[10] = line_free + stage_lines + owned_lines + retiring_lines
         == CopyW'(NumReadLines);
 `endif
@@ -507,10 +557,10 @@ module arn_formal_tracker
   owed_t write_b;
   logic done_pending;
 
-  assign tracked_owned = owner.tag_owned[tracked_tag];
-  assign tracked_done = owner.tag_done[tracked_tag];
-  assign tracked_owed_r = owner.owed_r[tracked_tag];
-  assign tracked_owed_b = owner.owed_b[tracked_tag];
+  assign tracked_owned = owner_tag_owned[tracked_tag];
+  assign tracked_done = owner_tag_done[tracked_tag];
+  assign tracked_owed_r = owner_owed_r[tracked_tag];
+  assign tracked_owed_b = owner_owed_b[tracked_tag];
   assign expected_r = tracker.tag_state.expected_r[tracked_tag];
   assign expected_b = tracker.tag_state.expected_b[tracked_tag];
   assign received_r = tracker.tag_state.received_r[tracked_tag];
@@ -535,11 +585,11 @@ module arn_formal_tracker
   always_comb begin
     id_holds = '1;
 `ifdef FORMAL_AXI_ID
-    id_holds[0] = stage_issue == stage_tag;
+    id_holds[0] = stage_paired && stage_issue == stage_tag;
     id_holds[1] = !write_pending || stage_issue;
-    id_holds[2] = !stage_issue || (write_pending ? (write_r == read_bursts(stage_req)
-        && write_b == write_responses(stage_req)) : (expected_r == read_bursts(stage_req)
-        && expected_b == write_responses(stage_req) && received_r == '0 && received_b == '0));
+    id_holds[2] = !stage_issue || (write_pending ? (write_r == read_bursts(stage_req.opcode, stage_req.straddle)
+        && write_b == write_responses(stage_req.opcode, stage_req.straddle)) : (expected_r == read_bursts(stage_req.opcode, stage_req.straddle)
+        && expected_b == write_responses(stage_req.opcode, stage_req.straddle) && received_r == '0 && received_b == '0));
     id_holds[3] = tracked_owned || (tracked_owed_r == '0 && tracked_owed_b == '0);
     id_holds[4] = !tracked_done || (tracked_owned && tracked_owed_r == '0
         && tracked_owed_b == '0);

@@ -46,28 +46,31 @@ module arn_formal_tracker_owner
     input logic [LineIdxW-1:0] retire_line,
 
     output logic [Checks-1:0] holds,
+
+    // Owners from the alloc record until retire, and the responses each AXI ID is owed
+    output logic [NumTags-1:0] tag_owned,
+    output logic [NumTags-1:0] tag_done,
+    output logic [NumFaultSlots-1:0] fault_owned,
+    output logic [NumReadLines-1:0] line_owned,
+    output owed_t [NumTags-1:0] owed_r,
+    output owed_t [NumTags-1:0] owed_b,
+
     output logic response_legal,
     output logic retire_legal
 );
 
   localparam int unsigned Takers = 2 * MAX_LINES;
-  // Owners from the alloc record until retire
-  logic [NumTags-1:0] tag_owned;
-  logic [NumTags-1:0] tag_done;
-  logic [NumFaultSlots-1:0] fault_owned;
-  logic [NumReadLines-1:0] line_owned;
 
-  // Responses the fabric still owes each AXI ID
-  owed_t [NumTags-1:0] owed_r;
-  owed_t [NumTags-1:0] owed_b;
-
-  logic [TagW-1:0] tracked_tag;
   logic [1:0] tag_taken;
   logic [1:0] fault_taken;
   logic [Takers-1:0] line_taken;
   logic [Takers-1:0][LineIdxW-1:0] line_index;
   logic lines_distinct;
+  logic [1:0][3:0] lane_holds;
+  logic [Takers-1:0] taker_holds;
   logic [1:0] issue_permitted;
+  owed_t [1:0] issue_owed_r;
+  owed_t [1:0] issue_owed_b;
   logic [1:0] issue_with_alloc;
 
   // Decode the takers of one cycle
@@ -93,7 +96,9 @@ module arn_formal_tracker_owner
     end
 
     for (int lane = 0; lane < 2; lane++) begin
-      issue_permitted[lane]  = issue_valid[lane] && issue_permit[lane];
+      issue_permitted[lane] = issue_valid[lane] && issue_permit[lane];
+      issue_owed_r[lane] = read_bursts(issue_req[lane].opcode, issue_req[lane].straddle);
+      issue_owed_b[lane] = write_responses(issue_req[lane].opcode, issue_req[lane].straddle);
       issue_with_alloc[lane] = 1'b0;
       for (int slot = 0; slot < 2; slot++) begin
         if (tag_taken[slot] && TagW'(alloc_index[slot]) == issue_tag[lane]) begin
@@ -156,8 +161,8 @@ module arn_formal_tracker_owner
       end
       for (int lane = 0; lane < 2; lane++) begin
         if (issue_permitted[lane]) begin
-          owed_r[issue_tag[lane]] <= read_bursts(issue_req[lane]);
-          owed_b[issue_tag[lane]] <= write_responses(issue_req[lane]);
+          owed_r[issue_tag[lane]] <= issue_owed_r[lane];
+          owed_b[issue_tag[lane]] <= issue_owed_b[lane];
         end
       end
     end
@@ -190,39 +195,57 @@ module arn_formal_tracker_owner
 
   // Take only what is free, never the same to both lanes
   always_comb begin
-    holds = '1;
+    lane_holds = '1;
+    taker_holds = '1;
 `ifdef FORMAL_TAG
     for (int lane = 0; lane < 2; lane++) begin
-      holds[0] &= !tag_taken[lane] || !tag_owned[TagW'(alloc_index[lane])];
+      lane_holds[lane][0] = !tag_taken[lane] || !tag_owned[TagW'(alloc_index[lane])];
     end
-    holds[1] = !(tag_taken == 2'b11 && alloc_index[0] == alloc_index[1]);
 `endif
 `ifdef FORMAL_FAULT
     for (int lane = 0; lane < 2; lane++) begin
-      holds[2] &= !fault_taken[lane] || !fault_owned[FaultW'(alloc_index[lane])];
+      lane_holds[lane][1] = !fault_taken[lane] || !fault_owned[FaultW'(alloc_index[lane])];
     end
-    holds[3] = !(fault_taken == 2'b11 && alloc_index[0] == alloc_index[1]);
 `endif
 `ifdef FORMAL_LINE
     for (int taker = 0; taker < Takers; taker++) begin
-      holds[4] &= !line_taken[taker] || !line_owned[line_index[taker]];
+      taker_holds[taker] = !line_taken[taker] || !line_owned[line_index[taker]];
     end
-    holds[5] = lines_distinct;
 `endif
 
     // Reuse the tracked AXI ID only after every response of its previous request has
     // arrived and left
 `ifdef FORMAL_AXI_ID
     for (int lane = 0; lane < 2; lane++) begin
-      holds[6] &= !(issue_permitted[lane] && issue_tag[lane] == tracked_tag)
-          || (issue_with_alloc[lane] && !tag_owned[tracked_tag] && owed_r[tracked_tag] == '0
-          && owed_b[tracked_tag] == '0);
-      holds[7] &= !(done_valid[lane] && done_tag[lane] == tracked_tag)
-          || (tag_owned[tracked_tag] && !tag_done[tracked_tag] && owed_r[tracked_tag] == '0
-          && owed_b[tracked_tag] == '0);
+      lane_holds[lane][2] = !(issue_permitted[lane] && issue_tag[lane] == tracked)
+          || (issue_with_alloc[lane] && !tag_owned[tracked] && owed_r[tracked] == '0
+          && owed_b[tracked] == '0);
+      lane_holds[lane][3] = !(done_valid[lane] && done_tag[lane] == tracked)
+          || (tag_owned[tracked] && !tag_done[tracked] && owed_r[tracked] == '0
+          && owed_b[tracked] == '0);
     end
-    holds[8] = !(done_valid == 2'b11 && done_tag[0] == tracked_tag
-        && done_tag[1] == tracked_tag);
+`endif
+  end
+
+  always_comb begin
+    holds = '1;
+    holds[0] = lane_holds[0][0] && lane_holds[1][0];
+    holds[2] = lane_holds[0][1] && lane_holds[1][1];
+    holds[4] = &taker_holds;
+    holds[6] = lane_holds[0][2] && lane_holds[1][2];
+    holds[7] = lane_holds[0][3] && lane_holds[1][3];
+`ifdef FORMAL_TAG
+    holds[1] = !(tag_taken == 2'b11 && alloc_index[0] == alloc_index[1]);
+`endif
+`ifdef FORMAL_FAULT
+    holds[3] = !(fault_taken == 2'b11 && alloc_index[0] == alloc_index[1]);
+`endif
+`ifdef FORMAL_LINE
+    holds[5] = lines_distinct;
+`endif
+`ifdef FORMAL_AXI_ID
+    holds[8] = !(done_valid == 2'b11 && done_tag[0] == tracked
+        && done_tag[1] == tracked);
 `endif
   end
 
