@@ -48,6 +48,8 @@ module arn_formal_tracker
   localparam int unsigned OwnerChecks = 9;
   localparam int unsigned CountChecks = 11;
   localparam int unsigned IdChecks = 7;
+  localparam int unsigned StageSlots = 4;
+  localparam int unsigned StageLines = StageSlots * MAX_LINES;
 
   typedef logic [MAX_LINES-1:0][LineIdxW-1:0] line_set_t;
 
@@ -380,6 +382,11 @@ module arn_formal_tracker
   issue_record_t partner_issue;
   logic issue_found;
   logic alloc_found;
+  logic [StageSlots-1:0] staged_tag;
+  logic [StageSlots-1:0] staged_fault;
+  logic [StageSlots-1:0][IndexW-1:0] staged_index;
+  logic [StageLines-1:0] staged_line;
+  logic [StageLines-1:0][LineIdxW-1:0] staged_line_index;
   logic stage_paired;
   logic stage_tag;
   logic stage_issue;
@@ -396,24 +403,8 @@ module arn_formal_tracker
   assign stage_record[1] = out_record_t'(tracker.out_stage.skid_data);
   assign stage_valid = {tracker.out_stage.skid_valid, tracker.out_stage.out_valid};
 
-  // Count each index in the free lists, the output stage, the owners and the registered retires
+  // Gather the slots of the staged records
   always_comb begin
-    for (int index = 0; index < NumTags; index++) begin
-      tag_copies[index] = (index % 2 == 1) ? tag_odd_listed[index/2] : tag_even_listed[index/2];
-      tag_copies[index] = tag_copies[index] + CopyW'(owner_tag_owned[index]);
-    end
-    for (int index = 0; index < NumFaultSlots; index++) begin
-      fault_copies[index] = (index % 2 == 1) ? fault_odd_listed[index/2]
-                                             : fault_even_listed[index/2];
-      fault_copies[index] = fault_copies[index] + CopyW'(owner_fault_owned[index]);
-    end
-    for (int index = 0; index < NumReadLines; index++) begin
-      line_copies[index] = line_listed[index] + CopyW'(owner_line_owned[index]);
-    end
-
-    stage_tags = '0;
-    stage_faults = '0;
-    stage_lines = '0;
     stage_paired = 1'b1;
     stage_tag = 1'b0;
     stage_issue = 1'b0;
@@ -422,24 +413,20 @@ module arn_formal_tracker
       for (int lane = 0; lane < 2; lane++) begin
         record = stage_record[entry].alloc[lane];
         issued = stage_record[entry].issue[lane];
-        if (stage_valid[entry] && stage_record[entry].alloc_valid[lane]) begin
-          if (record.fault) begin
-            stage_faults[record.index[0]] = stage_faults[record.index[0]] + 1'b1;
-            fault_copies[FaultW'(record.index)] = fault_copies[FaultW'(record.index)] + 1'b1;
-          end else begin
-            stage_tags[record.index[0]] = stage_tags[record.index[0]] + 1'b1;
-            tag_copies[TagW'(record.index)] = tag_copies[TagW'(record.index)] + 1'b1;
-            if (TagW'(record.index) == tracked_tag) begin
-              stage_tag = 1'b1;
-            end
-            for (int line = 0; line < MAX_LINES; line++) begin
-              if (returns_data(record.opcode) && DCOUNT_W'(line) < record.dcount) begin
-                stage_lines = stage_lines + 1'b1;
-                line_copies[record.line[line]] = line_copies[record.line[line]] + 1'b1;
-              end
-            end
-          end
+        staged_tag[entry*2+lane] = stage_valid[entry] && stage_record[entry].alloc_valid[lane]
+            && !record.fault;
+        staged_fault[entry*2+lane] = stage_valid[entry] && stage_record[entry].alloc_valid[lane]
+            && record.fault;
+        staged_index[entry*2+lane] = record.index;
+        for (int line = 0; line < MAX_LINES; line++) begin
+          staged_line[(entry*2+lane)*MAX_LINES+line] = staged_tag[entry*2+lane] &&
+              returns_data(record.opcode) && DCOUNT_W'(line) < record.dcount;
+          staged_line_index[(entry*2+lane)*MAX_LINES+line] = record.line[line];
         end
+        if (staged_tag[entry*2+lane] && TagW'(record.index) == tracked_tag) begin
+          stage_tag = 1'b1;
+        end
+
         // Pair every permitted issue lane with a tag lane of its own record, and back
         issue_found = 1'b0;
         alloc_found = 1'b0;
@@ -466,14 +453,30 @@ module arn_formal_tracker
         if (stage_valid[entry] && stage_record[entry].issue_valid[lane] && issued.permit
             && issued.tag == tracked_tag) begin
           stage_issue = 1'b1;
-          stage_req = issued.req;
+          stage_req   = issued.req;
         end
       end
     end
+  end
 
-    owned_tags = '0;
+  // Count each index in the free lists, the output stage, the owners and the registered retires
+  always_comb begin
+    stage_tags   = '0;
+    stage_faults = '0;
+    stage_lines  = '0;
+    for (int slot = 0; slot < StageSlots; slot++) begin
+      stage_tags[staged_index[slot][0]] = stage_tags[staged_index[slot][0]]
+          + CopyW'(staged_tag[slot]);
+      stage_faults[staged_index[slot][0]] = stage_faults[staged_index[slot][0]]
+          + CopyW'(staged_fault[slot]);
+    end
+    for (int taker = 0; taker < StageLines; taker++) begin
+      stage_lines = stage_lines + CopyW'(staged_line[taker]);
+    end
+
+    owned_tags   = '0;
     owned_faults = '0;
-    owned_lines = '0;
+    owned_lines  = '0;
     for (int index = 0; index < NumTags; index++) begin
       owned_tags[index%2] = owned_tags[index%2] + CopyW'(owner_tag_owned[index]);
     end
@@ -484,33 +487,59 @@ module arn_formal_tracker
       owned_lines = owned_lines + CopyW'(owner_line_owned[index]);
     end
 
-    retiring_tags = '0;
+    retiring_tags   = '0;
     retiring_faults = '0;
     for (int lane = 0; lane < 2; lane++) begin
-      if (tracker.retire_tag_valid[lane]) begin
-        retiring_tags[tracker.retire_tag[lane][0]] = retiring_tags[tracker.retire_tag[lane][0]]
-            + 1'b1;
-        tag_copies[tracker.retire_tag[lane]] = tag_copies[tracker.retire_tag[lane]] + 1'b1;
-      end
-      if (tracker.retire_fault_valid[lane]) begin
-        retiring_faults[tracker.retire_fault[lane][0]] =
-            retiring_faults[tracker.retire_fault[lane][0]] + 1'b1;
-        fault_copies[tracker.retire_fault[lane]] = fault_copies[tracker.retire_fault[lane]] + 1'b1;
-      end
+      retiring_tags[tracker.retire_tag[lane][0]] = retiring_tags[tracker.retire_tag[lane][0]]
+          + CopyW'(tracker.retire_tag_valid[lane]);
+      retiring_faults[tracker.retire_fault[lane][0]] =
+          retiring_faults[tracker.retire_fault[lane][0]] + CopyW'(tracker.retire_fault_valid[lane]);
     end
     retiring_lines = CopyW'(tracker.retire_line_valid);
-    if (tracker.retire_line_valid) begin
-      line_copies[tracker.retire_line] = line_copies[tracker.retire_line] + 1'b1;
+
+    for (int index = 0; index < NumTags; index++) begin
+      tag_copies[index] = (index % 2 == 1) ? tag_odd_listed[index/2] : tag_even_listed[index/2];
+      tag_copies[index] = tag_copies[index] + CopyW'(owner_tag_owned[index]);
+      for (int slot = 0; slot < StageSlots; slot++) begin
+        tag_copies[index] = tag_copies[index]
+            + CopyW'(staged_tag[slot] && TagW'(staged_index[slot]) == TagW'(index));
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        tag_copies[index] = tag_copies[index] + CopyW'(tracker.retire_tag_valid[lane]
+            && tracker.retire_tag[lane] == TagW'(index));
+      end
+    end
+    for (int index = 0; index < NumFaultSlots; index++) begin
+      fault_copies[index] = (index % 2 == 1) ? fault_odd_listed[index/2]
+                                             : fault_even_listed[index/2];
+      fault_copies[index] = fault_copies[index] + CopyW'(owner_fault_owned[index]);
+      for (int slot = 0; slot < StageSlots; slot++) begin
+        fault_copies[index] = fault_copies[index]
+            + CopyW'(staged_fault[slot] && FaultW'(staged_index[slot]) == FaultW'(index));
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        fault_copies[index] = fault_copies[index] + CopyW'(tracker.retire_fault_valid[lane]
+            && tracker.retire_fault[lane] == FaultW'(index));
+      end
+    end
+    for (int index = 0; index < NumReadLines; index++) begin
+      line_copies[index] = line_listed[index] + CopyW'(owner_line_owned[index])
+          + CopyW'(tracker.retire_line_valid && tracker.retire_line == LineIdxW'(index));
+      for (int taker = 0; taker < StageLines; taker++) begin
+        line_copies[index] = line_copies[index]
+            + CopyW'(staged_line[taker] && staged_line_index[taker] == LineIdxW'(index));
+      end
     end
   end
 
   // Nothing is lost or doubled, and the free counts add up
   always_comb begin
-    count_holds = '1;
-    tag_single = '1;
+    count_holds  = '1;
+    tag_single   = '1;
     fault_single = '1;
-    line_single = '1;
+    line_single  = '1;
 `ifdef FORMAL_TAG_COUNT
+    // Keep list pointers in step, place every tag once, and add up the free counts
     count_holds[0] = tag_even_consistent && tag_odd_consistent;
     for (int index = 0; index < NumTags; index++) begin
       tag_single[index] = tag_copies[index] == CopyW'(1);
@@ -522,6 +551,7 @@ module arn_formal_tracker
         == CopyW'(NumTags / 2);
 `endif
 `ifdef FORMAL_FAULT
+    // Same for fault slots
     count_holds[4] = fault_even_consistent && fault_odd_consistent;
     for (int index = 0; index < NumFaultSlots; index++) begin
       fault_single[index] = fault_copies[index] == CopyW'(1);
@@ -533,6 +563,7 @@ module arn_formal_tracker
         == CopyW'(NumFaultSlots / 2);
 `endif
 `ifdef FORMAL_LINE
+    // Same for read lines
     count_holds[8] = line_consistent;
     for (int index = 0; index < NumReadLines; index++) begin
       line_single[index] = line_copies[index] == CopyW'(1);
@@ -544,19 +575,23 @@ module arn_formal_tracker
   end
 
   // Follow the tracked tag's response counts from allocation to retire
-  logic tracked_owned;
-  logic tracked_done;
+  logic  tracked_owned;
+  logic  tracked_done;
   owed_t tracked_owed_r;
   owed_t tracked_owed_b;
   owed_t expected_r;
   owed_t expected_b;
   owed_t received_r;
   owed_t received_b;
-  logic write_pending;
+  logic  write_pending;
   owed_t write_r;
   owed_t write_b;
-  logic done_pending;
+  logic  done_pending;
+  owed_t stage_owed_r;
+  owed_t stage_owed_b;
 
+  assign stage_owed_r = read_bursts(stage_req.opcode, stage_req.straddle);
+  assign stage_owed_b = write_responses(stage_req.opcode, stage_req.straddle);
   assign tracked_owned = owner_tag_owned[tracked_tag];
   assign tracked_done = owner_tag_done[tracked_tag];
   assign tracked_owed_r = owner_owed_r[tracked_tag];
@@ -585,26 +620,58 @@ module arn_formal_tracker
   always_comb begin
     id_holds = '1;
 `ifdef FORMAL_AXI_ID
+    // Pair issue and tag lanes in each staged record
     id_holds[0] = stage_paired && stage_issue == stage_tag;
+    // Write a tag's state only while its record is staged
     id_holds[1] = !write_pending || stage_issue;
-    id_holds[2] = !stage_issue || (write_pending ? (write_r == read_bursts(stage_req.opcode, stage_req.straddle)
-        && write_b == write_responses(stage_req.opcode, stage_req.straddle)) : (expected_r == read_bursts(stage_req.opcode, stage_req.straddle)
-        && expected_b == write_responses(stage_req.opcode, stage_req.straddle) && received_r == '0 && received_b == '0));
+    // Match the tag state to the staged request
+    id_holds[2] = !stage_issue || (write_pending ? (write_r == stage_owed_r
+        && write_b == stage_owed_b) : (expected_r == stage_owed_r && expected_b == stage_owed_b
+        && received_r == '0 && received_b == '0));
+    // Owe responses to owned tags only
     id_holds[3] = tracked_owned || (tracked_owed_r == '0 && tracked_owed_b == '0);
-    id_holds[4] = !tracked_done || (tracked_owned && tracked_owed_r == '0
-        && tracked_owed_b == '0);
+    // Owe nothing once done
+    id_holds[4] = !tracked_done || (tracked_owned && tracked_owed_r == '0 && tracked_owed_b == '0);
+    // Count every expected response as received or owed
     id_holds[5] = !tracked_owned || tracked_done || (expected_r == received_r + tracked_owed_r
         && expected_b == received_b + tracked_owed_b);
+    // Report a complete tag as done
     id_holds[6] = !tracked_owned || tracked_done || tracked_owed_r != '0 || tracked_owed_b != '0
         || (expected_r == '0 && expected_b == '0) || done_pending;
 `endif
   end
 
-  // Prove every property and invariant of the task together, so that each one may lean on
-  // the others in the induction step
+  // Prove every property and invariant of the task. The induction step assumes all of them
+  // in the step before, so each one can lean on the others.
   always_comb begin
     if (rst_n) begin
-      assert (&{owner_holds, count_holds, id_holds});
+      assert (owner_holds[0]);
+      assert (owner_holds[1]);
+      assert (owner_holds[2]);
+      assert (owner_holds[3]);
+      assert (owner_holds[4]);
+      assert (owner_holds[5]);
+      assert (owner_holds[6]);
+      assert (owner_holds[7]);
+      assert (owner_holds[8]);
+      assert (count_holds[0]);
+      assert (count_holds[1]);
+      assert (count_holds[2]);
+      assert (count_holds[3]);
+      assert (count_holds[4]);
+      assert (count_holds[5]);
+      assert (count_holds[6]);
+      assert (count_holds[7]);
+      assert (count_holds[8]);
+      assert (count_holds[9]);
+      assert (count_holds[10]);
+      assert (id_holds[0]);
+      assert (id_holds[1]);
+      assert (id_holds[2]);
+      assert (id_holds[3]);
+      assert (id_holds[4]);
+      assert (id_holds[5]);
+      assert (id_holds[6]);
     end
   end
 

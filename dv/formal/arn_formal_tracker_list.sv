@@ -31,34 +31,43 @@ module arn_formal_tracker_list #(
 );
 
   logic [StoreCountW:0] stored;
+  logic [Depth-1:0][IndexW-1:0] position;
+  logic [Depth-1:0][IndexW-1:0] stored_value;
+  logic [Depth-1:0] stored_used;
+  logic [PrefetchDepth-1:0][IndexW-1:0] prefetch_value;
+  logic [PrefetchDepth-1:0] prefetch_used;
 
-  // Count every free entry, and the copies of each index among them
+  // Line up the stored and prefetched entries, oldest first
   always_comb begin
     stored = (StoreCountW + 1)'(supply_count) - (StoreCountW + 1)'(fresh_left);
     free_count = CopyW'(supply_count) + CopyW'(pending_count) + CopyW'(prefetch_count);
-
-    for (int index = 0; index < Depth; index++) begin
-      copies[index] = CopyW'((StoreCountW + 1)'(index) >= (StoreCountW + 1)'(fresh_next));
-    end
     for (int offset = 0; offset < Depth; offset++) begin
-      logic [IndexW-1:0] position;
-      logic [IndexW-1:0] value;
-      position = read_ptr + IndexW'(offset);
-      value = position[0] ? odd_bank[position>>1] : even_bank[position>>1];
-      if ((StoreCountW + 1)'(offset) < stored) begin
-        copies[value] = copies[value] + 1'b1;
-      end
-    end
-    for (int lane = 0; lane < 2; lane++) begin
-      if (FillCountW'(lane) < pending_count) begin
-        copies[fill_value[lane]] = copies[fill_value[lane]] + 1'b1;
-      end
+      position[offset] = read_ptr + IndexW'(offset);
+      stored_value[offset] = position[offset][0] ? odd_bank[position[offset]>>1]
+                                                 : even_bank[position[offset]>>1];
+      stored_used[offset] = (StoreCountW + 1)'(offset) < stored;
     end
     for (int offset = 0; offset < PrefetchDepth; offset++) begin
-      logic [IndexW-1:0] value;
-      value = prefetch[prefetch_read_ptr+PrefetchPtrW'(offset)];
-      if (PrefetchCountW'(offset) < prefetch_count) begin
-        copies[value] = copies[value] + 1'b1;
+      prefetch_value[offset] = prefetch[prefetch_read_ptr+PrefetchPtrW'(offset)];
+      prefetch_used[offset]  = PrefetchCountW'(offset) < prefetch_count;
+    end
+  end
+
+  // Count the copies of each index, comparing against it rather than indexing by value
+  always_comb begin
+    for (int index = 0; index < Depth; index++) begin
+      copies[index] = CopyW'((StoreCountW + 1)'(index) >= (StoreCountW + 1)'(fresh_next));
+      for (int offset = 0; offset < Depth; offset++) begin
+        copies[index] = copies[index]
+            + CopyW'(stored_used[offset] && stored_value[offset] == IndexW'(index));
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        copies[index] = copies[index]
+            + CopyW'(FillCountW'(lane) < pending_count && fill_value[lane] == IndexW'(index));
+      end
+      for (int offset = 0; offset < PrefetchDepth; offset++) begin
+        copies[index] = copies[index]
+            + CopyW'(prefetch_used[offset] && prefetch_value[offset] == IndexW'(index));
       end
     end
   end

@@ -79,8 +79,8 @@ module arn_formal_tracker_owner
       tag_taken[lane]   = alloc_valid[lane] && !alloc_fault[lane];
       fault_taken[lane] = alloc_valid[lane] && alloc_fault[lane];
       for (int line = 0; line < MAX_LINES; line++) begin
-        line_taken[lane*MAX_LINES+line] = tag_taken[lane] && returns_data(alloc_opcode[lane])
-            && DCOUNT_W'(line) < alloc_dcount[lane];
+        line_taken[lane*MAX_LINES+line] = tag_taken[lane] && returns_data(alloc_opcode[lane]) &&
+            DCOUNT_W'(line) < alloc_dcount[lane];
         line_index[lane*MAX_LINES+line] = alloc_line[lane][line];
       end
     end
@@ -172,7 +172,7 @@ module arn_formal_tracker_owner
   always_comb begin
     response_legal = (!r_valid || owed_r[r_tag] != '0) && (!b_valid || owed_b[b_tag] != '0);
 
-    retire_legal = 1'b1;
+    retire_legal   = 1'b1;
     for (int lane = 0; lane < 2; lane++) begin
       if (retire_tag_valid[lane] && !(tag_owned[retire_tag[lane]] && tag_done[retire_tag[lane]]))
       begin
@@ -195,7 +195,7 @@ module arn_formal_tracker_owner
 
   // Take only what is free, never the same to both lanes
   always_comb begin
-    lane_holds = '1;
+    lane_holds  = '1;
     taker_holds = '1;
 `ifdef FORMAL_TAG
     for (int lane = 0; lane < 2; lane++) begin
@@ -227,6 +227,7 @@ module arn_formal_tracker_owner
 `endif
   end
 
+  // Gather the checks of the enabled tasks
   always_comb begin
     holds = '1;
     holds[0] = lane_holds[0][0] && lane_holds[1][0];
@@ -244,8 +245,7 @@ module arn_formal_tracker_owner
     holds[5] = lines_distinct;
 `endif
 `ifdef FORMAL_AXI_ID
-    holds[8] = !(done_valid == 2'b11 && done_tag[0] == tracked
-        && done_tag[1] == tracked);
+    holds[8] = !(done_valid == 2'b11 && done_tag[0] == tracked && done_tag[1] == tracked);
 `endif
   end
 

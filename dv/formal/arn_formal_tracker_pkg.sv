@@ -15,8 +15,8 @@ package arn_formal_tracker_pkg;
   endfunction
 
   function automatic owed_t write_responses(opcode_e opcode, logic straddle);
-    return (opcode == OP_WRITE) ? (straddle ? owed_t'(2) : owed_t'(1))
-        : is_atomic(opcode) ? owed_t'(1) : owed_t'(0);
+    return (opcode == OP_WRITE) ? (straddle ? owed_t'(2) : owed_t'(1)) :
+        is_atomic(opcode) ? owed_t'(1) : owed_t'(0);
   endfunction
 
 endpackage
