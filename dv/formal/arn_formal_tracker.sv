@@ -86,7 +86,6 @@ module arn_formal_tracker
   logic [OwnerChecks-1:0] owner_holds;
   logic [CountChecks-1:0] count_holds;
   logic [IdChecks-1:0] id_holds;
-  logic [IndexW-1:0] tracked;
   logic [TagW-1:0] tracked_tag;
 
   arn_dec_if decision ();
@@ -128,11 +127,9 @@ module arn_formal_tracker
   // Hold reset in the first cycle
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  // Pick the tracked tag, fault slot and read line once. The register has no initial value,
-  // so the solver chooses it, and a proof for it holds for every index.
-  always_ff @(posedge clk) tracked <= tracked;
-
-  assign tracked_tag = TagW'(tracked);
+  // Pick the tracked tag once. The register has no initial value, so the solver chooses it,
+  // and a proof for it holds for every tag.
+  always_ff @(posedge clk) tracked_tag <= tracked_tag;
 
   // Drive decisions. Only the fields that steer intake are free. Addresses, sources, streams,
   // regions and epochs feed no ownership property, so they are tied off.

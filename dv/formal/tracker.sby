@@ -1,4 +1,4 @@
-# Tracker proofs at 8 tags, 8 fault slots and 8 read lines
+# Tracker proofs at 8 tags, 8 fault slots, 8 read lines and a decision queue of 4
 # tag: A tag is taken only while free, never to both lanes, and every tag is in exactly one place
 # fault: A fault slot is taken only while free, never to both lanes, and every slot is in exactly one place
 # line: A read line is taken only while free, never twice in a cycle, and every line is in exactly one place
