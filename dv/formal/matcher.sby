@@ -1,0 +1,20 @@
+# Range matcher proofs at 8 regions
+# decision: Every decision of both lanes follows the access rule under the table of its compare cycle
+
+[tasks]
+decision
+
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -f rtl/arn_firewall.f formal/arn_formal_pkg.sv formal/arn_formal_matcher_pkg.sv formal/arn_formal_matcher.sv --top arn_formal_matcher
+prep -top arn_formal_matcher
+
+[files]
+rtl rtl
+formal dv/formal
