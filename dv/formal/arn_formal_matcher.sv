@@ -69,15 +69,15 @@ module arn_formal_matcher
   // Hold the requests to the unpacker's rules
   for (genvar lane = 0; lane < 2; lane++) begin : g_request
     always_comb begin
-      assume (!request.valid[lane] || request_legal(request.req[lane]));
+      assume (!rst_n || !request.valid[lane] || request_legal(request.req[lane]));
     end
   end
 
   // Decide in the compare cycle and carry the expected decisions down a pipeline of their own
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      compare_expect[lane] = expect_lane(free.req[lane], free.region, free.ident[MatcherPort],
-                                         free.epoch);
+      compare_expect[lane] =
+          expect_lane(free.req[lane], free.region, free.ident[MatcherPort], free.epoch);
     end
   end
 
@@ -131,8 +131,7 @@ module arn_formal_matcher
       always_comb begin
         assert (!started || !expect_valid[stage][lane]
             || expect_lane_q[stage][lane].dec == decide_from_groups(
-            expect_lane_q[stage][lane].carry, expect_lane_q[stage][lane].group
-        ));
+            expect_lane_q[stage][lane].carry, expect_lane_q[stage][lane].group));
       end
     end
 

@@ -59,9 +59,9 @@ package arn_formal_matcher_pkg;
 
   function automatic logic operation_allowed(opcode_e opcode, region_t region);
     case (opcode)
-      OP_READ: return region.perm_read;
+      OP_READ:  return region.perm_read;
       OP_WRITE: return region.perm_write;
-      default: return region.perm_atomic;
+      default:  return region.perm_atomic;
     endcase
   endfunction
 
@@ -72,8 +72,8 @@ package arn_formal_matcher_pkg;
     for (int g = 0; g < MatcherGroups; g++) begin
       for (int j = 1; j < MatcherGroupSize; j++) begin
         for (int i = 0; i < j; i++) begin
-          order[g][resolve_pair(i, j, MatcherGroupSize)] =
-              level[g*MatcherGroupSize+i] >= level[g*MatcherGroupSize+j];
+          order[g][resolve_pair(i, j, MatcherGroupSize)] = level[g*MatcherGroupSize+i] >=
+              level[g*MatcherGroupSize+j];
         end
       end
     end
@@ -135,11 +135,11 @@ package arn_formal_matcher_pkg;
         r = g * MatcherGroupSize + i;
         if (hit[r] && (!expected.group[g].valid
             || region[r].priority_level > expected.group[g].level)) begin
-          expected.group[g].valid = 1'b1;
-          expected.group[g].level = region[r].priority_level;
-          expected.group[g].index = LocalW'(i);
+          expected.group[g].valid   = 1'b1;
+          expected.group[g].level   = region[r].priority_level;
+          expected.group[g].index   = LocalW'(i);
           expected.group[g].covered = covered[r];
-          expected.group[g].grant = covered[r] && allowed[r];
+          expected.group[g].grant   = covered[r] && allowed[r];
         end
       end
     end

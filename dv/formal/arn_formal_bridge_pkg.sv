@@ -1,0 +1,120 @@
+// Bridge proof reference
+
+package arn_formal_bridge_pkg;
+  import arn_pkg::*;
+  import arn_formal_pkg::*;
+
+  localparam int unsigned BridgeTags = 8;
+  localparam int unsigned BridgeTagW = $clog2(BridgeTags);
+  localparam int unsigned BridgeDepth = 2;
+  // Flits are numbered modulo this width, far above the flits a trace of the proof depth holds
+  localparam int unsigned FlitSeqW = 5;
+  localparam int unsigned OrderW = 4;
+
+  // Inputs of one cycle. R and B carry no data, because the bridge only registers them.
+  typedef struct packed {
+    logic [1:0] issue_valid;
+    logic [1:0] issue_permit;
+    logic [1:0][BridgeTagW-1:0] issue_tag;
+    req_t [1:0] issue_req;
+    logic data_valid;
+    logic arready;
+    logic awready;
+    logic wready;
+  } bridge_free_t;
+
+  // Work still owed on AXI for one tag
+  typedef struct packed {
+    logic read;
+    logic split;
+    logic [1:0] bursts_left;
+    logic [1:0] beats_left;
+    logic [1:0] beat;
+    logic [OrderW-1:0] order;
+    logic [ADDR_W-1:0] addr;
+    logic [ADDR_W-1:0] next_page_addr;
+    logic [AXI_LEN_W-1:0] first_len;
+    logic [AXI_LEN_W-1:0] second_len;
+    logic [AXI_SIZE_W-1:0] size;
+    logic [AXI_ATOP_W-1:0] atop;
+    logic [CACHE_W-1:0] cache;
+    logic [QOS_W-1:0] qos;
+    logic [FlitSeqW-1:0] first_flit;
+  } owed_t;
+
+  function automatic req_hdr_t header_of(req_t req);
+    req_hdr_t hdr;
+    hdr = '0;
+    hdr.opcode = req.opcode;
+    hdr.amo = req.amo;
+    hdr.addr = req.addr;
+    hdr.length = req.length;
+    hdr.dcount = req.dcount;
+    return hdr;
+  endfunction
+
+  // Tracker rules for a permitted record: well formed, geometry as the window gives it
+  function automatic logic permitted_legal(req_t req);
+    req_hdr_t hdr;
+    window_t  window;
+    hdr = header_of(req);
+    window = window_of(hdr);
+    return req.opcode != OP_NOP && malformed_reason(
+        hdr
+    ) == RSN_NONE && window.last_byte >= window.first_byte && req.start_page == window.start_page &&
+        req.straddle == window.straddle && req.lines == window.lines;
+  endfunction
+
+  function automatic logic [AXI_SIZE_W-1:0] log2_length(logic [LEN_W-1:0] length);
+    logic [AXI_SIZE_W-1:0] size;
+    size = '0;
+    for (int b = 0; b < LEN_W; b++) begin
+      if (length[b]) size = AXI_SIZE_W'(b);
+    end
+    return size;
+  endfunction
+
+  // Bursts and beats a permitted record owes, from the AXI5 manager rules
+  function automatic owed_t owed_of(req_t req, logic [FlitSeqW-1:0] first_flit);
+    owed_t owed;
+    window_t window;
+    logic [LINE_W-1:0] first_line;
+    logic [1:0] lines_first;
+
+    window = window_of(header_of(req));
+    first_line = window.first_byte[ADDR_W-1:LINE_OFFSET_W];
+    lines_first = window.lines;
+    if (window.straddle) begin
+      lines_first = 2'((1 << LINES_PER_PAGE_W) - int'(first_line[LINES_PER_PAGE_W-1:0]));
+    end
+
+    owed = '0;
+    owed.read = req.opcode == OP_READ;
+    owed.addr = req.addr;
+    owed.next_page_addr = {window.start_page + 1'b1, PAGE_OFFSET_W'(0)};
+    owed.cache = req.cache;
+    owed.qos = req.qos;
+    owed.first_flit = first_flit;
+    if (req.opcode == OP_READ || req.opcode == OP_WRITE) begin
+      owed.split = window.straddle;
+      owed.bursts_left = window.straddle ? 2'd2 : 2'd1;
+      owed.first_len = AXI_LEN_W'(lines_first - 1'b1);
+      owed.second_len = AXI_LEN_W'(window.lines - lines_first - 1'b1);
+      owed.size = AXI_SIZE_LINE;
+      owed.atop = ATOP_NONE;
+      owed.beats_left = (req.opcode == OP_WRITE) ? window.lines : 2'd0;
+    end else begin
+      owed.bursts_left = 2'd1;
+      owed.size = log2_length(req.length);
+      owed.beats_left = 2'd1;
+      case (req.opcode)
+        OP_ATOMIC_STORE: owed.atop = ATOP_STORE | AXI_ATOP_W'(req.amo);
+        OP_ATOMIC_LOAD: owed.atop = ATOP_LOAD | AXI_ATOP_W'(req.amo);
+        OP_ATOMIC_SWAP: owed.atop = ATOP_SWAP;
+        default: owed.atop = ATOP_COMPARE;
+      endcase
+    end
+    return owed;
+  endfunction
+
+endpackage

@@ -1,0 +1,32 @@
+# AXI5 bridge proofs with eight tags and queues of two
+# permit: No AR, AW or W beat for a request not issued as permitted
+# bursts: Each permitted request gives its bursts in decision order, two with one ID at a page crossing
+# drop: W carries only the data flit of each permitted line, never a dropped flit
+# reach: A trace of the proof depth finishes four requests, two from lane 1, a split one and a dropped flit
+
+[tasks]
+permit
+bursts
+drop
+reach
+
+[options]
+permit: mode bmc
+bursts: mode bmc
+drop: mode bmc
+reach: mode cover
+depth 10
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+permit: read_slang -D BRIDGE_PERMIT -f rtl/arn_firewall.f formal/arn_formal_pkg.sv formal/arn_formal_bridge_pkg.sv formal/arn_formal_bridge.sv --top arn_formal_bridge
+bursts: read_slang -D BRIDGE_BURSTS -f rtl/arn_firewall.f formal/arn_formal_pkg.sv formal/arn_formal_bridge_pkg.sv formal/arn_formal_bridge.sv --top arn_formal_bridge
+drop: read_slang -D BRIDGE_DROP -f rtl/arn_firewall.f formal/arn_formal_pkg.sv formal/arn_formal_bridge_pkg.sv formal/arn_formal_bridge.sv --top arn_formal_bridge
+reach: read_slang -D BRIDGE_REACH -f rtl/arn_firewall.f formal/arn_formal_pkg.sv formal/arn_formal_bridge_pkg.sv formal/arn_formal_bridge.sv --top arn_formal_bridge
+prep -top arn_formal_bridge
+
+[files]
+rtl rtl
+formal dv/formal
