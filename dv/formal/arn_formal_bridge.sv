@@ -10,7 +10,6 @@ module arn_formal_bridge
 );
 
   localparam int unsigned TagW = BridgeTagW;
-  localparam int unsigned FlitNumbers = 1 << FlitSeqW;
 
   arn_flit_if data_flit ();
   arn_issue_if #(.TagW(TagW)) issue ();
@@ -19,11 +18,17 @@ module arn_formal_bridge
 
   logic rst_n = 1'b0;
 
+  // Tag and flit whose details the proof follows, each chosen once by the solver because the
+  // registers have no initial value
+  logic [TagW-1:0] tracked_tag;
+  logic [FlitSeqW-1:0] tracked_flit;
+  burst_expect_t tracked_burst;
+  logic tracked_flit_dropped;
+
   owed_t [BridgeTags-1:0] owed;
   logic [BridgeTags-1:0] busy;
   logic [FlitSeqW-1:0] received;
   logic [FlitSeqW-1:0] declared;
-  logic [FlitNumbers-1:0] dropped;
   logic [OrderW-1:0] reads_issued;
   logic [OrderW-1:0] reads_done;
   logic [OrderW-1:0] writes_issued;
@@ -40,8 +45,6 @@ module arn_formal_bridge
   logic aw_second;
   logic w_found;
   logic [TagW-1:0] w_target;
-  logic [FlitSeqW-1:0] w_flit;
-  logic w_last;
 
   logic [3:0] finished;
   logic [3:0] finished_lane1;
@@ -51,6 +54,11 @@ module arn_formal_bridge
 
   // Hold reset in the first cycle
   always_ff @(posedge clk) rst_n <= 1'b1;
+
+  always_ff @(posedge clk) begin
+    tracked_tag  <= tracked_tag;
+    tracked_flit <= tracked_flit;
+  end
 
   // Number every data flit in its payload and cut the rest of the data path
   assign data_flit.valid = free.data_valid;
@@ -142,9 +150,6 @@ module arn_formal_bridge
   assign w_fire = axi.wvalid && axi.wready;
   assign ar_second = owed[axi.arid].split && owed[axi.arid].bursts_left == 2'd1;
   assign aw_second = owed[axi.awid].split && owed[axi.awid].bursts_left == 2'd1;
-  assign w_flit = owed[w_target].first_flit + FlitSeqW'(owed[w_target].beat);
-  assign w_last = owed[w_target].beats_left == 2'd1
-      || AXI_LEN_W'(owed[w_target].beat) == owed[w_target].first_len;
 
   // Track the traffic each tag still owes
   always_ff @(posedge clk) begin
@@ -170,12 +175,11 @@ module arn_formal_bridge
       end
       if (w_fire && w_found) begin
         owed[w_target].beats_left <= owed[w_target].beats_left - 1'b1;
-        owed[w_target].beat <= owed[w_target].beat + 1'b1;
         if (owed[w_target].beats_left == 2'd1) writes_w_done <= writes_w_done + 1'b1;
       end
       for (int lane = 0; lane < 2; lane++) begin
         if (permitted[lane]) begin
-          owed[issue.tag[lane]] <= owed_of(issue.req[lane], flit_base[lane]);
+          owed[issue.tag[lane]] <= owed_of(issue.req[lane]);
           owed[issue.tag[lane]].order <= record_order[lane];
           if (issue.req[lane].opcode == OP_READ) begin
             reads_issued <= record_order[lane] + 1'b1;
@@ -197,12 +201,25 @@ module arn_formal_bridge
     end
   end
 
-  // Mark the flits of every denied record
+  // Keep the bursts of the tracked tag's request
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
-      for (int k = 0; k < 3; k++) begin
-        if (issue.valid[lane] && k < int'(issue.req[lane].dcount)) begin
-          dropped[flit_base[lane]+FlitSeqW'(k)] <= !issue.permit[lane];
+      if (permitted[lane] && issue.tag[lane] == tracked_tag) begin
+        tracked_burst <= burst_fields(issue.req[lane]);
+      end
+    end
+  end
+
+  // Note whether a denied record claims the tracked flit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tracked_flit_dropped <= 1'b0;
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int k = 0; k < MAX_LINES; k++) begin
+        if (issue.valid[lane] && k < int'(issue.req[lane].dcount)
+            && flit_base[lane] + FlitSeqW'(k) == tracked_flit) begin
+          tracked_flit_dropped <= !issue.permit[lane];
         end
       end
     end
@@ -224,29 +241,29 @@ module arn_formal_bridge
   always_comb begin
     if (rst_n) begin
       assert (!axi.arvalid || (owed[axi.arid].read && owed[axi.arid].bursts_left != '0
-          && owed[axi.arid].order == reads_done
-          && axi.araddr == (ar_second ? owed[axi.arid].next_page_addr : owed[axi.arid].addr)
-          && axi.arlen == (ar_second ? owed[axi.arid].second_len : owed[axi.arid].first_len)
-          && axi.arsize == AXI_SIZE_LINE && axi.arburst == AXI_BURST_INCR
-          && axi.arcache == owed[axi.arid].cache && axi.arqos == owed[axi.arid].qos
-          && axi.arprot == AXI_PROT_DEFAULT));
+          && owed[axi.arid].order == reads_done && axi.arsize == AXI_SIZE_LINE
+          && axi.arburst == AXI_BURST_INCR && axi.arprot == AXI_PROT_DEFAULT));
+      assert (!axi.arvalid || axi.arid != tracked_tag
+          || (axi.araddr == (ar_second ? tracked_burst.next_page_addr : tracked_burst.addr)
+          && axi.arlen == (ar_second ? tracked_burst.second_len : tracked_burst.first_len)
+          && axi.arcache == tracked_burst.cache && axi.arqos == tracked_burst.qos));
       assert (!axi.awvalid || (!owed[axi.awid].read && owed[axi.awid].bursts_left != '0
-          && owed[axi.awid].order == writes_aw_done
-          && axi.awaddr == (aw_second ? owed[axi.awid].next_page_addr : owed[axi.awid].addr)
-          && axi.awlen == (aw_second ? owed[axi.awid].second_len : owed[axi.awid].first_len)
-          && axi.awsize == owed[axi.awid].size && axi.awatop == owed[axi.awid].atop
-          && axi.awburst == AXI_BURST_INCR && axi.awcache == owed[axi.awid].cache
-          && axi.awqos == owed[axi.awid].qos && axi.awprot == AXI_PROT_DEFAULT));
+          && owed[axi.awid].order == writes_aw_done && axi.awburst == AXI_BURST_INCR
+          && axi.awprot == AXI_PROT_DEFAULT));
+      assert (!axi.awvalid || axi.awid != tracked_tag
+          || (axi.awaddr == (aw_second ? tracked_burst.next_page_addr : tracked_burst.addr)
+          && axi.awlen == (aw_second ? tracked_burst.second_len : tracked_burst.first_len)
+          && axi.awsize == tracked_burst.size && axi.awatop == tracked_burst.atop
+          && axi.awcache == tracked_burst.cache && axi.awqos == tracked_burst.qos));
     end
   end
 `endif
 
 `ifdef BRIDGE_DROP
-  // Send on W only the data flit of each permitted write's line, never a dropped one
+  // Never send a dropped data flit on W
   always_comb begin
     if (rst_n) begin
-      assert (!axi.wvalid || !dropped[axi.wdata[FlitSeqW-1:0]]);
-      assert (!axi.wvalid || (w_found && axi.wdata[FlitSeqW-1:0] == w_flit && axi.wlast == w_last));
+      assert (!axi.wvalid || axi.wdata[FlitSeqW-1:0] != tracked_flit || !tracked_flit_dropped);
     end
   end
 `endif

@@ -7,7 +7,7 @@ package arn_formal_bridge_pkg;
   localparam int unsigned BridgeTags = 8;
   localparam int unsigned BridgeTagW = $clog2(BridgeTags);
   localparam int unsigned BridgeDepth = 2;
-  // Flits are numbered modulo this width, far above the flits a trace of the proof depth holds
+  // Flits are numbered modulo this width, above the flits a trace of the proof depth holds
   localparam int unsigned FlitSeqW = 5;
   localparam int unsigned OrderW = 4;
 
@@ -23,14 +23,17 @@ package arn_formal_bridge_pkg;
     logic wready;
   } bridge_free_t;
 
-  // Work still owed on AXI for one tag
+  // Bursts and W beats a tag still owes on AXI, and its turn on its channel
   typedef struct packed {
     logic read;
     logic split;
     logic [1:0] bursts_left;
     logic [1:0] beats_left;
-    logic [1:0] beat;
     logic [OrderW-1:0] order;
+  } owed_t;
+
+  // Burst fields of one request
+  typedef struct packed {
     logic [ADDR_W-1:0] addr;
     logic [ADDR_W-1:0] next_page_addr;
     logic [AXI_LEN_W-1:0] first_len;
@@ -39,8 +42,7 @@ package arn_formal_bridge_pkg;
     logic [AXI_ATOP_W-1:0] atop;
     logic [CACHE_W-1:0] cache;
     logic [QOS_W-1:0] qos;
-    logic [FlitSeqW-1:0] first_flit;
-  } owed_t;
+  } burst_expect_t;
 
   function automatic req_hdr_t header_of(req_t req);
     req_hdr_t hdr;
@@ -75,12 +77,30 @@ package arn_formal_bridge_pkg;
   endfunction
 
   // Bursts and beats a permitted record owes, from the AXI5 manager rules
-  function automatic owed_t owed_of(req_t req, logic [FlitSeqW-1:0] first_flit);
-    owed_t owed;
+  function automatic owed_t owed_of(req_t req);
+    owed_t   owed;
+    window_t window;
+    window = window_of(header_of(req));
+    owed = '0;
+    owed.read = req.opcode == OP_READ;
+    if (req.opcode == OP_READ || req.opcode == OP_WRITE) begin
+      owed.split = window.straddle;
+      owed.bursts_left = window.straddle ? 2'd2 : 2'd1;
+      owed.beats_left = (req.opcode == OP_WRITE) ? window.lines : 2'd0;
+    end else begin
+      owed.bursts_left = 2'd1;
+      owed.beats_left  = 2'd1;
+    end
+    return owed;
+  endfunction
+
+  function automatic burst_expect_t burst_fields(req_t req);
+    burst_expect_t burst;
     window_t window;
     logic [LINE_W-1:0] first_line;
     logic [1:0] lines_first;
 
+    // Split at the end of the first page
     window = window_of(header_of(req));
     first_line = window.first_byte[ADDR_W-1:LINE_OFFSET_W];
     lines_first = window.lines;
@@ -88,33 +108,26 @@ package arn_formal_bridge_pkg;
       lines_first = 2'((1 << LINES_PER_PAGE_W) - int'(first_line[LINES_PER_PAGE_W-1:0]));
     end
 
-    owed = '0;
-    owed.read = req.opcode == OP_READ;
-    owed.addr = req.addr;
-    owed.next_page_addr = {window.start_page + 1'b1, PAGE_OFFSET_W'(0)};
-    owed.cache = req.cache;
-    owed.qos = req.qos;
-    owed.first_flit = first_flit;
+    burst = '0;
+    burst.addr = req.addr;
+    burst.next_page_addr = {window.start_page + 1'b1, PAGE_OFFSET_W'(0)};
+    burst.cache = req.cache;
+    burst.qos = req.qos;
     if (req.opcode == OP_READ || req.opcode == OP_WRITE) begin
-      owed.split = window.straddle;
-      owed.bursts_left = window.straddle ? 2'd2 : 2'd1;
-      owed.first_len = AXI_LEN_W'(lines_first - 1'b1);
-      owed.second_len = AXI_LEN_W'(window.lines - lines_first - 1'b1);
-      owed.size = AXI_SIZE_LINE;
-      owed.atop = ATOP_NONE;
-      owed.beats_left = (req.opcode == OP_WRITE) ? window.lines : 2'd0;
+      burst.first_len = AXI_LEN_W'(lines_first - 1'b1);
+      burst.second_len = AXI_LEN_W'(window.lines - lines_first - 1'b1);
+      burst.size = AXI_SIZE_LINE;
+      burst.atop = ATOP_NONE;
     end else begin
-      owed.bursts_left = 2'd1;
-      owed.size = log2_length(req.length);
-      owed.beats_left = 2'd1;
+      burst.size = log2_length(req.length);
       case (req.opcode)
-        OP_ATOMIC_STORE: owed.atop = ATOP_STORE | AXI_ATOP_W'(req.amo);
-        OP_ATOMIC_LOAD: owed.atop = ATOP_LOAD | AXI_ATOP_W'(req.amo);
-        OP_ATOMIC_SWAP: owed.atop = ATOP_SWAP;
-        default: owed.atop = ATOP_COMPARE;
+        OP_ATOMIC_STORE: burst.atop = ATOP_STORE | AXI_ATOP_W'(req.amo);
+        OP_ATOMIC_LOAD: burst.atop = ATOP_LOAD | AXI_ATOP_W'(req.amo);
+        OP_ATOMIC_SWAP: burst.atop = ATOP_SWAP;
+        default: burst.atop = ATOP_COMPARE;
       endcase
     end
-    return owed;
+    return burst;
   endfunction
 
 endpackage
