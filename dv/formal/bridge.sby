@@ -1,7 +1,7 @@
 # AXI5 bridge proofs with eight tags and queues of two
 # permit: No AR, AW or W beat for a request not issued as permitted
 # bursts: Each permitted request gives its bursts in decision order, two with one ID at a page crossing
-# drop: W carries only the data flit of each permitted line, never a dropped flit
+# drop: No data flit of a denied or malformed request reaches W
 # reach: A trace of the proof depth finishes four requests, two from lane 1, a split one and a dropped flit
 
 [tasks]

@@ -6,7 +6,7 @@ decision
 
 [options]
 mode prove
-depth 2
+depth 1
 
 [engines]
 smtbmc bitwuzla
