@@ -11,7 +11,7 @@ package arn_formal_bridge_pkg;
   localparam int unsigned FlitSeqW = 5;
   localparam int unsigned OrderW = 4;
 
-  // Inputs of one cycle. R and B carry no data, because the bridge only registers them.
+  // Inputs of one cycle. R and B stay idle, because the bridge only registers them.
   typedef struct packed {
     logic [1:0] issue_valid;
     logic [1:0] issue_permit;
