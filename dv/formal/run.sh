@@ -56,6 +56,7 @@ for proof in "${proofs[@]}"; do
   case "$mode:$engine" in
     prove:abc-pdr) kind=pdr ;;
     prove:*) kind=k-induction ;;
+    cover:*) kind=cover ;;
     *) kind=bounded ;;
   esac
   property=$(sed -n "s/^# $task: //p" "$sby_file" | head -n 1)
