@@ -54,6 +54,61 @@ model, and they also compare their figure with the specification's number.
      - A fault in slot 2 or 3 is valid more than 12 cycles after its flit, or
        the denied header in slot 0 more than 11 cycles after it. The test
        fails and is listed in ``dv/known_failures.txt``.
+   * - ``wdb_full_toggle_pattern`` (39), ``wdb_full_toggle_random`` (40)
+     - Port 0 with WREADY low until the link is held off. Nine header flits of
+       four permitted two-line writes on one key overfill the write data
+       buffer. Behind them wait denied reads and writes, malformed headers,
+       permitted reads, one denied read on the writes' key, and 150 header
+       flits that each carry one permitted two-line write and up to three of
+       the others, all on idle keys. WREADY then toggles, high in 5 cycles of
+       a fixed 12-cycle pattern or at random in 35% of cycles, until every
+       flit is taken.
+     - A flit is taken, a W beat passes or a request is answered while WREADY
+       is still low, or a response of a header behind the full buffer is valid
+       before the first W beat. A fault or poison on an idle key is valid later
+       than the bound of ``wdb_full_faults``, counted from the W beats as they
+       were taken. Fewer than 40 W beats are taken while the link is held off,
+       or the W beats do not match the permitted lines. Faults whose header
+       flit follows the last W beat are not judged, and the test prints how
+       many.
+   * - ``commit_most_tags`` (38)
+     - Port 0 holds 1,008 reads with a fabric latency of at least 3,000
+       cycles. A train of 40 single-header flits alternates reads and
+       one-line writes, and a COMMIT that swaps read and write permission
+       falls into it.
+     - Fewer than 1,000 or more than 1,023 requests are in flight at the
+       commit. A probe accepted in or after the access cycle, or after a probe
+       that saw the new table, sees the old one. The first probe under the new
+       table is decided more than 8 cycles after the access cycle.
+       TABLE_STATUS.PENDING is clear while old reads are out, or set after
+       they drained. COMMIT_DONE is read as set while an old read is out, or
+       ``irq`` rises before or more than 24 cycles after the last old-table
+       response header.
+   * - ``commit_twins`` (41)
+     - Sixteen header flits, each with a two-line read and a one-line write
+       and followed by the write's data flit, so a header flit is taken every
+       second cycle. Every read is identical to the others and so is every
+       write (same key, address and length, other requester tag and data), and
+       a twin's fault is valid only after the next twin's AR or AW. A COMMIT
+       falls into the train. It first denies what the old table permitted and
+       then, in a second train, permits what the old table denied. A read of
+       the written lines follows.
+     - A twin sees the old table after one that saw the new table, or the read
+       and write of one flit see different tables. The COMMIT does not split
+       the train, the AR, AW and W counts differ from the permitted twins, or
+       no AXI ID had to move between twins. Every response and W beat is
+       checked against the twin that owns it.
+   * - ``reset_first_cycle`` (42)
+     - A reset while idle, then a reset with traffic on every port, AXI
+       transactions open and a COMMIT draining. In the first cycle after each
+       reset, every port is offered a header flit (a read, a one-line write
+       with its data flit, an atomic and a malformed read) and the APB
+       requester sets up a write (IRQ_ENABLE, then a shadow region register).
+     - A port takes its flit later than the first cycle, the APB write does
+       not complete in the second cycle or does not read back, a header is
+       not answered with NO_MATCH or DCOUNT, TABLE_STATUS is not 0, or
+       LOG_COUNT is not 4. Before the second reset, a port has nothing
+       outstanding or no AXI transaction open, or PENDING is clear.
    * - ``intake_random_mix`` (34)
      - Every port is offered a flit in every cycle for 20,000 cycles. Each
        header flit holds four 64-byte headers, each a read or a write at
@@ -151,7 +206,8 @@ only combinations that the specification allows.
      - Accepted COMMIT with requests in flight, by the new epoch (0 to 3), and
        by the busiest port's requests in flight (1 to 999, 1,000 to 1,023,
        every tag)
-     - ``commit_sweep`` (seed 11), ``commit_inflight`` (seed 9)
+     - ``commit_sweep`` (seed 11), ``commit_inflight`` (seed 9),
+       ``commit_most_tags`` (seed 38)
    * - ``cg_commit_refused``
      - COMMIT refused
      - ``commit_refused`` (seed 27)
@@ -182,13 +238,58 @@ The last column names runs that together hit every bin that was hit, picked
 one at a time by the most bins still open, as ``make coverage`` found them.
 ``build/coverage/summary.txt`` gives the same list after every run.
 
-One bin is not reached. ``commit_inflight`` commits with all 1,024 tags of a
-port in use, and no test commits with 1,000 to 1,023 requests in flight on its
-busiest port, so ``cg_commit.cp_in_flight.most_tags`` is listed in
-``dv/coverage/exclusions.txt``.
+``commit_inflight`` commits with all 1,024 tags of a port in use (bin
+``every_tag``), and ``commit_most_tags`` commits with 1,000 to 1,023 requests
+in flight (bin ``most_tags``).
 
 The R and B channels cannot be backpressured, because the block holds RREADY
 and BREADY high. Their stall bins count a due response that the memory model
 held back. The order-list bins come from the testbench's own allocation of
 ways and overflow entries, made by the rules of the specification as each
 ordered key becomes live and freed when its last response leaves.
+
+Resets
+======
+
+The block has one reset, so each reset test exercises ``rst_n`` on its own.
+``reset_mid``, ``log_reset`` and ``reset_stats`` reset in mid-traffic and set
+up APB reads in the first cycle after reset, and ``reset_mid`` also offers a
+header flit on port 0 in that cycle. ``reset_first_cycle`` adds a reset while
+idle, a header flit on every port and an APB write in the first cycle after
+each of its two resets, and a reset while a COMMIT drains.
+
+Matching AXI transfers to requests
+==================================
+
+The AXI ID of a request is its tag, and the interface specification does not
+say which free tag a request takes, so an ID cannot name its request. The
+reference model therefore matches each AR or AW to the oldest waiting request
+whose next burst has that address and length, because reads and writes issue
+in decision order on their channels. The ID then ties the R beats, W burst and
+B responses to that request.
+
+Two requests are twins when their transfers cannot be told apart: same port,
+opcode, ``amo``, address, length, cache and QoS. Under load, a header accepted
+before the access cycle of a COMMIT can see either table. Compare cycles
+follow request order, so the twins that a table permits are the older ones
+when the new table denies, and the younger ones when the new table permits.
+In the second case the first AR can belong to a younger twin while an older
+twin's POISON is still on its way. The model settles this when a twin is
+answered:
+
+* A denied answer for a twin that holds transfers hands them on to the next
+  twin, and each later twin passes its own on in the same way.
+* A permitted answer for a twin without transfers takes them, by the same
+  shift, from the earliest bound twin that the candidate tables may deny.
+
+Until then the owner is open. W beats of an open owner are kept and checked
+against the data flits of the owner once it is known, and the model memory is
+written from the W beats as they left. R beats need no deferral, because
+twins read the same lines. After the shift, the AW of the new owner is checked
+again against its own last data flit.
+
+What stays open is only when an error is seen. A wrong W beat of an open
+owner is reported at the answer rather than at the beat, and a transfer that
+no twin can own (a denied answer with no later twin without transfers) is
+reported as an error. ``commit_twins`` runs both directions with twins whose
+W data differ.

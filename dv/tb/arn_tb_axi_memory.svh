@@ -23,6 +23,9 @@ class arn_tb_axi_memory;
   int unsigned ar_ready_percent = 100;
   int unsigned aw_ready_percent = 100;
   int unsigned w_ready_percent = 100;
+
+  // WREADY by cycle number modulo the pattern length, in place of the percentage when not empty
+  bit w_ready_pattern[$];
   int unsigned r_valid_percent = 100;
   int unsigned b_valid_percent = 100;
   int unsigned error_percent = 0;
@@ -417,7 +420,8 @@ class arn_tb_axi_memory;
 
       arready_driven = chance(ar_ready_percent);
       awready_driven = !hold_aw && chance(aw_ready_percent);
-      wready_driven = chance(w_ready_percent);
+      wready_driven = (w_ready_pattern.size() != 0) ? w_ready_pattern[now % w_ready_pattern.size()] :
+          chance(w_ready_percent);
 
       // Take W beats only for a burst whose AW is already in, as AXI lets a subordinate do
       w_gated = w_after_aw && writes_waiting.size() == 0;

@@ -72,6 +72,7 @@ class arn_tb_flit_source;
   // counted by the data flits of their group
   bit record_flits;
   longint unsigned flit_cycles[$];
+  longint unsigned credit_cycles[$];
   longint unsigned header_flits_by_data[int unsigned];
 
   // Link state
@@ -522,6 +523,7 @@ class arn_tb_flit_source;
           end
         end
         if (vif.cb.rx_credit_return) credits++;
+        if (record_flits && vif.cb.rx_credit_return) credit_cycles.push_back(cycle);
         if (measure && vif.cb.rx_credit_return) measured_returns++;
         if (credits > RX_DEPTH) begin
           report_error($sformatf("port %0d: more credits returned than flits sent", port));

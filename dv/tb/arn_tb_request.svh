@@ -59,6 +59,14 @@ class arn_tb_request;
   axi_resp_e worst_resp;
   line_t read_lines[$];
 
+  // W beats as they left, by burst and beat, checked once the transfers' owner is known
+  line_t w_data[$];
+  strobe_t w_strobe[$];
+  bit w_last[$];
+  int unsigned w_burst[$];
+  int unsigned w_index[$];
+  int unsigned w_checked;
+
   // Response
   bit responded;
   rsp_hdr_t response;

@@ -57,6 +57,7 @@ class arn_tb_scoreboard;
   // Read lines of permitted requests, from the first AR or AW to the response
   int unsigned lines_held[NUM_PORTS];
 
+  int unsigned twins_moved;
   int unsigned responses_checked;
   int unsigned status_count[4];
   int unsigned axi_checked;
@@ -335,10 +336,6 @@ class arn_tb_scoreboard;
   function void on_w_burst(int unsigned port, axi_addr_t addr, w_beat_t beats[$]);
     arn_tb_request req;
     burst_t burst;
-    int unsigned flit;
-    longint unsigned line_index;
-    strobe_t strobe;
-    line_t mask;
     if (!tag_map[port].exists(addr.id)) return;
     req = tag_map[port][addr.id];
     if (req.bursts_written >= req.bursts.size()) begin
@@ -349,22 +346,139 @@ class arn_tb_scoreboard;
     check(beats.size() == burst.beats, $sformatf("port %0d: %0d W beats, expected %0d, for %s",
                                                  port, beats.size(), burst.beats, req.describe()));
     foreach (beats[i]) begin
-      if (i >= burst.beats) break;
-      flit = burst.first_flit + i;
+      req.w_data.push_back(beats[i].data);
+      req.w_strobe.push_back(beats[i].strobe);
+      req.w_last.push_back(beats[i].last);
+      req.w_burst.push_back(req.bursts_written);
+      req.w_index.push_back(i);
+    end
+    req.bursts_written++;
+    if (!binding_open(req)) check_w_beats(req);
+  endfunction
+
+  // Stored W beats against the data flits of the request that owns them
+  function void check_w_beats(arn_tb_request req);
+    burst_t burst;
+    int unsigned flit;
+    longint unsigned line_index;
+    strobe_t strobe;
+    line_t mask;
+    for (int unsigned i = req.w_checked; i < req.w_data.size(); i++) begin
+      burst = req.bursts[req.w_burst[i]];
+      if (req.w_index[i] >= burst.beats) continue;
+      flit = burst.first_flit + req.w_index[i];
       line_index = req.first_byte / LINE_BYTES + flit;
       strobe = line_strobe(line_index, req.first_byte, req.last_byte);
       mask = strobe_mask(strobe);
-      check(beats[i].strobe == strobe, $sformatf(
-            "port %0d: WSTRB of beat %0d is 0x%0h, expected 0x%0h, for %s", port, i,
-            beats[i].strobe, strobe, req.describe()));
-      check((beats[i].data & mask) == (req.data[flit] & mask), $sformatf(
-            "port %0d: WDATA of beat %0d differs from data flit %0d for %s", port, i, flit,
-            req.describe()));
-      check(beats[i].last == (i == burst.beats - 1), $sformatf(
-            "port %0d: WLAST %0d on beat %0d of %0d for %s", port, beats[i].last, i, burst.beats,
-            req.describe()));
+      check(req.w_strobe[i] == strobe, $sformatf(
+            "port %0d: WSTRB of beat %0d is 0x%0h, expected 0x%0h, for %s", req.port,
+            req.w_index[i], req.w_strobe[i], strobe, req.describe()));
+      check((req.w_data[i] & mask) == (req.data[flit] & mask), $sformatf(
+            "port %0d: WDATA of beat %0d differs from data flit %0d for %s", req.port,
+            req.w_index[i], flit, req.describe()));
+      check(req.w_last[i] == (req.w_index[i] == burst.beats - 1), $sformatf(
+            "port %0d: WLAST %0d on beat %0d of %0d for %s", req.port, req.w_last[i],
+            req.w_index[i], burst.beats, req.describe()));
     end
-    req.bursts_written++;
+    req.w_checked = req.w_data.size();
+  endfunction
+
+  // Data of a written line as it left on W, or the data flit when no beat was stored
+  function line_t written_line(arn_tb_request req, int unsigned flit);
+    foreach (req.w_data[i])
+      if (req.bursts[req.w_burst[i]].first_flit + req.w_index[i] == flit) return req.w_data[i];
+    return req.data[flit];
+  endfunction
+
+  // Requests whose AXI transfers cannot be told apart
+  function bit same_transfers(arn_tb_request a, arn_tb_request b);
+    return a.port == b.port && a.hdr.opcode == b.hdr.opcode && a.hdr.amo == b.hdr.amo &&
+        a.hdr.addr == b.hdr.addr && a.hdr.length == b.hdr.length &&
+        a.hdr.cache == b.hdr.cache && a.hdr.qos == b.hdr.qos && a.malformed == RSN_NONE &&
+        b.malformed == RSN_NONE;
+  endfunction
+
+  // Unanswered requests with the same transfers as req, in request order
+  function void twins_of(arn_tb_request req, ref arn_tb_request twins[$]);
+    twins.delete();
+    foreach (by_tag[req.port][k])
+      if (by_tag[req.port][k] != req && same_transfers(req, by_tag[req.port][k]))
+        twins.push_back(by_tag[req.port][k]);
+    twins.sort(r) with (r.seq);
+  endfunction
+
+  function bit could_permit(arn_tb_request req);
+    int unsigned versions[$];
+    candidate_versions(req, versions);
+    foreach (versions[i]) if (decision(req, versions[i]).permit) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Transfers go to twins in decision order, so their owner is open while a later twin waits
+  // and this or an earlier bound twin may still turn out denied
+  function bit binding_open(arn_tb_request req);
+    arn_tb_request twins[$];
+    bit later = 1'b0;
+    bit doubt = !must_permit(req);
+    twins_of(req, twins);
+    foreach (twins[i]) begin
+      if (twins[i].seq > req.seq) later = 1'b1;
+      else if (twins[i].bursts_issued != 0 && !must_permit(twins[i])) doubt = 1'b1;
+    end
+    return later && doubt;
+  endfunction
+
+  function void copy_binding(arn_tb_request from, arn_tb_request to);
+    to.bursts_issued = from.bursts_issued;
+    to.bursts_written = from.bursts_written;
+    to.axi_id = from.axi_id;
+    to.axi_valid_cycle = from.axi_valid_cycle;
+    to.r_seen = from.r_seen;
+    to.b_seen = from.b_seen;
+    to.worst_resp = from.worst_resp;
+    to.read_lines = from.read_lines;
+    to.w_data = from.w_data;
+    to.w_strobe = from.w_strobe;
+    to.w_last = from.w_last;
+    to.w_burst = from.w_burst;
+    to.w_index = from.w_index;
+    to.w_checked = 0;
+    to.issue_ruled_out = 1'b0;
+  endfunction
+
+  // Hand the transfers bound to req on to the next twin, and each twin's own to the one after
+  // it, until a twin without transfers takes them
+  function void shift_binding(arn_tb_request req);
+    arn_tb_request twins[$];
+    arn_tb_request carry = new();
+    arn_tb_request held;
+    arn_tb_request empty = new();
+    twins_of(req, twins);
+    copy_binding(req, carry);
+    copy_binding(empty, req);
+    req.issue_ruled_out = 1'b1;
+    foreach (twins[i]) begin
+      if (twins[i].seq < req.seq) continue;
+      held = new();
+      copy_binding(twins[i], held);
+      copy_binding(carry, twins[i]);
+      tag_map[req.port][twins[i].axi_id] = twins[i];
+      if (twins[i].uses_aw())
+        check(twins[i].data_flits_sent == twins[i].hdr.dcount &&
+              twins[i].axi_valid_cycle > twins[i].data_done_cycle, $sformatf(
+              "port %0d: AWVALID at cycle %0d before the last data flit (%0d of %0d, cycle %0d) of %s",
+              req.port, twins[i].axi_valid_cycle, twins[i].data_flits_sent, twins[i].hdr.dcount,
+              twins[i].data_done_cycle, twins[i].describe()));
+      $display("[%0d] port %0d: AXI ID %0d moves from req %0d to its twin req %0d, which an earlier table decided differently",
+               (cfg_vif != null) ? cfg_vif.cycle : 0, req.port, twins[i].axi_id, req.seq,
+               twins[i].seq);
+      twins_moved++;
+      if (twins[i].bursts_issued == twins[i].bursts.size()) remove_waiting(req.port, twins[i]);
+      carry = held;
+      if (carry.bursts_issued == 0) return;
+    end
+    report_error($sformatf("port %0d: AXI ID %0d matches no permitted twin of %s", req.port,
+                           carry.axi_id, req.describe()));
   endfunction
 
   function void note_resp(arn_tb_request req, bit [1:0] resp);
@@ -376,7 +490,7 @@ class arn_tb_scoreboard;
     longint unsigned line_index = req.first_byte / LINE_BYTES;
     line_t old_line = model.read_line(req.port, line_index);
     model.memory[req.port][line_index] = atomic_result(
-        old_line, req.data[0], req.hdr.addr % LINE_BYTES, req.hdr.length, req.hdr.opcode,
+        old_line, written_line(req, 0), req.hdr.addr % LINE_BYTES, req.hdr.length, req.hdr.opcode,
         req.hdr.amo);
   endfunction
 
@@ -428,7 +542,7 @@ class arn_tb_scoreboard;
         burst = req.bursts[req.b_seen];
         for (int i = 0; i < burst.beats; i++) begin
           line_index = req.first_byte / LINE_BYTES + burst.first_flit + i;
-          model.write_line(port, line_index, req.data[burst.first_flit+i], line_strobe(
+          model.write_line(port, line_index, written_line(req, burst.first_flit + i), line_strobe(
                            line_index, req.first_byte, req.last_byte));
         end
       end else if (req.hdr.opcode == OP_ATOMIC_STORE) begin
@@ -444,8 +558,44 @@ class arn_tb_scoreboard;
     arn_tb_request req;
     if (!by_tag[port].exists(tag_key)) return;
     req = by_tag[port][tag_key];
+
+    // Settle twins before the data flits, because R beats of a moved ID may still arrive
+    settle_twins(req, rsp);
     if (req.bursts_issued != 0 && tag_map[port].exists(req.axi_id) && tag_map[port][req.axi_id] == req)
       tag_map[port].delete(req.axi_id);
+  endfunction
+
+  // A denied answer hands the transfers on to a later twin. A permitted answer without
+  // transfers takes them from the earliest bound twin that may be denied, one twin at a time.
+  function void settle_twins(arn_tb_request req, rsp_hdr_t rsp);
+    arn_tb_request twins[$];
+    arn_tb_request first;
+    bit later = 1'b0;
+    bit listed = by_tag[req.port].exists({req.hdr.source, req.hdr.rtag});
+    bit denied = rsp.status inside {ST_POISON, ST_FAULT};
+    if (req.malformed != RSN_NONE || (req.bursts_issued != 0) != denied) return;
+    twins_of(req, twins);
+    if (twins.size() == 0) return;
+    foreach (twins[i]) if (twins[i].seq > req.seq) later = 1'b1;
+    if (req.bursts_issued != 0 && rsp.status inside {ST_POISON, ST_FAULT} && later &&
+        !must_permit(req)) begin
+      shift_binding(req);
+      return;
+    end
+    if (req.bursts_issued != 0 || !(rsp.status inside {ST_OK, ST_FABRIC_ERROR}) ||
+        !could_permit(req))
+      return;
+    for (int round = 0; round < twins.size() && req.bursts_issued == 0; round++) begin
+      first = null;
+      foreach (twins[i])
+        if (first == null && twins[i].seq < req.seq && twins[i].bursts_issued != 0 &&
+            !must_permit(twins[i]))
+          first = twins[i];
+      if (first == null) return;
+      if (!listed) by_tag[req.port][{req.hdr.source, req.hdr.rtag}] = req;
+      shift_binding(first);
+      if (!listed) by_tag[req.port].delete({req.hdr.source, req.hdr.rtag});
+    end
   endfunction
 
   // One response header and its data flits as they left the port
@@ -479,6 +629,10 @@ class arn_tb_scoreboard;
     req.response_valid_cycle = valid_cycle;
     responses_checked++;
     status_count[rsp.status]++;
+
+    // Settle which of identical requests around a commit owns the transfers
+    settle_twins(req, rsp);
+    if (req.bursts_issued != 0) check_w_beats(req);
 
     // Stream order
     if (!req.hdr.unordered) begin

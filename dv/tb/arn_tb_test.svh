@@ -75,6 +75,7 @@ class arn_tb_test;
         if (!found) run_log_test(name, found);
         if (!found) run_reg_test(name, found);
         if (!found) run_order_test(name, found);
+        if (!found) run_gap_test(name, found);
         if (!found) report_error($sformatf("unknown test %s", name));
       end
     endcase
@@ -1514,4 +1515,5 @@ class arn_tb_test;
   `include "arn_tb_log_tests.svh"
   `include "arn_tb_reg_tests.svh"
   `include "arn_tb_order_tests.svh"
+  `include "arn_tb_gap_tests.svh"
 endclass
