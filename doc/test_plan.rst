@@ -70,7 +70,7 @@ model, and they also compare their figure with the specification's number.
        were taken. Fewer than 40 W beats are taken while the link is held off,
        or the W beats do not match the permitted lines. Faults whose header
        flit follows the last W beat are not judged, and the test prints how
-       many.
+       many. Both tests fail and are listed in ``dv/known_failures.txt``.
    * - ``commit_most_tags`` (38)
      - Port 0 holds 1,008 reads with a fabric latency of at least 3,000
        cycles. A train of 40 single-header flits alternates reads and
@@ -88,7 +88,8 @@ model, and they also compare their figure with the specification's number.
      - Sixteen header flits, each with a two-line read and a one-line write
        and followed by the write's data flit, so a header flit is taken every
        second cycle. Every read is identical to the others and so is every
-       write (same key, address and length, other requester tag and data), and
+       write (same key, address, length, cache and QoS, other requester tag
+       and data), and
        a twin's fault is valid only after the next twin's AR or AW. A COMMIT
        falls into the train. It first denies what the old table permitted and
        then, in a second train, permits what the old table denied. A read of
@@ -264,15 +265,16 @@ Matching AXI transfers to requests
 The AXI ID of a request is its tag, and the interface specification does not
 say which free tag a request takes, so an ID cannot name its request. The
 reference model therefore matches each AR or AW to the oldest waiting request
-whose next burst has that address and length, because reads and writes issue
-in decision order on their channels. The ID then ties the R beats, W burst and
-B responses to that request.
+whose next burst has that address and length and whose header gives its
+cache, QoS and AWATOP values, because reads and writes issue in decision order
+on their channels. The ID then ties the R beats, W burst and B responses to
+that request.
 
 Two requests are twins when their transfers cannot be told apart: same port,
 opcode, ``amo``, address, length, cache and QoS. Under load, a header accepted
 before the access cycle of a COMMIT can see either table. Compare cycles
-follow request order, so the twins that a table permits are the older ones
-when the new table denies, and the younger ones when the new table permits.
+follow request order, so the permitted twins are the older ones when the new
+table denies and the younger ones when it permits.
 In the second case the first AR can belong to a younger twin while an older
 twin's POISON is still on its way. The model settles this when a twin is
 answered:
@@ -288,8 +290,8 @@ written from the W beats as they left. R beats need no deferral, because
 twins read the same lines. After the shift, the AW of the new owner is checked
 again against its own last data flit.
 
-What stays open is only when an error is seen. A wrong W beat of an open
-owner is reported at the answer rather than at the beat, and a transfer that
+Only the time at which an error is reported stays open. A wrong W beat of an
+open owner is reported at the answer rather than at the beat, and a transfer that
 no twin can own (a denied answer with no later twin without transfers) is
 reported as an error. ``commit_twins`` runs both directions with twins whose
 W data differ.

@@ -432,6 +432,12 @@
     for (int f = 0; f < TwinFlits; f++) begin
       reads.push_back(source.build(OP_READ, 64'h120040, 128, TwinSource, 3));
       writes.push_back(source.build(OP_WRITE, 64'h130040, 64, TwinSource + 1, 4));
+
+      // Same cache and QoS, because the model tells requests apart by them
+      reads[$].hdr.cache = 4'h3;
+      reads[$].hdr.qos = 4'h5;
+      writes[$].hdr.cache = 4'h3;
+      writes[$].hdr.qos = 4'h5;
       source.send('{reads[$], writes[$]});
     end
     while (reads[TwinFlits/2-1].header_cycle == 0) env.wait_cycles(1);

@@ -231,7 +231,8 @@ class arn_tb_scoreboard;
     req.data_done_cycle = cycle;
   endfunction
 
-  // Match an AR or AW to the oldest waiting request whose next burst it carries
+  // Match an AR or AW to the oldest waiting request whose next burst it carries, with the cache,
+  // QoS and atomic fields of its header
   function arn_tb_request match_address(int unsigned port, bit is_write, axi_addr_t addr);
     arn_tb_request waiting[$];
     arn_tb_request found;
@@ -242,7 +243,8 @@ class arn_tb_scoreboard;
     foreach (waiting[i]) begin
       req = waiting[i];
       burst = req.bursts[req.bursts_issued];
-      if (burst.addr == addr.addr && burst.beats == addr.len + 1) begin
+      if (burst.addr == addr.addr && burst.beats == addr.len + 1 && addr.cache == req.hdr.cache &&
+          addr.qos == req.hdr.qos && (!is_write || addr.atop == expected_atop(req))) begin
         found = req;
         break;
       end

@@ -318,7 +318,8 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The order-list keys and tails of each port take 32 register files, because each of the 8 ways is held in four copies (two write lanes by two read lanes) with a 2,048-bit table of the lane that last wrote each way. The valid bits, set marks and overflow table stay in flops (5,312 bits). A pair that waits for an order-list entry looks up only every second cycle, because its sets are read again before each lookup, so a stall lasts up to one cycle longer.
 - When the set of a key and all 32 overflow entries of the order-list table hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port from taking decisions until an entry frees. Faults on idle keys of such a set are answered without a list, one at a time three or four cycles apart, so a third queued fault can take more than 14 cycles.
 - The top-level test `throughput_key_space` reaches at most 242 requests in flight and at most 9 active keys in one set at the 400-cycle latency. The overflow table at the port's sized load is exercised by `key_space_scale` (1,000 or more requests in flight, 30,000 cycles rather than 100,000 to save test time), and beside it by `set_conflict_isolation`, `full_set_fault_latency` and the merger unit testbench.
-- When WREADY stays low and the 64-entry write data buffer is full, the data flit at the head of the receive buffer holds back every flit behind it, so the FAULT or POISON of a later denied or malformed header waits for W. The specification lists this stop condition with its progress argument. The top-level test `wdb_full_faults` holds WREADY low on port 0 until the link is held off, releases it, and checks that every response of the headers behind the full buffer comes after the first W beat and each fault on an idle key within its stage budget from the cycle its header flit can leave the receive buffer. It runs on one port with WREADY low and then high in every cycle, and WREADY that toggles while the buffer is full is not tested.
+- When WREADY stays low and the 64-entry write data buffer is full, the data flit at the head of the receive buffer holds back every flit behind it, so the FAULT or POISON of a later denied or malformed header waits for W. The specification lists this stop condition with its progress argument. The top-level test `wdb_full_faults` holds WREADY low on port 0 until the link is held off, releases it, and checks that every response of the headers behind the full buffer comes after the first W beat and each fault on an idle key within its stage budget from the cycle its header flit can leave the receive buffer. It runs on one port with WREADY low and then high in every cycle.
+- When WREADY toggles while the write data buffer is full and header flits with permitted writes, denied and malformed headers wait behind it, faults on idle keys are valid later than their stage budget from the cycle their header flit leaves the receive buffer. The top-level tests `wdb_full_toggle_pattern` (WREADY high in 5 of 12 cycles) and `wdb_full_toggle_random` (35%) find 23 and 27 such faults, up to 17 and 50 cycles past that bound. Counted from the credit return of the flit behind, which shows that the header flit had already left the receive buffer, the worst fault took 40 and 62 cycles, less the response flits that left meanwhile, against 10 or 11 by the stage budget. No tag, read line, fault slot or order-list entry runs out in these tests, so the decision queue credits should not run out either. Only the ports were observed. Both tests are listed in `dv/known_failures.txt`. Their responses, W data and order agree with the reference model.
 - AW waits for the write's own data, so a permitted write whose data flits follow those of other headers in its header flit is presented no earlier than the cycle after its last data flit. Behind three three-line writes that is later than 10 cycles after the header flit. The latency target is measured on lone requests and on reads behind denied one-line writes (`latency`), never on such a write.
 - A fault on an idle key as the third or fourth header of a flit is valid 13 cycles after its flit, not by cycle 12 as the stage budget gives, when the first two headers are denied on one key and slots 2 and 3 both hold faults. It stays within the 14-cycle target. In cycle 9 the second denied header, as successor of the first, meets both faults of the second pair, and the merger picks at most two slots per cycle (Ordering and pick rate). That would explain the extra cycle, but only the ports were observed. The top-level test `second_pair_fault_chain` shows it and is listed in `dv/known_failures.txt`. Behind two headers on two keys, `second_pair_fault_latency` measures 12 cycles. The intake rate of header flits whose slots are reads or writes at random is measured by `intake_random_mix` over 20,000 cycles, not 100,000. The top-level test `commit_latency` checks that a commit switches tables at one point in each port's request order. The `hdr_unpack` and `flit_rx` unit testbenches measure the intake rate of fixed mixes.
 - The drop counters saturate at 2^32 - 1, which the top level never reaches, because it needs 2^29 cycles of eight drops. The `viol_logger` unit testbench runs a second logger with 5-bit drop counters (parameter `DropCountW` of `arn_viol_logger`) beside the full-width one, checks both against its model in every cycle, and fails unless the narrow counters saturate and are held at their maximum.
@@ -328,7 +329,7 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - The response progress bound of the specification (Flow control and freedom from deadlock) is checked only by the formal response proof, within its depth, and not for well-formed denied requests. It has no concurrent assertion in simulation. Exact agreement of the decision with the access rule is checked formally only by the deny proof, through AR and AW, and in simulation by the top-level reference model.
 - Yosys with `read_slang` turns a variable that is never driven into an independent free value at each place it is read, so an `anyseq` or `anyconst` attribute does not give one shared value. The formal harnesses therefore take every free choice from top-level inputs and pick the tracked request with a register that holds its own unset initial value.
 - The top-level test of tracker collisions times the RLAST and B pair from the specification's stage budget, so it cannot see that the two headers were being decided in exactly that cycle. The tracker unit testbench forces the case directly.
-- The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
+- The top-level reference model matches AR and AW transfers to requests in decision order by address, length, cache, QoS and AWATOP. Identical requests around a commit are told apart only when one of them is answered, because the specification does not say which tag a request takes. Until then the W beats of such a request are kept, so a wrong beat is reported at the answer rather than at the beat. The test plan (Matching AXI transfers to requests) gives the rule, and `commit_twins` runs it in both directions.
 - The Murphi models (`make model`) do not model the overflow table. With one set it acts as more ways, which the models already allow. The pipeline model writes COMMIT only while exactly one header is in flight, to stay within five minutes, so no older-epoch counter exceeds one there, and the two-cycle wait of the region table before it sets COMMIT_DONE is modelled by neither model.
 - Mutants M03 and M40 apply the same fault to the same line of `arn_regs.sv` (the reset test of its register process), so the table holds 39 distinct faults in 40 rows. Both rows stay, because the table rules remove a row only when it does not build or its line is gone.
 - Mutant M47 (reset value of the matcher's decision valid set to one) gives a decision in the cycle after reset ends that no request made. The `range_matcher` unit testbench's own checks miss it, and it is caught only by the assertion of `arn_range_matcher_checker` that every decision follows a request on its lane three cycles earlier.
@@ -337,7 +338,6 @@ Each line is a feature not built, a target not yet measured, or a weakness found
 - In `arn_range_matcher` the implicit `else` of the region index check in the group resolve is never taken, because 128 and 8 regions are multiples of the group size. It counts as a missed branch.
 - In `arn_merger_lane_ram` the implicit `else` of the read enable test in the lookup beside the read is never taken, because the order-list ways that use that lookup read in every cycle. It counts as a missed branch.
 - The flop model of `arn_ram_sp` is elaborated by no test, because the design instantiates no single-port RAM and the `ram_macro` unit testbench builds the wrapper only with `ARN_ASAP7_MACROS` defined. Its lines are excluded in `dv/coverage/exclusions.txt`.
-- The top-level test `commit_inflight` commits with all 1,024 tags of port 0 in use, and no test commits with 1,000 to 1,023 requests in flight, so the cover point bin `cg_commit.cp_in_flight.most_tags` is listed as not reached.
 - A simulator built with coverage draws other random stimulus for the same seed than one built with `COVERAGE=0` (the top-level test `smoke` at seed 1 answers a different share of its requests with OK and with FAULT in the two builds), so a run is reproduced only with the same setting. `make mutants` builds without coverage.
 - RREADY and BREADY are always high, so the R and B bins of the stall cover point count a due response that the AXI memory model held back, not backpressure from the block. The order-list bins come from the testbench's own allocation per the specification, not from the RTL.
 - The boundary registers of `arn_port` and the connections in `arn_firewall` are in no layout run. The write data, issue and allocation handshakes between the receiver, the bridge, the tracker and the merger cross a unit boundary without a register, so each is timed in two parts against the boundary delays and never end to end.
