@@ -112,13 +112,13 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 - OpenSTA warns that XOR and XNOR cells of the BC library have timing arcs that the WC library lacks (STA-1111). Their effect on the BC hold figures of `make pnr` has not been checked.
 - When the order-list set of a key and all 32 overflow entries hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port's decisions until an entry frees. Faults on idle keys of such a set are then answered one at a time three or four cycles apart, so a third queued fault can take more than 14 cycles.
 - A pair that waits for an order-list entry looks up only every second cycle, because its sets are read again before each lookup, so such a stall lasts up to one cycle longer.
-- When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, as the specification's stop conditions state. `wdb_full_faults` tests WREADY low and then high, but not WREADY that toggles while the buffer is full.
+- When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, as the specification's stop conditions state (`wdb_full_faults`).
+- When WREADY toggles while the write data buffer is full and header flits with permitted writes, denied and malformed headers wait behind it, faults on idle keys are valid later than their stage budget from the cycle their header flit leaves the receive buffer, by up to 17 cycles with WREADY high in 5 of 12 cycles and 50 cycles with WREADY high in 35% of cycles at random. The cause inside the design has not been found, so this is listed as a fault path that waits on W progress. The top-level tests `wdb_full_toggle_pattern` and `wdb_full_toggle_random` show it and are listed in `dv/known_failures.txt`. Their responses, W data and order agree with the reference model.
 - A permitted write whose data flits follow those of other headers in its flit has AW valid no earlier than the cycle after its last data flit, later than 10 cycles behind three three-line writes, because AW waits for the write's own data. The latency target is measured only on reads behind denied writes (`latency`).
 - The proofs of `make formal` are bounded at 10 to 15 cycles and close nothing by induction. They see only the first requests to reach AXI and the first response flits, with addresses in 16 pages, sources 0 to 15, header slots 0 and 1 and at most six requests per trace, because one step deeper took minutes per proof.
 - The response progress bound of the specification is checked only by the response proof within its depth, not for well-formed denied requests, and has no concurrent assertion in simulation.
-- The top-level reference model matches AR and AW transfers to requests by address and length in decision order, so two identical requests around a commit could be matched to each other.
+- The top-level reference model matches AR and AW transfers to requests in decision order by address, length, cache, QoS and AWATOP. Identical requests around a commit are told apart only when one of them is answered, because the specification does not say which tag a request takes, so a wrong W beat of such a request is reported at its answer rather than at the beat (`commit_twins`).
 - The top-level test `tracker_collisions` times the RLAST and B pair from the stage budget and cannot see that the two headers were being decided in exactly that cycle. The `req_tracker` unit testbench forces the case.
-- Cover bin `cg_commit.cp_in_flight.most_tags` is not reached, because `commit_inflight` commits with all 1,024 tags in use and no test commits with 1,000 to 1,023 in flight.
 - `throughput_key_space` reaches at most 242 requests in flight and 9 active keys in one set at the 400-cycle latency. The overflow table at the port's sized load is exercised only by `key_space_scale`, over 30,000 cycles instead of 100,000 to save test time.
 - A decision that waits for an order-list entry cannot be seen at the ports. `key_space_scale` shows only that every cycle without link credit falls where tags or read lines are close to running out, by the testbench's own allocation per the specification.
 - The drop counters saturate at 2^32 - 1 and the statistics counters wrap at 32 bits, which the top level never reaches. The `viol_logger` unit testbench saturates 5-bit drop counters and the `stats` unit testbench wraps 6-bit counters instead.
