@@ -233,7 +233,7 @@ of ``make pnr-<unit>``.
      - The two matcher lanes of one port, ``arn_range_matcher`` with
        ``arn_src_check``
      - 16 regions
-     - 17,136 (earlier RTL)
+     - 18,596
    * - ``tracker_small``
      - ``arn_req_tracker_syn``
      - The request tracker of one port with its decision queue, free lists,
@@ -271,10 +271,10 @@ differ:
   of 30 and 25. Every register file has its signal pins on one edge on M4, so
   the nets of two facing macros leave through the same channel, and a 2 um
   halo leaves channels too narrow for them.
-- ``matcher_small`` uses a ``CORE_UTILIZATION`` of 20, because its inputs and
-  outputs (3,218 pins on the RTL before the group order change) need a longer
-  die edge. The pin placer keeps two tracks between pins, and at 40% the edge
-  holds about 3,100.
+- ``matcher_small`` uses a ``CORE_UTILIZATION`` of 20, because its 3,114
+  inputs and outputs need a longer die edge. The pin placer keeps two tracks
+  between pins, and at 40% the edge holds about 3,100. At 20% it offers 4,512
+  pin positions.
 
 Reduced sizes
 -------------
@@ -350,6 +350,16 @@ Known issues of the README.
      - +67.9 ps
      - +1,052.5 ps
      - -11.1 ps
+   * - ``matcher_small``
+     - 22,587
+     - 2,603
+     - 22.4%
+     - 23,540 of 23,540
+     - 0
+     - +734.9 ps
+     - +36.6 ps
+     - +1,214.8 ps
+     - +7.6 ps
 
 ``receive`` ran from synthesis to the final report in 67 minutes on eight
 cores shared with other jobs, 59 of them in detailed routing, which needed
@@ -361,6 +371,11 @@ through a leaf net with 51 ps of routed wire, against the macro's hold time of
 50 ps. With wires estimated from placement and from the global route, the same
 unit had +1.0 ps and +1.6 ps of hold slack, so no hold buffer was placed. This
 run used no hold margin.
+
+``matcher_small`` meets every layout condition. It ran in 51 minutes, 31 of
+them in detailed routing, on eight cores shared with other jobs, without a
+hold margin. Its worst hold path at BC runs from a decision register to the
+output register of the same bit.
 
 No other unit has a routed result. The state of each is given in the section
 Known issues of the README.

@@ -82,7 +82,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 | Worst setup slack of the response merger, as above | 300 ps or more | +441.1 ps | `make synth-merger` |
 | Worst setup slack of the shared units, as above | 300 ps or more | +845.3 ps (earlier RTL) | `make synth-shared` |
 | Worst setup slack of one port, as above | 300 ps or more | +310.6 ps (earlier RTL) | `make synth-port` |
-| Layout of every unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `receive` routed with 0 DRC violations, +451.4 ps and +1,052.5 ps setup, +67.9 ps and -11.1 ps hold at WC and BC. No other unit routed | `make pnr-receive` |
+| Layout of every unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `matcher_small` meets every condition (+734.9 ps and +1,214.8 ps setup, +36.6 ps and +7.6 ps hold at WC and BC). `receive` routes with 0 DRC violations but misses hold at BC by 11.1 ps. The other five units have not been routed | `make pnr-matcher_small`, `make pnr-receive` |
 | Line coverage of the shipped RTL | 90% | 99.1% (2,054 of 2,072 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.1% (641 of 660 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 211 of 212 bins hit, 1 listed | `make coverage` |
@@ -98,7 +98,6 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 - `logger` has not been routed. Its first attempt failed hold at clock tree synthesis (-182.8 ps after the hold buffer limit, on the entry registers fed from the inputs), and its third failed global routing on congestion between register files (total overflow 3,588 after 10 iterations, too slow a fall to reach zero). With the current 5 um halo it passed global routing at +120.5 ps setup and +10.1 ps hold and was stopped in detailed routing. Its setup slack after clock tree synthesis (+72.2 ps) has not been traced to a path (`make pnr-logger`).
 - `table_small` has never been laid out, because at most two layouts run at a time (`make pnr-table_small`).
 - `receive` routes with every net routed, no DRC violation and positive setup slack at both corners, but misses hold at BC by 11.1 ps on two write address pins of a receive-buffer register file, whose routed clock wire arrives later than the global route estimated. The run had no hold margin, and a run with the 40 ps margin now in `syn/config.mk` has not finished (`make pnr-receive`).
-- `matcher_small` has not been routed. It passed global routing with positive setup and hold slack on the RTL before the range matcher's group order change and was stopped in detailed routing (`make pnr-matcher_small`).
 - `tracker_small` has been synthesized but never placed, because at most two layouts run at a time (`make pnr-tracker_small`).
 - `bridge` has been synthesized but never placed, for the same reason. Its 4,822 pins would fill about 81% of the pin positions on its die edge at 40% utilization, an estimate from the pin positions of `receive` and `matcher_small`, not from a run (`make pnr-bridge`).
 - The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the three handshakes that cross a unit boundary without a register are timed only in two parts, because the block is laid out unit by unit.
