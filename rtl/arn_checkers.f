@@ -2,6 +2,7 @@ rtl/arn_axi_bridge_checker.sv
 rtl/arn_fifo_checker.sv
 rtl/arn_flit_rx_checker.sv
 rtl/arn_hdr_unpack_checker.sv
+rtl/arn_merger_inputs_checker.sv
 rtl/arn_merger_lane_ram_checker.sv
 rtl/arn_merger_order_table_checker.sv
 rtl/arn_merger_slot_ram_checker.sv
