@@ -7,7 +7,10 @@ module arn_axi_bridge
     parameter int unsigned WdbDepth = WDB_DEPTH,
     parameter int unsigned ArDepth = 16,
     parameter int unsigned AwDepth = 16,
-    parameter int unsigned DispositionDepth = 32,
+    // Size the disposition queue for a full write data buffer of one-line records, the headers
+    // of one flit whose data is still to come and the pair kept free for the tracker. A smaller
+    // queue holds decisions, and the faults behind them, on W beats.
+    parameter int unsigned DispositionDepth = WdbDepth + 2 * SLOTS_PER_FLIT,
     localparam int unsigned TagW = $clog2(NumTags)
 ) (
     input logic clk,

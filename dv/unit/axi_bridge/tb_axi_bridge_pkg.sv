@@ -1174,6 +1174,40 @@ package tb_axi_bridge_pkg;
       drain("AW stall", 2000);
     endtask
 
+    // Hold WREADY low behind one-line writes that fill the write data buffer. The bridge must
+    // still take the records of every buffered flit and of one more header flit, whose data
+    // cannot enter, because the tracker would otherwise hold later faults on W.
+    task wdb_full_phase();
+      int unsigned buffered = WdbDepth + 1;
+      int unsigned records = buffered + SLOTS_PER_FLIT;
+      int unsigned beats_before;
+      bit permit;
+      note($sformatf("WREADY low behind %0d one-line records", records));
+      set_readiness(100, 100, 0);
+      issue.rate_pct = 100;
+      issue.pair_pct = 50;
+      data.rate_pct  = 100;
+      beats_before   = monitor.w_count;
+      for (int index = 0; index < int'(records); index++) begin
+        permit = index < int'(buffered) || index % 2 == 0;
+        queue_record(generator.make_access(
+                     OP_WRITE, generator.place(LineBytes, LineBytes), LineBytes, permit));
+      end
+      run_cycles(400);
+      board.check(data.flits.size() == SLOTS_PER_FLIT, $sformatf(
+                  "%0d flits left to enter, expected %0d", data.flits.size(), SLOTS_PER_FLIT));
+      board.check(issue.pending.size() == 0, $sformatf(
+                  "%0d of %0d records not taken with the write data buffer full",
+                  issue.pending.size(),
+                  records
+                  ));
+      board.check(monitor.w_count == beats_before, "W beat taken with WREADY low");
+      note($sformatf(
+           "%0d of %0d records taken with WREADY low", records - issue.pending.size(), records));
+      set_readiness(100, 100, 40);
+      drain("write data buffer full", 3000);
+    endtask
+
     task random_phase(string label, int unsigned records, int unsigned ready_pct,
                       int unsigned data_pct);
       note($sformatf("random %s: %0d records", label, records));
@@ -1233,6 +1267,7 @@ package tb_axi_bridge_pkg;
       throughput_phase();
       data_hold_phase();
       aw_stall_phase();
+      wdb_full_phase();
       random_phase("mixed", 12000, 70, 70);
       random_phase("slow fabric", 3000, 25, 90);
       random_phase("slow data", 3000, 95, 20);
