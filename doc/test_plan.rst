@@ -69,7 +69,7 @@ model, and they also compare their figure with the specification's number.
        were taken. Fewer than 40 W beats are taken while the link is held off,
        or the W beats do not match the permitted lines. Faults whose header
        flit follows the last W beat are not judged, and the test prints how
-       many. Both tests fail and are listed in ``dv/known_failures.txt``.
+       many.
    * - ``commit_most_tags`` (38)
      - Port 0 holds 1,008 reads with a fabric latency of at least 3,000
        cycles. A train of 40 single-header flits alternates reads and

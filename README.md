@@ -113,7 +113,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 - When the order-list set of a key and all 32 overflow entries hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port's decisions until an entry frees. Faults on idle keys of such a set are then answered one at a time three or four cycles apart, so a third queued fault can take more than 14 cycles.
 - A pair that waits for an order-list entry looks up only every second cycle, because its sets are read again before each lookup, so such a stall lasts up to one cycle longer.
 - When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, as the specification's stop conditions state (`wdb_full_faults`).
-- When WREADY toggles while the write data buffer is full and header flits with permitted writes, denied and malformed headers wait behind it, faults on idle keys are valid later than their stage budget from the cycle their header flit leaves the receive buffer, by up to 17 cycles with WREADY high in 5 of 12 cycles and 50 cycles with WREADY high in 35% of cycles at random. The cause inside the design has not been found, so this is listed as a fault path that waits on W progress. The top-level tests `wdb_full_toggle_pattern` and `wdb_full_toggle_random` show it and are listed in `dv/known_failures.txt`. Their responses, W data and order agree with the reference model.
+- The AXI5 bridge's disposition queue holds 72 records at full size, one for every flit of a full write data buffer and eight more, so that faults behind a full buffer never wait for W once their header flit has left the receive buffer (`wdb_full_toggle_pattern`, `wdb_full_toggle_random`). The queue held 32 records when `bridge` was synthesized, and the larger queue has not been synthesized or placed.
 - A permitted write whose data flits follow those of other headers in its flit has AW valid no earlier than the cycle after its last data flit, later than 10 cycles behind three three-line writes, because AW waits for the write's own data. The latency target is measured only on reads behind denied writes (`latency`).
 - The proofs of `make formal` are bounded at 10 to 15 cycles and close nothing by induction. They see only the first requests to reach AXI and the first response flits, with addresses in 16 pages, sources 0 to 15, header slots 0 and 1 and at most six requests per trace, because one step deeper took minutes per proof.
 - The response progress bound of the specification is checked only by the response proof within its depth, not for well-formed denied requests, and has no concurrent assertion in simulation.
