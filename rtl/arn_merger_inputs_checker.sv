@@ -1,11 +1,7 @@
-// Rules that the response merger's inputs follow
-//
-// The tracker drives the merger's allocations and done events. These are the rules the
-// merger relies on, checked where the tracker drives them. The merger proof
-// (dv/formal/merger.sby) reads this file with ARN_FORMAL_MERGER defined, which turns every
-// rule into an assumption on the proof's free inputs, so that the proof assumes exactly what
-// simulation checks.
+// Response merger input rules
 
+// Turn every rule into an assumption when the merger proof reads this file, so that the proof
+// assumes exactly what simulation checks
 `ifdef ARN_FORMAL_MERGER
 `define ARN_MERGER_RULE(ante, cons, msg) \
   always_comb if (rst_n && (ante)) assume (cons);

@@ -1,44 +1,4 @@
-// Response merger alone: ordering, exactly-once answers and the fault-path bound
-//
-// The merger's allocation and done inputs are free, under the rules of
-// rtl/arn_merger_inputs_checker.sv, which this proof reads as assumptions. The response link
-// takes a flit whenever the free input f_tx_ready is high, in any pattern, so the proofs
-// assume nothing of the link's readiness. Keys are drawn from eight (source, stream) pairs,
-// four in each order-list set. The read data path is cut: data flits carry free values, and
-// no property reads a data flit beyond counting it.
-//
-// Each property follows one or two allocations that the solver chooses, and tells their
-// responses apart by a label in the requester tag, which the merger carries without reading.
-// Every other allocation carries a label of its own kind (see each check), so the solver
-// reasons about a few bits of payload instead of whole slot numbers.
-//
-// The bound Bound = 5 is the merger's part of the stage budget: the merger takes a header
-// pair's allocations in cycle 6 (7 for the second pair), its order-list set read, and the
-// response header flit of a fault with nothing earlier pending on its key is valid by cycle
-// 11 (12), so tx_valid is low in at most five cycles from the allocation cycle on. As in the
-// specification's bound under Flow control, only cycles with tx_ready high and tx_valid low
-// count, so cycles in which another flit leaves or the link stalls do not.
-//
-// Properties, one group per task (parameter Check, numbered in this order):
-//   0 order  : of two ordered allocations of one key, the later one never leaves while the
-//              earlier one is pending, in an earlier cycle or an earlier slot of the same
-//              header flit
-//   1 once   : a response of the followed slot leaves only while that slot is allocated and
-//              not yet answered, in its current allocation, once, and for a tag only after
-//              its done; the slot retires only while allocated and once answered, so a
-//              response of a slot never allocated shows as a retirement of a free slot
-//   2 answer : once the followed allocation is complete (a fault slot at once, a tag with its
-//              done) and every earlier allocation has been answered, at most Bound cycles
-//              with tx_ready high and tx_valid low pass before its response header flit
-//              leaves. With the specification's assumptions (tx_ready eventually high, every
-//              tag done), the oldest allocation is therefore always answered, which with
-//              once gives exactly one answer per allocation
-//   3 fault  : a fault slot allocated with nothing earlier pending on its key (or unordered),
-//              at zero load, sees at most Bound such cycles from its allocation cycle to the
-//              handshake of its response header flit. Zero load: nothing else pending or
-//              allocated but the other headers of its flit, the previous cycle's pair when
-//              the fault is in the second pair, the next cycle's when it is in the first
-//   4 cover  : the scenarios that the depth must reach
+// Response merger proofs
 
 module arn_formal_merger
   import arn_pkg::*;
