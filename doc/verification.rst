@@ -135,7 +135,124 @@ Formal proofs
 ``make formal`` runs every task of every proof file ``dv/formal/*.sby``,
 ``JOBS`` at a time, and prints a line per proof with its result, engine, kind,
 depth, time and property. A proof that fails, errors or stays undecided fails
-the target.
+the target. The four units that carry the requirements' invariants and the
+ownership of tags are proved alone, where a trace reaches far enough, and the
+port proofs check the units together at the depth they reach.
+
+Unit proofs
+-----------
+
+The properties that a port-level trace is too short to reach are proved on
+the unit that carries them, with the unit's inputs constrained by the rules
+its neighbours follow in the port. Every such rule is also a concurrent
+assertion in a checker bound to ``arn_port``, where the interfaces meet, so
+every simulation of the port checks what the proofs assume:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Checker
+     - Rules on the inputs of
+   * - ``arn_tracker_inputs_checker``
+     - ``arn_req_tracker``: decision lane 1 only with lane 0, no more
+       decisions held than the queue credits, R and B only for an AXI ID that
+       still owes a burst or a write response, a tag retired only once done,
+       a fault slot or read line only while owned, and never the same index on
+       both retire lanes
+   * - ``arn_matcher_inputs_checker``
+     - ``arn_range_matcher``: start and last page equal to the request's
+       window, a malformed reason in range, and priority copies and group
+       order equal to the table of the previous cycle
+   * - ``arn_bridge_inputs_checker``
+     - ``arn_axi_bridge``: issue lane 1 only with lane 0, a record only with
+       room, never one tag on both lanes, a permitted request well formed and
+       with the geometry of its window, and no permitted request on a tag that
+       still owes AXI traffic
+   * - ``arn_merger_inputs_checker``
+     - ``arn_rsp_merger``, bound to ``arn_req_tracker``: allocation lane 1
+       only with lane 0 and only while the merger is ready, never two slots of
+       one parity in a cycle, a slot allocated again only after it retired, a
+       slot index in range, no NOP, a tag allocated without a final status, a
+       fault slot with a fault status and a FAULT without data flits, and done
+       only for a tag in flight, once, with a valid status, lane 1 only with
+       lane 0
+
+The tracker proofs (``dv/formal/tracker.sby``) run ``arn_req_tracker`` at 8
+tags, 8 fault slots, 8 read lines and a decision queue of 4. Each proof shows
+that a tag, fault slot or read line is taken only while free and never by
+both lanes in one cycle, and that every index is in exactly one place (the
+free list, the output stage, an owner, or a retirement in flight), with the
+free counts of each parity adding up. The ``axi_id`` proof follows one tag
+that the solver picks through its response counts. All four close by
+k-induction at depth 1, because the place invariants are themselves asserted
+and proved. They leave out every decision field other than permit, opcode,
+lines, straddle, data count, unordered and malformed, the R data and the epoch
+counters, which are tied off. They prove no liveness, do not bound the R
+beats of a burst (only RLAST is counted), and do not check response status or
+reason.
+
+The matcher proof (``dv/formal/matcher.sby``) runs ``arn_range_matcher`` with
+``arn_src_check`` at 8 regions in two groups of four, as port 2. The harness
+computes the decision of each lane from the specification's access rule on the
+table presented in the compare cycle, and carries it in a three-stage pipeline
+of its own beside the matcher. The table may change in every cycle, so a
+COMMIT anywhere around a request is included. The proof closes by k-induction
+at depth 1 with invariants on the valid flags and carried fields of each stage
+and on the group winners. It leaves out the malformed reason (taken from the
+unpacker), requests past the top of the address space, and the region compare
+of headers that are denied before the match. The invariants name internal
+signals of ``arn_range_matcher``, so renaming them breaks the proof.
+
+The bridge proofs (``dv/formal/bridge.sby``) run ``arn_axi_bridge`` with 8
+tags and its AR and AW queues and write data buffer cut to two entries, because
+with queues of four the bounded run had not finished step 9 after five minutes
+and PDR did not converge on the permit property. They are bounded at 10
+cycles. The cover task ``reach`` shows that such a trace holds four finished
+requests, two of them from lane 1 and one split at a page, and one dropped
+data flit. Each data flit carries its own number in bits 4 to 0 and zeros
+above, which is all the proofs read of W data. R and B are tied off, so no
+tag is freed in a trace. Address, length and fields are checked on one tag
+that the solver picks, and the strobes, WLAST and the line-to-beat mapping of
+W are not checked.
+
+The merger proofs (``dv/formal/merger.sby``) run ``arn_rsp_merger`` with its
+order table and slot memory at 8 tags and 8 fault slots, with 2 order-list
+sets of 1 way and 1 overflow entry (2 in the fault proof, so that the four
+keys of one header flit never fill a set, a case the specification exempts
+from the bound). Keys are drawn from eight pairs of source and stream, four in
+each set. The response link takes a flit whenever a free input is high, in any
+pattern. Each property follows one or two allocations that the solver chooses
+and tells their responses apart by a label in the requester tag. The proofs
+are bounded:
+
+- ``order`` (depth 10): of two ordered allocations of one key, the later one
+  never leaves while the earlier one is pending.
+- ``once`` (depth 10): a response of the followed slot leaves only while the
+  slot is allocated and unanswered, once per allocation, and for a tag only
+  after its done, and the slot retires only once answered.
+- ``answer`` (depth 15): once the followed allocation is complete and every
+  earlier one has been answered, at most 5 cycles with the link ready and no
+  response flit valid pass before its response header flit leaves. With
+  ``once`` this gives exactly one answer per allocation, as long as the link
+  takes flits and every tag gets its done.
+- ``fault`` (depth 16): a fault slot allocated with nothing earlier pending on
+  its key sees at most 5 such cycles from its allocation to the handshake of
+  its response header flit, at zero load. This is the merger's part of the
+  stage budget (allocation in cycle 6, or 7 for the second pair, and the
+  response header flit valid by cycle 11, or 12), so a fault path with nothing
+  earlier on its stream never waits on fabric responses.
+
+The cover task shows that these depths reach four answers on one list,
+appends on both lanes and at the tail of a list, a slot freed and allocated
+again, a fault answered without an order list, and a lookup repeated after a
+stale read. The read data buffer is
+cut, so data flits carry free values that no property reads beyond counting
+them. Every register and RAM entry that reset leaves undefined starts at zero,
+so the proofs do not show that the merger is independent of the initial RAM
+contents. The sizes and depths are set by the solver time, and a deeper or
+unbounded proof has not been run.
+
 
 Port harness
 ------------

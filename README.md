@@ -86,7 +86,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 | Line coverage of the shipped RTL | 90% | 99.1% (2,054 of 2,072 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.1% (641 of 660 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 211 of 212 bins hit, 1 listed | `make coverage` |
-| Port proofs at 8 regions and 8 tags | every proof passes | deny, response, order and owner pass, bounded at 10 to 15 cycles | `make formal` |
+| Proofs at 8 regions and 8 tags | every proof passes | 18 proofs pass: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound on the merger bounded at 10 to 16 cycles, no denied request on AXI on the bridge bounded at 10, and the four port proofs bounded at 10 to 15 | `make formal` |
 | Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed, with the same latency as the default build | `make top-macros` |
 | Control outputs of the proof-size netlist after reset from X | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
 | Top-level test `smoke` on the proof-size netlist | the run passes | Passed, 5,590 checks, 300 of 300 requests answered (280 OK, 20 FAULT), 291 AXI transfers checked | `make gate-smoke` |
@@ -106,7 +106,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 - A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port (`make synth-port`, `make synth`). No full-size layout has been run, and these two structures are the most likely not to fit.
 - The response merger's pick ranks allocation events ahead of successors, so that the third and fourth header of a flit meet the stage budget. That change has not been synthesized at full size, so the merger and port slacks above are from the RTL before it. At the proof size, Yosys without ABC gives the pick the same gate depth before and after the change.
 - `make synth-port` and `make synth-shared` have not been run since the range matcher's group order change, which also changed the region table, so their figures are from the RTL before it. A run of `make synth-port` on the current RTL was stopped before it wrote a netlist, to free the machine for other runs.
-- The figures of `make top-macros`, `make gate-netlist`, `make gate-xcheck` and `make gate-smoke` and of `make formal` were measured before the last merger and range matcher changes and have not been repeated, because of their run times.
+- The figures of `make top-macros`, `make gate-netlist`, `make gate-xcheck` and `make gate-smoke` were measured before the last merger, range matcher and bridge changes and have not been repeated, because of their run times.
 - The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle, nor that unwritten bits stay stable under a masked write. The design relies on both, and the models of `dv/macros/` return the old word and count such cycles in `make top-macros`.
 - OpenSTA warns that XOR and XNOR cells of the BC library have timing arcs that the WC library lacks (STA-1111). Their effect on the BC hold figures of `make pnr` has not been checked.
 - When the order-list set of a key and all 32 overflow entries hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port's decisions until an entry frees. Faults on idle keys of such a set are then answered one at a time three or four cycles apart, so a third queued fault can take more than 14 cycles.
@@ -114,8 +114,8 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 - When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, as the specification's stop conditions state (`wdb_full_faults`).
 - The AXI5 bridge's disposition queue holds 72 records at full size, one for every flit of a full write data buffer and eight more, so that faults behind a full buffer never wait for W once their header flit has left the receive buffer (`wdb_full_toggle_pattern`, `wdb_full_toggle_random`). The queue held 32 records when `bridge` was synthesized, and the larger queue has not been synthesized or placed.
 - A permitted write whose data flits follow those of other headers in its flit has AW valid no earlier than the cycle after its last data flit, later than 10 cycles behind three three-line writes, because AW waits for the write's own data. The latency target is measured only on reads behind denied writes (`latency`).
-- The proofs of `make formal` are bounded at 10 to 15 cycles and close nothing by induction. They see only the first requests to reach AXI and the first response flits, with addresses in 16 pages, sources 0 to 15, header slots 0 and 1 and at most six requests per trace, because one step deeper took minutes per proof.
-- The response progress bound of the specification is checked only by the response proof within its depth, not for well-formed denied requests, and has no concurrent assertion in simulation.
+- The merger and bridge proofs are bounded (10 to 16 cycles), not unbounded, at 8 tags with order-list sets of one way and bridge queues of two, because deeper or larger runs did not finish within minutes. The port proofs see only the first requests to reach AXI and the first response flits, with header slots 0 and 1, at most six requests per trace and addresses in 16 pages. The verification guide lists what each proof leaves out.
+- The fault-path progress bound is proved on the merger alone, from its allocation to its response header flit at zero load. The stages before the merger are covered by the port response proof within its depth and by the top-level latency tests, not by an unbounded proof.
 - The top-level reference model matches AR and AW transfers to requests in decision order by address, length, cache, QoS and AWATOP. Identical requests around a commit are told apart only when one of them is answered, because the specification does not say which tag a request takes, so a wrong W beat of such a request is reported at its answer rather than at the beat (`commit_twins`).
 - The top-level test `tracker_collisions` times the RLAST and B pair from the stage budget and cannot see that the two headers were being decided in exactly that cycle. The `req_tracker` unit testbench forces the case.
 - `throughput_key_space` reaches at most 242 requests in flight and 9 active keys in one set at the 400-cycle latency. The overflow table at the port's sized load is exercised only by `key_space_scale`, over 30,000 cycles instead of 100,000 to save test time.
