@@ -52,7 +52,12 @@ module arn_formal_merger
     parameter int unsigned Bound = 5,
     // The fault bound applies at zero load: nothing pending or allocated but the other headers
     // of the fault's flit. Clear to follow every fault with nothing earlier pending on its key.
-    parameter bit ZeroLoad = 1'b1
+    parameter bit ZeroLoad = 1'b1,
+    // Check the stage budget's figure as it stands: with the link taking a flit in every cycle
+    // and no data flits, count every cycle up to the fault's header flit, not only the idle
+    // ones. Not a task of merger.sby: on the current pick, the fourth header of a flit whose
+    // first pair is one key's tag and fault leaves a cycle late.
+    parameter bit Absolute = 1'b0
 ) (
     input logic clk,
 
@@ -204,6 +209,15 @@ module arn_formal_merger
       .retire_fault_valid(retire.fault_valid),
       .retire_fault(retire.fault)
   );
+
+  if (Absolute) begin : g_absolute
+    always_comb begin
+      if (rst_n) begin
+        assume (f_tx_ready);
+        assume (f_alloc_dcount == '0);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Response link: follow the framing and read the labels of the header slots
@@ -606,7 +620,7 @@ module arn_formal_merger
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         waited <= '0;
-      end else if (tracking && !label_leaving[1] && idle && waited != '1
+      end else if (tracking && !label_leaving[1] && (idle || Absolute) && waited != '1
           && (Check == 3 || (complete && marked_after == '0))) begin
         waited <= waited + 1'b1;
       end
