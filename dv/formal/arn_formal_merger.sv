@@ -4,8 +4,13 @@
 // rtl/arn_merger_inputs_checker.sv, which this proof reads as assumptions. The response link
 // takes a flit whenever the free input f_tx_ready is high, in any pattern, so the proofs
 // assume nothing of the link's readiness. Keys are drawn from eight (source, stream) pairs,
-// four in each order-list set. The read data path is cut: data flits carry free values, and
-// no property reads a data flit beyond counting it.
+// four in each order-list set. No read data enters the merger (done never writes the read
+// data buffer), and no property reads a data flit beyond counting it.
+//
+// merger.sby starts every register and RAM entry that reset leaves undefined at zero, which
+// keeps the solver within time. A merger fault that reads such a value before writing it, and
+// behaves well when it is zero, is therefore out of reach of these proofs; the simulations,
+// which start from random values, cover that case.
 //
 // Each property follows one or two allocations that the solver chooses, and tells their
 // responses apart by a label in the requester tag, which the merger carries without reading.

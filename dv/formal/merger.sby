@@ -2,7 +2,7 @@
 # 8 fault slots, 2 order-list sets of 1 way with 1 overflow entry (fault: 2 overflow entries, so
 # that one header flit's four keys never fill a set, which the specification exempts).
 # The inputs follow rtl/arn_merger_inputs_checker.sv, read as assumptions. Every register and
-# RAM entry that reset leaves undefined starts at zero, and the read data buffer is cut.
+# RAM entry that reset leaves undefined starts at zero. No read data enters the merger.
 # order: Responses of an ordered key leave in allocation order
 # once: A slot is answered only while allocated and unanswered, once per allocation, a tag after its done
 # answer: A complete allocation with every earlier one answered leaves within 5 idle link cycles
@@ -37,7 +37,6 @@ fault: read_slang -D ARN_FORMAL_MERGER -f rtl/arn_firewall.f rtl/arn_merger_inpu
 cover: read_slang -D ARN_FORMAL_MERGER -f rtl/arn_firewall.f rtl/arn_merger_inputs_checker.sv formal/arn_formal_merger.sv --top arn_formal_merger -G Check=4
 prep -top arn_formal_merger
 flatten
-cutpoint dut.flit_packer.read_buffer.*
 memory_map
 opt -fast
 setundef -zero -init
