@@ -241,7 +241,11 @@ are bounded:
   its response header flit, at zero load. This is the merger's part of the
   stage budget (allocation in cycle 6, or 7 for the second pair, and the
   response header flit valid by cycle 11, or 12), so a fault path with nothing
-  earlier on its stream never waits on fabric responses.
+  earlier on its stream never waits on fabric responses. Zero load means that
+  nothing else is pending or allocated but the other headers of the fault's
+  flit. With other keys' done tags competing for the pick, a fault can see 6
+  such cycles, which the specification allows, because it gives the bound at
+  zero load and for the oldest request only.
 
 The cover task shows that these depths reach four answers on one list,
 appends on both lanes and at the tail of a list, a slot freed and allocated
@@ -369,8 +373,11 @@ Deliberate test bugs
 --------------------
 
 Each property was shown to fail. A one-line fault was applied to a copy of the
-RTL outside the repository and the proof run on it. The faulty copies are not
-kept. The step is the cycle after reset in which the counterexample fails.
+RTL outside the repository and the proof run on it. These are deliberate test
+bugs, and the faulty copies are not kept. The step is the cycle after reset in
+which the counterexample fails. A proof by induction that meets such a fault
+ends undecided, which fails ``make formal``, and a bounded run from reset then
+gave the failing trace of the table.
 
 .. list-table::
    :header-rows: 1
@@ -399,6 +406,68 @@ kept. The step is the cycle after reset in which the counterexample fails.
      - ``arn_req_tracker``: both lanes get slots of the same parity
        (``slot_odd[1] = slot_odd[0];``)
      - One tag is allocated on both lanes in one cycle
+     - 7
+   * - ``tracker.tag``
+     - ``arn_req_tracker``: lane 1's retired tag is returned with lane 0's
+       upper bits (``retire_tag[lane][TagW-1:1]`` read as
+       ``retire_tag[0][TagW-1:1]``)
+     - A tag is no longer in exactly one place
+     - 9
+   * - ``tracker.fault``
+     - ``arn_req_tracker``: the same for retired fault slots
+       (``retire_fault[lane][FaultW-1:1]`` read as
+       ``retire_fault[0][FaultW-1:1]``)
+     - A fault slot is no longer in exactly one place
+     - 7
+   * - ``tracker.line``
+     - ``arn_req_tracker``: the second lane's read lines start at the head
+       (``head == line + int'(need_lines[0])`` changed to ``head == line``)
+     - A read line is no longer in exactly one place
+     - 4
+   * - ``tracker.axi_id``
+     - ``arn_tracker_tag_state``: a tag is done without its write responses
+       (``&& (b_received_r == expected_r[b_tag])`` removed)
+     - A tag is done while responses are still owed
+     - 6
+   * - ``matcher.decision``
+     - ``arn_range_matcher``: the group resolve reads the live priority
+       instead of its stage copy (``table_in.priority_stage1[g*GroupSize+i]``
+       changed to ``table_in.region[g*GroupSize+i].priority_level``)
+     - The group winner invariant (induction), and from reset the decision
+       itself
+     - 2 (invariant), 4 (decision)
+   * - ``bridge.permit``
+     - ``arn_axi_bridge``: the AR queue no longer checks the permit bit
+       (``issue.permit[lane] &&`` removed from ``ar_push``)
+     - AR for a request not issued as permitted
+     - 3
+   * - ``bridge.bursts``
+     - ``arn_axi_bridge``: the second burst of a page crossing takes the first
+       page (``req[lane].start_page + 1'b1`` changed to
+       ``req[lane].start_page``)
+     - The tracked request's second burst has the wrong address
+     - 4
+   * - ``bridge.drop``
+     - ``arn_axi_bridge``: every data flit is forwarded
+       (``disposition_forward[lane] = 1'b1;``)
+     - A data flit of a denied request reaches W
+     - 3
+   * - ``merger.order``
+     - ``arn_merger_order_table``: a second append to a new key in one cycle
+       opens its own list (``assign chain = 1'b0;``)
+     - A done tag leaves before the tag ahead of it on its key
+     - 6
+   * - ``merger.once``
+     - ``arn_rsp_merger``: a slot is emitted without being done
+       (``assign emit_valid = emit_pending;``), and, as a second fault, the
+       response queue is never popped (``assign response_pop_count = '0;``)
+     - A tag is answered before its done, and a slot is answered and retired
+       a second time
+     - 7, 7
+   * - ``merger.fault``, ``merger.answer``
+     - ``arn_rsp_merger``: allocation events never compete for the pick in
+       their first cycle
+     - A lone fault waits 6 cycles with the link idle
      - 7
 
 With the bound lowered from 11 to 10 cycles in a copy of the response
