@@ -254,8 +254,20 @@ stale read. The read data buffer is
 cut, so data flits carry free values that no property reads beyond counting
 them. Every register and RAM entry that reset leaves undefined starts at zero,
 so the proofs do not show that the merger is independent of the initial RAM
-contents. The sizes and depths are set by the solver time, and a deeper or
-unbounded proof has not been run.
+contents. The second answer of a freed and reallocated tag needs depth 13, so
+``order`` and ``once`` (depth 10) see a tag freed and allocated again but not
+answered again. At depth 13 those two had not passed step 10 after 20 minutes,
+and PDR stalled at frames 7 to 9 after 15 to 25 minutes, so the merger proofs
+stay bounded.
+
+The harness parameter ``Absolute`` counts every cycle of the fault bound, with
+the link always ready and no data flits, which is the stage budget's own
+figure. It is not part of ``make formal``. On the current RTL it fails at step
+10: a tag and a fault on one key in the first pair, two faults in the second,
+and the tag's done two cycles after its allocation, which is earlier than a
+fabric response can reach the merger in the port. Whether the port can give
+that timing has not been checked. The top-level tests of the stage budget
+(``second_pair_fault_latency`` and ``second_pair_fault_chain``) pass.
 
 
 Port harness
@@ -293,6 +305,101 @@ AW permits it.
      - Depth
      - Result
      - Time
+   * - ``tracker.tag``: a tag is taken only while free, never by both lanes,
+       and every tag is in exactly one place
+     - tracker
+     - k-induction (smtbmc, bitwuzla)
+     - 1
+     - pass
+     - 32 s
+   * - ``tracker.fault``: the same for fault slots
+     - tracker
+     - k-induction (smtbmc, bitwuzla)
+     - 1
+     - pass
+     - 33 s
+   * - ``tracker.line``: a read line is taken only while free, never twice in a
+       cycle, and every line is in exactly one place
+     - tracker
+     - k-induction (smtbmc, bitwuzla)
+     - 1
+     - pass
+     - 278 s
+   * - ``tracker.axi_id``: an AXI ID is reused only after every response of its
+       previous request has arrived and left
+     - tracker
+     - k-induction (smtbmc, bitwuzla)
+     - 1
+     - pass
+     - 34 s
+   * - ``matcher.decision``: every decision of both lanes follows the access
+       rule under the table of its compare cycle
+     - range matcher
+     - k-induction (smtbmc, bitwuzla)
+     - 1
+     - pass
+     - 513 s
+   * - ``bridge.permit``: no AR, AW or W beat for a request not issued as
+       permitted
+     - bridge
+     - bounded (smtbmc, bitwuzla)
+     - 10
+     - pass
+     - 51 s
+   * - ``bridge.bursts``: each permitted request gives its bursts in decision
+       order, two with one ID at a page crossing
+     - bridge
+     - bounded (smtbmc, bitwuzla)
+     - 10
+     - pass
+     - 259 s
+   * - ``bridge.drop``: no data flit of a denied or malformed request reaches W
+     - bridge
+     - bounded (smtbmc, bitwuzla)
+     - 10
+     - pass
+     - 65 s
+   * - ``bridge.reach``: a trace of the proof depth finishes four requests, two
+       from lane 1, one split, and drops a flit
+     - bridge
+     - cover
+     - 10
+     - pass
+     - 26 s
+   * - ``merger.order``: responses of an ordered key leave in allocation order
+     - merger
+     - bounded (smtbmc, bitwuzla)
+     - 10
+     - pass
+     - 479 s
+   * - ``merger.once``: a slot is answered only while allocated and unanswered,
+       once per allocation, a tag only after its done
+     - merger
+     - bounded (smtbmc, bitwuzla)
+     - 10
+     - pass
+     - 774 s
+   * - ``merger.answer``: a complete allocation with every earlier one answered
+       leaves within 5 idle link cycles
+     - merger
+     - bounded (smtbmc, bitwuzla)
+     - 15
+     - pass
+     - 184 s
+   * - ``merger.fault``: a fault with nothing earlier on its key leaves within
+       5 idle link cycles at zero load
+     - merger
+     - bounded (smtbmc, bitwuzla)
+     - 16
+     - pass
+     - 533 s
+   * - ``merger.cover``: the depth reaches four answers on one list, appends on
+       both lanes and at the tail, reuse and a fault without a list
+     - merger
+     - cover
+     - 12
+     - pass
+     - 39 s
    * - ``port.deny``: a request reaches AR or AW only if it is well formed and
        a table active between its acceptance and the transfer permits it, on
        the channel of its opcode, with the header address on its first burst
@@ -302,7 +409,7 @@ AW permits it.
      - bounded (smtbmc, bitwuzla)
      - 10
      - pass
-     - 92 s
+     - 84 s
    * - ``port.response``: every response header belongs to an accepted
        request. The tracked request is answered at most once, with opcode,
        requester tag, source and stream echoed and status, reason and dcount
@@ -314,7 +421,7 @@ AW permits it.
      - bounded (ABC ``bmc3``)
      - 15
      - pass
-     - 333 s
+     - 370 s
    * - ``port.order``: no later ordered response of the tracked request's key
        leaves before it, in an earlier cycle or in an earlier slot of the same
        header flit
@@ -322,7 +429,7 @@ AW permits it.
      - bounded (ABC ``bmc3``)
      - 15
      - pass
-     - 257 s
+     - 287 s
    * - ``port.owner``: a tag, fault slot or read line is taken only while free
        and freed only while owned, never by both lanes in one cycle, and an AXI
        ID is reused only after the response of its previous request has left
@@ -330,12 +437,13 @@ AW permits it.
      - bounded (ABC ``bmc3``)
      - 13
      - pass
-     - 96 s
+     - 205 s
 
-The times are from one run of ``make formal JOBS=2`` on a shared machine with
-a load average of about 33, which took 7 min 11 s in all. Yosys spent 60 to
-110 s of each ABC proof building the AIG model, and the last step of the
-response and order proofs took about two minutes each in ABC.
+The times are from the ``make formal`` step of one ``.ci/run`` with 8 jobs, on
+a machine that was also running a layout and a second proof run. It took 12
+min 54 s from the first proof's start to the last one's end, and the proofs
+used 71 minutes of CPU time in all. Yosys spends 60 to 110 s of each ABC proof
+building the AIG model.
 
 The port proofs are bounded and close nothing by induction. The first AR or AW
 can appear in step 9 and the first response in step 12, so the deny proof

@@ -116,6 +116,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 - A permitted write whose data flits follow those of other headers in its flit has AW valid no earlier than the cycle after its last data flit, later than 10 cycles behind three three-line writes, because AW waits for the write's own data. The latency target is measured only on reads behind denied writes (`latency`).
 - The merger and bridge proofs are bounded (10 to 16 cycles), not unbounded, at 8 tags with order-list sets of one way and bridge queues of two, because deeper or larger runs did not finish within minutes. The port proofs see only the first requests to reach AXI and the first response flits, with header slots 0 and 1, at most six requests per trace and addresses in 16 pages. The verification guide lists what each proof leaves out.
 - The fault-path progress bound is proved on the merger alone, from its allocation to its response header flit at zero load. The stages before the merger are covered by the port response proof within its depth and by the top-level latency tests, not by an unbounded proof.
+- The merger proof of the fault bound holds counting idle link cycles. Counting every cycle (harness parameter `Absolute`, not in `make formal`), it fails when a tag in the first pair of a flit becomes done two cycles after its allocation, beside faults on its own and two other keys, because the merger harness lets a done arrive earlier than a fabric response can at the port. Whether the port can give that timing has not been checked.
 - The top-level reference model matches AR and AW transfers to requests in decision order by address, length, cache, QoS and AWATOP. Identical requests around a commit are told apart only when one of them is answered, because the specification does not say which tag a request takes, so a wrong W beat of such a request is reported at its answer rather than at the beat (`commit_twins`).
 - The top-level test `tracker_collisions` times the RLAST and B pair from the stage budget and cannot see that the two headers were being decided in exactly that cycle. The `req_tracker` unit testbench forces the case.
 - `throughput_key_space` reaches at most 242 requests in flight and 9 active keys in one set at the 400-cycle latency. The overflow table at the port's sized load is exercised only by `key_space_scale`, over 30,000 cycles instead of 100,000 to save test time.
