@@ -83,9 +83,9 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 | Worst setup slack of the shared units, as above | 300 ps or more | +845.3 ps (earlier RTL) | `make synth-shared` |
 | Worst setup slack of one port, as above | 300 ps or more | +310.6 ps (earlier RTL) | `make synth-port` |
 | Layout of every unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `matcher_small` meets every condition (+734.9 ps and +1,214.8 ps setup, +36.6 ps and +7.6 ps hold at WC and BC). `receive` routes with 0 DRC violations but misses hold at BC by 11.1 ps. The other five units have not been routed | `make pnr-matcher_small`, `make pnr-receive` |
-| Line coverage of the shipped RTL | 90% | 99.1% (2,054 of 2,072 lines) | `make coverage` |
-| Branch coverage of the shipped RTL | 90% | 97.1% (641 of 660 branches) | `make coverage` |
-| Cover points of the test plan | every bin hit or listed with its reason | 211 of 212 bins hit, 1 listed | `make coverage` |
+| Line coverage of the shipped RTL | 90% | 99.1% (2,068 of 2,086 lines) | `make coverage` |
+| Branch coverage of the shipped RTL | 90% | 97.1% (647 of 666 branches) | `make coverage` |
+| Cover points of the test plan | every bin hit or listed with its reason | 212 of 212 bins hit | `make coverage` |
 | Proofs at 8 regions and 8 tags | every proof passes | 18 proofs pass: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound on the merger bounded at 10 to 16 cycles, no denied request on AXI on the bridge bounded at 10, and the four port proofs bounded at 10 to 15 | `make formal` |
 | Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed, with the same latency as the default build | `make top-macros` |
 | Control outputs of the proof-size netlist after reset from X | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
