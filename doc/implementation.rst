@@ -341,15 +341,15 @@ Known issues of the README.
      - BC setup
      - BC hold
    * - ``receive``
-     - 13,918
-     - 5,564
-     - 41.6%
-     - 14,386 of 14,386
+     - 13,972
+     - 5,568
+     - 41.7%
+     - 14,440 of 14,440
      - 0
-     - +451.4 ps
-     - +67.9 ps
-     - +1,052.5 ps
-     - -11.1 ps
+     - +463.6 ps
+     - +96.1 ps
+     - +1,059.5 ps
+     - +29.1 ps
    * - ``matcher_small``
      - 22,587
      - 2,603
@@ -361,16 +361,18 @@ Known issues of the README.
      - +1,214.8 ps
      - +7.6 ps
 
-``receive`` ran from synthesis to the final report in 67 minutes on eight
-cores shared with other jobs, 59 of them in detailed routing, which needed
-seven iterations to reach zero violations (4,027 after the first). It misses
-hold at BC on two endpoints, the write address pins of one receive-buffer
-register file. The path runs from the write pointer register straight to
-``waddr_in``, and the register file's clock arrives 174.7 ps after the edge
-through a leaf net with 51 ps of routed wire, against the macro's hold time of
-50 ps. With wires estimated from placement and from the global route, the same
-unit had +1.0 ps and +1.6 ps of hold slack, so no hold buffer was placed. This
-run used no hold margin.
+``receive`` meets every layout condition with the 40 ps hold margin, which
+placed 41 hold buffers at clock tree synthesis and 29 after global routing.
+Its detailed routing was stopped once by the kernel's out-of-memory killer,
+when a CI run was building the top-level testbench beside it, and was started
+again from the saved global route. It then took 24 minutes. Its first run,
+without the margin, routed with the same cell count before hold repair (13,918
+cells), no DRC violation and positive setup slack, but missed hold at BC by
+11.1 ps on two write address pins of one receive-buffer register file. That
+path runs from the write pointer register straight to ``waddr_in``, and the
+register file's clock arrived 174.7 ps after the edge through a leaf net with
+51 ps of routed wire, against the macro's hold time of 50 ps, where the global
+route had estimated +1.6 ps.
 
 ``matcher_small`` meets every layout condition. It ran in 51 minutes, 31 of
 them in detailed routing, on eight cores shared with other jobs, without a

@@ -82,7 +82,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 | Worst setup slack of the response merger, as above | 300 ps or more | +441.1 ps | `make synth-merger` |
 | Worst setup slack of the shared units, as above | 300 ps or more | +845.3 ps (earlier RTL) | `make synth-shared` |
 | Worst setup slack of one port, as above | 300 ps or more | +310.6 ps (earlier RTL) | `make synth-port` |
-| Layout of every unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `matcher_small` meets every condition (+734.9 ps and +1,214.8 ps setup, +36.6 ps and +7.6 ps hold at WC and BC). `receive` routes with 0 DRC violations but misses hold at BC by 11.1 ps. The other five units have not been routed | `make pnr-matcher_small`, `make pnr-receive` |
+| Layout of every unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `receive` and `matcher_small` meet every condition (WC setup and hold +463.6 and +96.1 ps and +734.9 and +36.6 ps, BC +1,059.5 and +29.1 ps and +1,214.8 and +7.6 ps). The other five units have not been routed | `make pnr-receive`, `make pnr-matcher_small` |
 | Line coverage of the shipped RTL | 90% | 99.1% (2,068 of 2,086 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.1% (647 of 666 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 212 of 212 bins hit | `make coverage` |
@@ -90,15 +90,15 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 | Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed, with the same latency as the default build | `make top-macros` |
 | Control outputs of the proof-size netlist after reset from X | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
 | Top-level test `smoke` on the proof-size netlist | the run passes | Passed, 5,590 checks, 300 of 300 requests answered (280 OK, 20 FAULT), 291 AXI transfers checked | `make gate-smoke` |
-| Run time of the test command | 30 minutes | 72 min 47 s on six cores shared with two layouts, a synthesis and other builds | `.ci/run` |
+| Run time of the test command | 30 minutes | 52 min 35 s on eight cores shared with a layout and a second proof run, on the RTL before the bridge's disposition queue change (lint, test, elab, coverage, formal and mutants all passed) | `.ci/run` |
 
 ## Known issues
 
 - `merger_small` has not been routed. Its first attempt, with a minimum input delay of 104 ps, failed hold at clock tree synthesis (-171.0 ps after the flow's hold buffer limit, on the read data buffer's write data pins), and its third failed global routing on congestion between register files (total overflow 8 after 30 iterations). With the current 5 um halo it passed global routing at +385.8 ps setup and +28.5 ps hold and was stopped in detailed routing (`make pnr-merger_small`).
 - `logger` has not been routed. Its first attempt failed hold at clock tree synthesis (-182.8 ps after the hold buffer limit, on the entry registers fed from the inputs), and its third failed global routing on congestion between register files (total overflow 3,588 after 10 iterations, too slow a fall to reach zero). With the current 5 um halo it passed global routing at +120.5 ps setup and +10.1 ps hold and was stopped in detailed routing. Its setup slack after clock tree synthesis (+72.2 ps) has not been traced to a path (`make pnr-logger`).
-- `table_small` has never been laid out, because at most two layouts run at a time (`make pnr-table_small`).
-- `receive` routes with every net routed, no DRC violation and positive setup slack at both corners, but misses hold at BC by 11.1 ps on two write address pins of a receive-buffer register file, whose routed clock wire arrives later than the global route estimated. The run had no hold margin, and a run with the 40 ps margin now in `syn/config.mk` has not finished (`make pnr-receive`).
-- `tracker_small` has been synthesized but never placed, because at most two layouts run at a time (`make pnr-tracker_small`).
+- `table_small` has never been laid out, because a layout run takes about an hour on this machine and runs alone, and the runs so far went to other units (`make pnr-table_small`).
+- `matcher_small` was laid out without the 40 ps hold margin that `syn/config.mk` now sets, which `receive` needed after it missed hold at BC by 11.1 ps in its first run. `matcher_small` has not been laid out again with the margin.
+- `tracker_small` has been synthesized but never placed, for the same reason (`make pnr-tracker_small`).
 - `bridge` has been synthesized but never placed, for the same reason. Its 4,822 pins would fill about 81% of the pin positions on its die edge at 40% utilization, an estimate from the pin positions of `receive` and `matcher_small`, not from a run (`make pnr-bridge`).
 - The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the three handshakes that cross a unit boundary without a register are timed only in two parts, because the block is laid out unit by unit.
 - The hold checks at the unit boundary are no bound for the block. With the earlier 2 um halo, the clock reached the registers of `merger_small` 154.9 to 240.4 ps and those of `logger` 238.8 to 427.0 ps after the edge at BC (`make pnr-merger_small`, `make pnr-logger`, read with `report_clock_latency`), so a neighbour with such a tree launches earlier than the 416.6 ps minimum input delay and captures later than the zero minimum output delay assumes.
@@ -125,4 +125,4 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 - `make gate-smoke` runs one test on one seed in two-state Verilator, so it sees no X, and reset from X is checked only by `make gate-xcheck`. Both stay outside CI because of their build time and memory.
 - The gate-level netlist runs all four ports on the module of port 0 with the identity bus rotated. That the ports differ only in this select rests on a one-time comparison of their elaborated RTLIL with internal names masked, not on an equivalence proof.
 - The top-level testbench works only with receive buffers of the full 64 flits, because its link holds that many credits. It cannot run the top at the proof size, so the gate-level netlist keeps full-depth receive buffers.
-- The test command has not met its half-hour aim in a timed run, and it has not been timed on an idle machine with eight cores.
+- The test command has not met its half-hour aim in a timed run, and it has not been timed on an idle machine with eight cores or on two cores since the unit proofs were added. The proofs alone used 71 minutes of CPU time in the last run, on a loaded machine.
