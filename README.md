@@ -97,9 +97,9 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 - `merger_small` has not been routed. Its first attempt, with a minimum input delay of 104 ps, failed hold at clock tree synthesis (-171.0 ps after the flow's hold buffer limit, on the read data buffer's write data pins), and its third failed global routing on congestion between register files (total overflow 8 after 30 iterations). With the current 5 um halo it passed global routing at +385.8 ps setup and +28.5 ps hold and was stopped in detailed routing (`make pnr-merger_small`).
 - `logger` has not been routed. Its first attempt failed hold at clock tree synthesis (-182.8 ps after the hold buffer limit, on the entry registers fed from the inputs), and its third failed global routing on congestion between register files (total overflow 3,588 after 10 iterations, too slow a fall to reach zero). With the current 5 um halo it passed global routing at +120.5 ps setup and +10.1 ps hold and was stopped in detailed routing. Its setup slack after clock tree synthesis (+72.2 ps) has not been traced to a path (`make pnr-logger`).
 - `table_small` has never been laid out, because a layout run takes about an hour on this machine and runs alone, and the runs so far went to other units (`make pnr-table_small`).
-- `matcher_small` was laid out without the 40 ps hold margin that `syn/config.mk` now sets, which `receive` needed after it missed hold at BC by 11.1 ps in its first run. `matcher_small` has not been laid out again with the margin.
 - `tracker_small` has been synthesized but never placed, for the same reason (`make pnr-tracker_small`).
 - `bridge` has been synthesized but never placed, for the same reason. Its 4,822 pins would fill about 81% of the pin positions on its die edge at 40% utilization, an estimate from the pin positions of `receive` and `matcher_small`, not from a run (`make pnr-bridge`).
+- `matcher_small` was laid out without the 40 ps hold margin that `syn/config.mk` now sets, which `receive` needed after it missed hold at BC by 11.1 ps in its first run. `matcher_small` has not been laid out again with the margin.
 - The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the three handshakes that cross a unit boundary without a register are timed only in two parts, because the block is laid out unit by unit.
 - The hold checks at the unit boundary are no bound for the block. With the earlier 2 um halo, the clock reached the registers of `merger_small` 154.9 to 240.4 ps and those of `logger` 238.8 to 427.0 ps after the edge at BC (`make pnr-merger_small`, `make pnr-logger`, read with `report_clock_latency`), so a neighbour with such a tree launches earlier than the 416.6 ps minimum input delay and captures later than the zero minimum output delay assumes.
 - The 128-region resolve of the range matcher has been timed only after synthesis and never placed, because `matcher_small` holds 16 regions.
