@@ -90,7 +90,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 | Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed, with the same latency as the default build | `make top-macros` |
 | Control outputs of the proof-size netlist after reset from X | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
 | Top-level test `smoke` on the proof-size netlist | the run passes | Passed, 5,590 checks, 300 of 300 requests answered (280 OK, 20 FAULT), 291 AXI transfers checked | `make gate-smoke` |
-| Run time of the test command | 30 minutes | 52 min 35 s on eight cores shared with a layout and a second proof run, on the RTL before the bridge's disposition queue change (lint, test, elab, coverage, formal and mutants all passed) | `.ci/run` |
+| Run time of the test command | 30 minutes | 52 min 35 s on eight cores shared with a layout and a second proof run, on the RTL before the bridge's disposition queue change (every step passed). On the current RTL, `make lint test elab coverage` alone passed in 17 min 28 s on eight cores | `.ci/run` |
 
 ## Known issues
 
