@@ -145,8 +145,11 @@ Unit proofs
 The properties that a port-level trace is too short to reach are proved on
 the unit that carries them, with the unit's inputs constrained by the rules
 its neighbours follow in the port. Every such rule is also a concurrent
-assertion in a checker bound to ``arn_port``, where the interfaces meet, so
-every simulation of the port checks what the proofs assume:
+assertion in simulation, so every simulation of the port checks what the
+proofs assume. The rules that the units' own checkers already held (lane
+order of decisions and issued records, and the ownership of every retired
+tag, fault slot and read line in ``arn_port_checker``) are not repeated, and
+the others are in these checkers:
 
 .. list-table::
    :header-rows: 1
@@ -155,20 +158,18 @@ every simulation of the port checks what the proofs assume:
    * - Checker
      - Rules on the inputs of
    * - ``arn_tracker_inputs_checker``
-     - ``arn_req_tracker``: decision lane 1 only with lane 0, no more
-       decisions held than the queue credits, R and B only for an AXI ID that
-       still owes a burst or a write response, a tag retired only once done,
-       a fault slot or read line only while owned, and never the same index on
-       both retire lanes
+     - ``arn_req_tracker``, bound to ``arn_port``: no more decisions held
+       than the queue credits, R and B only for an AXI ID that still owes a
+       burst or a write response, and a tag retired only once done
    * - ``arn_matcher_inputs_checker``
-     - ``arn_range_matcher``: start and last page equal to the request's
+     - ``arn_range_matcher``, bound to ``arn_port``: start and last page equal to the request's
        window, a malformed reason in range, and priority copies and group
        order equal to the table of the previous cycle
    * - ``arn_bridge_inputs_checker``
-     - ``arn_axi_bridge``: issue lane 1 only with lane 0, a record only with
-       room, never one tag on both lanes, a permitted request well formed and
-       with the geometry of its window, and no permitted request on a tag that
-       still owes AXI traffic
+     - ``arn_axi_bridge``, bound to ``arn_port``: a record only with room,
+       also in reset, never one tag on both lanes, a permitted request well
+       formed and with the geometry of its window, and no permitted request on
+       a tag that still owes AXI traffic
    * - ``arn_merger_inputs_checker``
      - ``arn_rsp_merger``, bound to ``arn_req_tracker``: allocation lane 1
        only with lane 0 and only while the merger is ready, never two slots of

@@ -151,10 +151,7 @@ module arn_bridge_inputs_checker
     end
   end
 
-  // Records from the tracker
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid[1] |-> issue_valid[0])
-  else $error("arn_bridge_inputs: issue lane 1 without lane 0");
-
+  // Records from the tracker. Lane order is checked by arn_axi_bridge_checker.
   assert property (@(posedge clk) issue_valid != '0 |-> issue_ready)
   else $error("arn_bridge_inputs: record issued without room");
 

@@ -4,13 +4,8 @@ module arn_tracker_inputs_checker
   import arn_pkg::*;
 #(
     parameter int unsigned NumTags = NUM_TAGS,
-    parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS,
-    parameter int unsigned NumReadLines = NUM_READ_LINES,
     parameter int unsigned DqDepth = DQ_DEPTH,
-    localparam int unsigned TagW = $clog2(NumTags),
-    localparam int unsigned FaultW = $clog2(NumFaultSlots),
-    localparam int unsigned LineIdxW = $clog2(NumReadLines),
-    localparam int unsigned IndexW = (TagW > FaultW) ? TagW : FaultW
+    localparam int unsigned TagW = $clog2(NumTags)
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,22 +25,11 @@ module arn_tracker_inputs_checker
     input logic b_valid,
     input logic [TagW-1:0] b_tag,
 
-    input logic [1:0] alloc_valid,
-    input logic [1:0] alloc_fault,
-    input logic [1:0][IndexW-1:0] alloc_index,
-    input opcode_e [1:0] alloc_opcode,
-    input logic [1:0][DCOUNT_W-1:0] alloc_dcount,
-    input logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] alloc_line,
-
     input logic [1:0] done_valid,
     input logic [1:0][TagW-1:0] done_tag,
 
     input logic [1:0] retire_tag_valid,
-    input logic [1:0][TagW-1:0] retire_tag,
-    input logic [1:0] retire_fault_valid,
-    input logic [1:0][FaultW-1:0] retire_fault,
-    input logic retire_line_valid,
-    input logic [LineIdxW-1:0] retire_line
+    input logic [1:0][TagW-1:0] retire_tag
 );
 
   localparam int unsigned CreditW = $clog2(DqDepth + 1) + 1;
@@ -53,14 +37,11 @@ module arn_tracker_inputs_checker
 
   typedef logic [OwedW-1:0] owed_t;
 
-  logic [CreditW-1:0] decisions_held;
-  logic [CreditW-1:0] decisions_next;
+  logic  [CreditW-1:0] decisions_held;
+  logic  [CreditW-1:0] decisions_next;
   owed_t [NumTags-1:0] owed_r;
   owed_t [NumTags-1:0] owed_b;
-  logic [NumTags-1:0] tag_owned;
-  logic [NumTags-1:0] tag_done;
-  logic [NumFaultSlots-1:0] fault_owned;
-  logic [NumReadLines-1:0] line_owned;
+  logic  [NumTags-1:0] tag_done;
 
   // A straddling READ or WRITE is split into two bursts with one ID
   function automatic owed_t read_bursts(logic [OPCODE_W-1:0] opcode, logic straddle);
@@ -112,49 +93,23 @@ module arn_tracker_inputs_checker
     end
   end
 
-  // Follow owners from the alloc record to retire
+  // Follow done tags until they retire
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tag_owned   <= '0;
-      tag_done    <= '0;
-      fault_owned <= '0;
-      line_owned  <= '0;
+      tag_done <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
         if (retire_tag_valid[lane]) begin
-          tag_owned[retire_tag[lane]] <= 1'b0;
-          tag_done[retire_tag[lane]]  <= 1'b0;
-        end
-        if (retire_fault_valid[lane]) begin
-          fault_owned[retire_fault[lane]] <= 1'b0;
+          tag_done[retire_tag[lane]] <= 1'b0;
         end
         if (done_valid[lane]) begin
           tag_done[done_tag[lane]] <= 1'b1;
         end
       end
-      if (retire_line_valid) begin
-        line_owned[retire_line] <= 1'b0;
-      end
-      for (int lane = 0; lane < 2; lane++) begin
-        if (alloc_valid[lane] && alloc_fault[lane]) begin
-          fault_owned[FaultW'(alloc_index[lane])] <= 1'b1;
-        end
-        if (alloc_valid[lane] && !alloc_fault[lane]) begin
-          tag_owned[TagW'(alloc_index[lane])] <= 1'b1;
-          for (int line = 0; line < MAX_LINES; line++) begin
-            if (returns_data(alloc_opcode[lane]) && DCOUNT_W'(line) < alloc_dcount[lane]) begin
-              line_owned[alloc_line[lane][line]] <= 1'b1;
-            end
-          end
-        end
-      end
     end
   end
 
-  // Decisions from the range matcher
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid[1] |-> dec_valid[0])
-  else $error("arn_tracker_inputs: decision lane 1 without lane 0");
-
+  // Decisions from the range matcher. Lane order is checked by arn_req_tracker_checker.
   assert property (@(posedge clk) disable iff (!rst_n) decisions_next <= CreditW'(DqDepth))
   else $error("arn_tracker_inputs: %0d decisions held, over the credits", decisions_next);
 
@@ -165,35 +120,18 @@ module arn_tracker_inputs_checker
   assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> owed_b[b_tag] != '0)
   else $error("arn_tracker_inputs: B response for tag %0d, which expects none", b_tag);
 
-  // Retires from the merger
+  // Retires from the merger. Ownership of retired tags, fault slots and read lines, and two
+  // lanes retiring one index, are checked by arn_port_checker on the same interfaces.
   for (genvar lane = 0; lane < 2; lane++) begin : g_retire
     assert property (@(posedge clk) disable iff (!rst_n)
-        retire_tag_valid[lane] |-> tag_owned[retire_tag[lane]] && tag_done[retire_tag[lane]])
+        retire_tag_valid[lane] |-> tag_done[retire_tag[lane]])
     else $error("arn_tracker_inputs: tag %0d retired before done", retire_tag[lane]);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        retire_fault_valid[lane] |-> fault_owned[retire_fault[lane]])
-    else $error("arn_tracker_inputs: fault slot %0d retired while free", retire_fault[lane]);
   end
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      retire_tag_valid == 2'b11 |-> retire_tag[0] != retire_tag[1])
-  else $error("arn_tracker_inputs: tag %0d retired twice in a cycle", retire_tag[0]);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      retire_fault_valid == 2'b11 |-> retire_fault[0] != retire_fault[1])
-  else $error("arn_tracker_inputs: fault slot %0d retired twice in a cycle", retire_fault[0]);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      retire_line_valid |-> line_owned[retire_line])
-  else $error("arn_tracker_inputs: read line %0d retired while free", retire_line);
 
 endmodule
 
 bind arn_port arn_tracker_inputs_checker #(
     .NumTags(NumTags),
-    .NumFaultSlots(NumFaultSlots),
-    .NumReadLines(NumReadLines),
     .DqDepth(DqDepth)
 ) tracker_inputs_checker (
     .clk(clk),
@@ -210,18 +148,8 @@ bind arn_port arn_tracker_inputs_checker #(
     .r_last(fabric_rsp.r_last),
     .b_valid(fabric_rsp.b_valid),
     .b_tag(fabric_rsp.b_tag),
-    .alloc_valid(alloc.valid),
-    .alloc_fault(alloc.fault),
-    .alloc_index(alloc.index),
-    .alloc_opcode(alloc.opcode),
-    .alloc_dcount(alloc.dcount),
-    .alloc_line(alloc.line),
     .done_valid(done.valid),
     .done_tag(done.tag),
     .retire_tag_valid(retire.tag_valid),
-    .retire_tag(retire.tag),
-    .retire_fault_valid(retire.fault_valid),
-    .retire_fault(retire.fault),
-    .retire_line_valid(retire.line_valid),
-    .retire_line(retire.line)
+    .retire_tag(retire.tag)
 );
