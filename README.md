@@ -3,15 +3,16 @@
 Arnsberg-FW is a four-port ingress security firewall for a load-store scale-up link between training accelerators. Each port takes 128-byte request flits from a link layer, checks two request headers per cycle against a shared table of 128 address regions, forwards permitted requests to its own AXI5 manager with 1024-bit data and atomics, and answers denied requests with poison or fault responses in stream order. Every violation is logged in a shared 2,048-entry log. The block runs on one 480 MHz clock and targets the ASAP7 PDK.
 
 ```
-             +------------------------------ arn_firewall -------------------------------+
- link rx --->| flit_rx -> hdr_unpack -> range_matcher (identity + regions) -> tracker ----|---> AXI5 AR/AW/W
- (x4)        |               |  data flits                                   |          |
-             |               +-------------------------------------> axi_bridge --------|---> (x4)
- link tx <---| rsp_merger <--- faults, poison, fabric responses <--------------+         |<--- AXI5 R/B
-             |        violation records, statistics events (x4)                          |
-             |                  |                       |                                |
-             |   region_table   viol_logger (8 banks)   stats    regs (APB4, irq)        |<--> APB4, irq
-             +---------------------------------------------------------------------------+
+             +--------------------------------- arn_firewall --------------------------------+
+ link rx --->| flit_rx -> hdr_unpack -> range_matcher --------> tracker <--> axi_bridge -----|---> AXI5 AR/AW/W
+ (x4)        |   |                      (identity and              |           ^    |        |
+             |   |                       regions)                  |           |    +--------|<--- AXI5 R/B (x4)
+             |   +--------- data flits ----------------------------|-----------+             |
+ link tx <---| rsp_merger <--- faults, poison, fabric responses ---+                         |
+             |        violation records, statistics events (x4)                              |
+             |                  |                       |                                    |
+             |   region_table   viol_logger (8 banks)   stats    regs (APB4, irq)            |<--> APB4, irq
+             +-------------------------------------------------------------------------------+
 ```
 
 The doc folder holds the Arnsberg-FW interface specification (ports, registers, timing and ordering rules), the Arnsberg-FW implementation guide (synthesis, layout and gate-level netlist), the Arnsberg-FW verification guide (tests, coverage counting, formal proofs and mutants), the test plan and the design review. Software sees the block through the register header `sw/arn_firewall_regs.h`.
@@ -23,9 +24,9 @@ The doc folder holds the Arnsberg-FW interface specification (ports, registers, 
 - Two header lookups per cycle per port against 128 regions (4 KiB pages over a 52-bit address, 8-bit priority, source range, partition, read, write and atomic permissions, enable), after a check of the port's own source and partition identity. The highest priority wins, the lower index on a tie, and a request that crosses a page is permitted only when the winning region covers all of it.
 - A shadow bank written through APB4 and committed in one cycle, with a 2-bit epoch, per-epoch request counts on every port, COMMIT_DONE once every older epoch has drained, and a refused COMMIT while the next epoch is still in use.
 - 1,024 tags per port with the AXI ID equal to the tag, reads and writes split into two bursts at a 4 KiB boundary, and every AXI5 atomic (AtomicStore and AtomicLoad with all eight operations, AtomicSwap, AtomicCompare). AW waits until the write's data is inside the block, and W never waits for AW.
-- Responses in request order per exact source and stream: POISON with zeroed data for denied reads, FAULT for denied writes, atomics and malformed headers, FABRIC_ERROR for SLVERR and DECERR, and up to four response headers per flit. Order lists live in 256 sets of 8 ways with a 32-entry overflow table beside them.
+- Responses in request order per exact source and stream for ordered requests, with POISON and zeroed data for denied reads, FAULT for denied writes, atomics and malformed headers, FABRIC_ERROR for SLVERR and DECERR, and up to four response headers per flit. Order lists live in 256 sets of 8 ways with a 32-entry overflow table beside them.
 - A violation logger shared by the four ports that takes up to eight records per cycle without backpressure into eight banks of 256 entries, with the oldest entry read and popped through registers, first-error capture, exact saturating drop counters per reason, and THRESHOLD, TIMER and DROP interrupts with coalescing.
-- Six 32-bit wrapping statistics counters per port, STATS_CLEAR, and one register decoder for the whole map with a level interrupt output.
+- Six 32-bit wrapping statistics counters per port, STATS_CLEAR, and one APB4 register block with a level interrupt output, which passes the COMMIT, identity and region addresses on to the region table.
 
 ## Building and testing
 
