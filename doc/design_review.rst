@@ -85,7 +85,8 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - The compare stage registers hit, cover and grant bits per region, and
        the first resolve stage reads the pairwise order and levels that the
        region table registers from the compare cycle's bank.
-     - Top-level test ``commit_sweep`` and the commit race of the ``range_matcher`` unit testbench
+     - Top-level test ``commit_sweep`` and the commits around the compare
+       stage in the ``range_matcher`` unit testbench
    * - 8
      - A 16-byte AtomicCompare at an address ending in 0xFF8 is legal in
        AXI5. Lines taken from the address give two lines and a page straddle,
@@ -304,8 +305,8 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - The ``hdr_unpack`` unit testbench checks that the second pair issues
        exactly one cycle after the first. Top-level tests
        ``second_pair_fault_latency`` and ``second_pair_fault_chain`` measure
-       a fault in the second pair on an idle key. The second fails at 13
-       cycles and is listed among the known issues
+       a fault in the second pair on an idle key, and each fails above 12
+       cycles
    * - 27
      - With WREADY held low and the write data buffer full of permitted data,
        a header flit with a malformed read that declares three data flits,

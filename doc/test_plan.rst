@@ -12,6 +12,252 @@ reordering, errors and backpressure, and a response sink with random
 ``tx_ready``, and one APB4 requester writes and reads the registers. The
 top-level tests and their seeds are listed in ``dv/tb/tests.txt``.
 
+Top-level tests
+===============
+
+Every top-level test ends with each accepted request answered and each
+credit returned, and the scoreboard checks every response, AXI transfer, log
+entry and counter read on the way. The table gives what each test drives and
+what it checks beyond that. The tests that compare a figure with the
+specification follow in `Top-level measurements`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Test (seed)
+     - Stimulus
+     - Also fails when
+   * - ``smoke`` (1)
+     - Port 0 with a permissive table, 300 requests, a few of them malformed
+     -
+   * - ``all_ports`` (2)
+     - 400 requests on every port with a permissive table
+     -
+   * - ``registers`` (3)
+     - Reads of the control registers, writes to ID and PARAMS, 200 identity
+       and region writes with random strobes, each read back, reads of
+       reserved and unmapped words, five commits and a COMMIT write with bit
+       0 clear
+     - A read differs from the register model, or the COMMIT write without
+       bit 0 raises PSLVERR
+   * - ``random`` (4, 5, 6)
+     - A random table of 16 overlapping regions over 64 pages, restricted
+       port identities, four sources, three partitions, eight streams, 15%
+       unordered, malformed headers, 4% fabric errors, response backpressure
+       and three commits of a changed table, 1,500 requests per port
+     -
+   * - ``stress`` (21, 22)
+     - Eight sources on 64 streams, 10% unordered and 10% malformed, a
+       300-cycle mean fabric latency with EXOKAY and errors, responses taken
+       in 40% of cycles, 2,500 requests per port
+     -
+   * - ``overlap_equal_priority`` (6)
+     - Four overlapping regions, three of them at one priority and one of
+       those disabled, with reads, writes and swaps in every overlap
+     - The lower index does not win among equal priorities
+   * - ``straddle_write`` (7)
+     - Writes across a page boundary that one region covers, that the winner
+       covers on the first page only, and that no region covers on the
+       second page, then reads of the written windows
+     - The first kind is not permitted or the others not denied with
+       STRADDLE
+   * - ``denied_between`` (8)
+     - 20 flits of a slow permitted read, a denied write or read and a
+       permitted write on one ordered key
+     - The three responses leave out of request order
+   * - ``commit_inflight`` (9)
+     - 1,024 reads of port 0 held at the fabric for 3,000 cycles, a COMMIT
+       that refuses reads, then 16 probe reads
+     - A probe is not denied with PERMISSION, COMMIT_DONE is read as set
+       while an old read is out, or ``irq`` rises before or more than 24
+       cycles after the last old-table response header
+   * - ``two_commits`` (10)
+     - Two commits 60 cycles apart, each with reads held at the fabric, the
+       first table denying writes and the second denying reads, then probes
+     - A read of the middle epoch is decided after the second commit, a
+       probe sees the wrong table, or COMMIT_DONE is set before both older
+       epochs drain
+   * - ``commit_sweep`` (11)
+     - 48 rounds of a lone write with a COMMIT 3 cycles before to 3 cycles
+       after its compare cycle, between two tables that grant opposite
+       operations
+     - An offset from -3 to 3 is not reached
+   * - ``aw_backpressure`` (12)
+     - AWREADY held low with an ATOMIC_LOAD heading a key and 600 two-line
+       reads behind it, then released
+     - An AW handshake happens while AWREADY is held low
+   * - ``fault_bypass`` (13), ``fault_bypass_same_set`` (14)
+     - A read held 4,000 cycles at the fabric with 600 denied writes of its
+       key behind it, then a denied write on an idle key of another set or
+       of the same set
+     - Fewer than 601 requests are outstanding, or the idle-key fault takes
+       more than 14 cycles or leaves after the slow read
+   * - ``equal_tags`` (15)
+     - Two sources with the same requester tag and stream, each with a region
+       of its own, and reads of the other source's region
+     -
+   * - ``compare_sizes`` (16)
+     - AtomicCompare of every size at both halves of its window, at line and
+       page ends, then every store and load operation at every size, each
+       followed by a read of its line
+     -
+   * - ``commit_done_overlap`` (17)
+     - A commit with 64 old reads out, a second commit while the first
+       drains, a W1C clear of COMMIT_DONE and a commit with nothing
+       outstanding
+     -
+   * - ``aw_waits_data`` (18)
+     - A 256-byte write on port 0 whose data flits are held back while the
+       other ports write
+     - Port 0 presents AW before its last data flit is taken
+   * - ``reset_mid`` (19)
+     - Reset with traffic on every port, a flit on port 0 and an APB read of
+       ID in the first cycle after it, then 300 requests per port
+     - The flit is not taken in that cycle or not answered, or the read does
+       not complete in the next cycle with the ID value
+   * - ``latency`` (20)
+     - At zero load, a read and a write alone in each slot, a read in slot 2
+       or 3 behind denied one-line writes, and a fault in each slot with
+       nothing pending
+     - AR or AW is valid after more than 10 cycles, or the fault response
+       after more than 14
+   * - ``full_set_fault`` (23), ``full_set_permitted`` (24)
+     - Eight keys of one set held by slow reads, then a ninth and tenth key
+       of that set, denied or permitted, in consecutive flits and in one
+       flit, with more requests on held and new keys
+     - A fault of a new key takes more than 14 cycles or leaves after a held
+       read
+   * - ``list_reuse_race`` (25)
+     - A fault in slot 0 and a read of its key at every later position of
+       three header flits, the read held back 0 to 10 cycles in the last pass
+     - The read leaves before the fault
+   * - ``same_cycle_pair`` (26)
+     - Two headers of one idle key decided in one cycle, the older read the
+       slower one at the fabric
+     - The two leave out of request order
+   * - ``commit_refused`` (27)
+     - A read held across three accepted commits, then a fourth COMMIT, probes
+       and a later COMMIT
+     - The fourth COMMIT is accepted or changes the epoch or COMMIT_DONE,
+       PENDING does not follow the held read, or a probe sees the wrong table
+   * - ``aw_before_w_fabric`` (28)
+     - A memory model that takes W only after its AW, three-line writes one
+       or four per flit, with reads between, and then slow AWREADY and WREADY
+     - A write does not get three W beats or is not answered OK
+   * - ``tracker_collisions`` (29)
+     - Fabric responses timed so that a last R beat and a B of other tags
+       arrive in one cycle while a header pair is decided, and the two B of a
+       split write on consecutive cycles
+     - Either collision does not happen
+   * - ``throughput`` (30)
+     - The throughput conditions of the interface specification on every port
+       for 100,000 cycles, with a commit every 5,000 cycles
+     - A port takes less than 97% of offered load
+   * - ``throughput_one_stream`` (811), ``throughput_one_stream_writes`` (812)
+     - The same with every request of a port on one source and ordered
+       stream, the second with 64-byte writes only
+     - As ``throughput``
+   * - ``throughput_key_space`` (813)
+     - The same with source and stream drawn from all 2\ :sup:`18` keys
+     - As ``throughput``
+   * - ``throughput_full_flits`` (32)
+     - The same with four headers in every header flit
+     - As ``throughput``
+   * - ``intake_one_line`` (31)
+     - The same with 64-byte reads and writes, two of each per flit, and
+       responses taken in every cycle, ports 2 and 3 offered a flit in every
+       cycle
+     - As ``throughput``, with ports 2 and 3 judged on the flits taken per
+       cycle
+   * - ``key_space_scale`` (819)
+     - The throughput mix over all keys, four headers per flit, a fabric
+       latency of 1,400 to 2,200 cycles, 30,000 cycles
+     - A port has 1,000 or more requests in flight in fewer than half of the
+       cycles, or never uses its overflow table
+   * - ``set_conflict_isolation`` (814)
+     - Twelve keys of one set each hold a slow read with a denied write and a
+       fast read behind it, beside the traffic of another tenant of the port
+     - The other tenant's latency or rate falls outside a margin of its run
+       alone
+   * - ``full_set_fault_latency`` (815)
+     - Three denied requests in one flit on idle keys of a set held by 8 or
+       10 slow keys
+     - A fault takes more than 14 cycles or leaves after a held read
+   * - ``order_set_pressure`` (816)
+     - Random ordered traffic on 10 to 39 keys per port folded onto one or
+       two sets, against the same keys spread over many sets
+     - The folded run takes less than 97% of offered flits or falls outside a
+       margin of the spread run, or fewer than two ports put more live keys
+       in one set than it has ways
+   * - ``order_tail_race`` (817)
+     - Header pairs of one or two keys in bursts, the gap swept so that the
+       last response of a list leaves in every cycle around the append of
+       the next request
+     - A cycle of the race window is not reached
+   * - ``order_full_churn`` (818)
+     - A set and the overflow table filled with slow reads, then phases of 40
+       flits below, at and above the bound of 40 live keys
+     - Too few stalls or full-table faults, a stalled port takes its next
+       request late after an entry frees, or an idle-key fault of the set
+       misses its bound
+   * - ``commit_latency`` (33)
+     - Flits of two reads in every cycle or of four reads in every second
+       cycle over two halves of the table, and a COMMIT in the middle that
+       swaps the half whose reads are permitted
+     - A header is checked against the old table after one on the new, a
+       permitted read's AR is off its stage-budget cycle, or the first
+       decision under the new table comes more than 8 cycles after the access
+   * - ``stats_traffic`` (701)
+     - A random table and identities with every outcome on every port,
+       counter reads during traffic, and an ordered SLVERR or DECERR read held
+       behind a slow read of its key
+     - A counter differs from the statistics model
+   * - ``stats_clear`` (702)
+     - STATS_CLEAR in mid-traffic with full strobes, with PSTRB 0 and as a
+       write with bit 0 clear, with reads around it
+     - A counter differs from the model or is not 0 after a clear at idle
+   * - ``register_map`` (703)
+     - A read of every word of the map at reset and after writes to every
+       unmapped word and RO register, every strobe pattern on the RW
+       registers, every region word, COMMIT_DONE through W1C, PSTRB and
+       ``irq``, the WO registers, and a refused COMMIT
+     - A read differs from the reset table or the register model
+   * - ``reset_stats`` (704)
+     - Reset in mid-traffic, and counter reads back to back from the first
+       cycle after it
+     - A counter is not 0 after the reset
+   * - ``log_flood`` (601)
+     - Port 0 violates on every request at a flit per cycle while ports 1 to
+       3 carry the throughput mix, then all four ports flood
+     - Ports 1 to 3 take less than 97% of offered load, or no cycle carries
+       eight records
+   * - ``log_full_timer`` (602)
+     - A full log with the coalescing timer running and a record dropped in
+       its last cycle
+     - TIMER and DROP do not rise together, or ``irq`` stays low
+   * - ``log_first_error`` (603)
+     - First errors on lane 1 behind a permitted lane 0, on two ports in one
+       cycle, among eight records in one cycle and after a LOG_CLEAR during
+       traffic
+     - FIRST_STATUS or FIRST_ENTRY differs from the expected record, or a
+       LOG_CLEAR bit 1 clears it
+   * - ``log_drain`` (604)
+     - Pops while violations arrive in bursts, a pop of the empty log with a
+       record in flight, pops in and one cycle before a full batch, and
+       clears with records in flight
+     - LOG_COUNT or the drop counts differ from the log timing rules
+   * - ``log_coalesce`` (605)
+     - THRESHOLD, TIMER and DROP with partial strobes, thresholds of 6 and
+       2,048 and above, W1C in the cycle of an event, the timer across pops,
+       COAL_TIMER changes, 1 and 0, and THRESHOLD meeting the timer
+     - IRQ_STATUS or ``irq`` differs from the log model
+   * - ``log_reset`` (606)
+     - Reset in a flood with records in flight, reads from the first cycle
+       after it, then a new flood
+     - A logger register is not 0 after the reset, or the new flood is not
+       captured as a first error
+
 Top-level measurements
 ======================
 
