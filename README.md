@@ -1,6 +1,6 @@
 # Arnsberg-FW
 
-Arnsberg-FW is a four-port ingress security firewall for a load-store scale-up link between training accelerators. Each port takes 128-byte request flits from a link layer, checks two request headers per cycle against a shared table of 128 address regions, forwards permitted requests to its own AXI5 manager with 1024-bit data and atomics, and answers denied requests with poison or fault responses in stream order. Every violation is logged in a shared 2,048-entry log. The block runs on one 480 MHz clock and targets the ASAP7 PDK.
+Arnsberg-FW is a four-port ingress security firewall for a load-store scale-up link between training accelerators. Each port takes 128-byte request flits from a link layer, checks two request headers per cycle against a shared table of 128 address regions, forwards permitted requests to its own AXI5 manager with 1024-bit data and atomics, and answers denied requests with poison or fault responses in stream order. Violations are logged in a shared 2,048-entry log, and those that find it full are counted per reason. The block runs on one 480 MHz clock and targets the ASAP7 PDK.
 
 ```
              +--------------------------------- arn_firewall --------------------------------+
