@@ -319,11 +319,14 @@ Results
 A unit above 40,000 cells stops after synthesis. When every unit has
 finished, ``syn/layout_summary.py`` prints one row per unit from the flow's
 reports. The slacks and the routed net count come from
-``syn/signoff.tcl``, which the flow runs after its final extraction. The
-target fails on a missing report or figure, on a report older than the unit's
-synthesis, on an unparsed line, on an unrouted net, on a routing DRC
-violation, on negative setup or hold slack at either corner and on a unit
-above 40,000 cells. The current state of each unit is given in the section
+``syn/signoff.tcl``, which the flow runs after its final extraction. It times
+each corner in its own OpenROAD process (``syn/corner_signoff.tcl``) that
+reads only that corner's libraries, the final ODB and SDC and the extracted
+SPEF. The slacks of the flow's run with both corners are logged beside them,
+but not reported. The target fails on a missing report or figure, on a report
+older than the unit's synthesis, on an unparsed line, on an unrouted net, on a
+routing DRC violation, on negative setup or hold slack at either corner and on
+a unit above 40,000 cells. The current state of each unit is given in the section
 Known issues of the README.
 
 .. list-table:: Layout results (``make pnr-<unit>``, read by ``syn/layout_summary.py``)
@@ -378,6 +381,23 @@ route had estimated +1.6 ps.
 them in detailed routing, on eight cores shared with other jobs, without a
 hold margin. Its worst hold path at BC runs from a decision register to the
 output register of the same bit.
+
+The BC figures in the table were taken from the flow's run with both
+corners, before each corner was timed alone. That run misses two effects.
+The fast RVT library of the platform (``asap7sc7p5t_SIMPLE_RVT_FF_nldm_250407``)
+gives the XOR2, XNOR2 and HAxp5 cells an unconditional non-unate arc from
+each input beside the conditional arcs, and the slow library has only the
+conditional ones. OpenSTA warns about this (STA-1111) and builds its timing
+graph from the slow cells, which are read first, so the extra arcs are never
+timed at BC. The flow also reads the extracted SPEF once for both corners, and
+BC is then timed with the net loads of WC. Timed alone at BC with
+``SIGNOFF_CORNER=BC syn/corner_signoff.tcl``, the routed ``receive`` has a
+hold slack of +32.4 ps instead of +29.1 ps and a setup slack of +1,018.0 ps
+instead of +1,059.5 ps. Its WC figures do not change. The extra arcs alone
+lower the hold slack of four endpoints with 80 to 110 ps of slack by up to
+5.1 ps. No XOR or XNOR cell lies on the 100 worst BC hold paths, and 10 of
+the unit's 85 lie on the 1,678 paths within 50 ps of the worst. The
+``matcher_small`` figures have not been timed again.
 
 No other unit has a routed result. The state of each is given in the section
 Known issues of the README.
