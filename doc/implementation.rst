@@ -393,11 +393,13 @@ timed at BC. The flow also reads the extracted SPEF once for both corners, and
 BC is then timed with the net loads of WC. Timed alone at BC with
 ``SIGNOFF_CORNER=BC syn/corner_signoff.tcl``, the routed ``receive`` has a
 hold slack of +32.4 ps instead of +29.1 ps and a setup slack of +1,018.0 ps
-instead of +1,059.5 ps. Its WC figures do not change. The extra arcs alone
-lower the hold slack of four endpoints with 80 to 110 ps of slack by up to
-5.1 ps. No XOR or XNOR cell lies on the 100 worst BC hold paths, and 10 of
-the unit's 85 lie on the 1,678 paths within 50 ps of the worst. The
-``matcher_small`` figures have not been timed again.
+instead of +1,059.5 ps. Its WC figures do not change. The BC hold slack of
+its 4,172 endpoints changes by between -6.8 and +14.2 ps, so the run with both
+corners was optimistic at 1,043 of them. The extra arcs alone lower the hold
+slack of 4 endpoints, which have 80 to 110 ps of slack, by up to 5.1 ps. No
+XOR or XNOR cell lies on the 100 worst BC hold paths, and 10 of the unit's 85
+lie on the 1,678 paths within 50 ps of the worst. The ``matcher_small``
+figures have not been timed again.
 
 No other unit has a routed result. The state of each is given in the section
 Known issues of the README.
