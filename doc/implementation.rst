@@ -363,6 +363,16 @@ Known issues of the README.
      - +36.6 ps
      - +1,214.8 ps
      - +7.6 ps
+   * - ``table_small``
+     - 32,283
+     - 4,345
+     - 43.3%
+     - 31,230 of 31,230
+     - 0
+     - +586.0 ps
+     - +97.3 ps
+     - +907.8 ps
+     - +47.9 ps
 
 ``receive`` meets every layout condition with the 40 ps hold margin, which
 placed 41 hold buffers at clock tree synthesis and 29 after global routing.
@@ -382,8 +392,14 @@ them in detailed routing, on eight cores shared with other jobs, without a
 hold margin. Its worst hold path at BC runs from a decision register to the
 output register of the same bit.
 
-The BC figures in the table were taken from the flow's run with both
-corners, before each corner was timed alone. That run misses two effects.
+``table_small`` meets every layout condition on its first run, which took
+58 minutes, 40 of them in detailed routing, on eight cores shared with unit
+builds and proofs. It has 28,995 cells after synthesis. Its figures come from
+each corner timed alone. The flow's run with both corners gave the same WC
+figures and +926.3 ps setup and +47.6 ps hold at BC.
+
+The BC figures of ``receive`` and ``matcher_small`` in the table were taken
+from the flow's run with both corners, before each corner was timed alone. That run misses two effects.
 The fast RVT library of the platform (``asap7sc7p5t_SIMPLE_RVT_FF_nldm_250407``)
 gives the XOR2, XNOR2 and HAxp5 cells an unconditional non-unate arc from
 each input beside the conditional arcs, and the slow library has only the

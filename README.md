@@ -83,7 +83,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 | Worst setup slack of the response merger, as above | 300 ps or more | +441.1 ps | `make synth-merger` |
 | Worst setup slack of the shared units, as above | 300 ps or more | +845.3 ps (earlier RTL) | `make synth-shared` |
 | Worst setup slack of one port, as above | 300 ps or more | +310.6 ps (earlier RTL) | `make synth-port` |
-| Layout of every unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `receive` and `matcher_small` meet every condition (WC setup and hold +463.6 and +96.1 ps and +734.9 and +36.6 ps, BC +1,059.5 and +29.1 ps and +1,214.8 and +7.6 ps). The other five units have not been routed | `make pnr-receive`, `make pnr-matcher_small` |
+| Layout of every unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `receive`, `matcher_small` and `table_small` meet every condition, with worst slacks over the three of +463.6 ps setup and +36.6 ps hold at WC and +907.8 ps setup and +7.6 ps hold at BC (each unit in the implementation guide). The other four units have not been routed | `make pnr-receive`, `make pnr-matcher_small`, `make pnr-table_small` |
 | Line coverage of the shipped RTL | 90% | 99.1% (2,068 of 2,086 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.1% (647 of 666 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 212 of 212 bins hit | `make coverage` |
@@ -97,10 +97,9 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 
 - `merger_small` has not been routed. Its first attempt, with a minimum input delay of 104 ps, failed hold at clock tree synthesis (-171.0 ps after the flow's hold buffer limit, on the read data buffer's write data pins), and its third failed global routing on congestion between register files (total overflow 8 after 30 iterations). With the current 5 um halo it passed global routing at +385.8 ps setup and +28.5 ps hold and was stopped in detailed routing (`make pnr-merger_small`).
 - `logger` has not been routed. Its first attempt failed hold at clock tree synthesis (-182.8 ps after the hold buffer limit, on the entry registers fed from the inputs), and its third failed global routing on congestion between register files (total overflow 3,588 after 10 iterations, too slow a fall to reach zero). With the current 5 um halo it passed global routing at +120.5 ps setup and +10.1 ps hold and was stopped in detailed routing. Its setup slack after clock tree synthesis (+72.2 ps) has not been traced to a path (`make pnr-logger`).
-- `table_small` has never been laid out, because a layout run takes about an hour on this machine and runs alone, and the runs so far went to other units (`make pnr-table_small`).
-- `tracker_small` has been synthesized but never placed, for the same reason (`make pnr-tracker_small`).
+- `tracker_small` has been synthesized but never placed, because a layout run takes about an hour on this machine and runs alone, and the runs so far went to other units (`make pnr-tracker_small`).
 - `bridge` has been synthesized but never placed, for the same reason. Its 4,822 pins would fill about 81% of the pin positions on its die edge at 40% utilization, an estimate from the pin positions of `receive` and `matcher_small`, not from a run (`make pnr-bridge`).
-- `matcher_small` was laid out without the 40 ps hold margin that `syn/config.mk` now sets, which `receive` needed after it missed hold at BC by 11.1 ps in its first run. `matcher_small` has not been laid out again with the margin.
+- `matcher_small` was laid out without the 40 ps hold margin that `syn/config.mk` now sets, which `receive` needed after it missed hold at BC by 11.1 ps in its first run, and before the signoff timed each corner alone. Its BC figures come from the flow's run with both corners, which drops the BC-only arcs of the XOR, XNOR and half-adder cells and times BC with the WC net loads. Timed again at BC alone, `receive` moved from +29.1 to +32.4 ps hold and from +1,059.5 to +1,018.0 ps setup, and its endpoints by -6.8 to +14.2 ps. `matcher_small` has not been laid out again.
 - The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the three handshakes that cross a unit boundary without a register are timed only in two parts, because the block is laid out unit by unit.
 - The hold checks at the unit boundary are no bound for the block. With the earlier 2 um halo, the clock reached the registers of `merger_small` 154.9 to 240.4 ps and those of `logger` 238.8 to 427.0 ps after the edge at BC (`make pnr-merger_small`, `make pnr-logger`, read with `report_clock_latency`), so a neighbour with such a tree launches earlier than the 416.6 ps minimum input delay and captures later than the zero minimum output delay assumes.
 - The 128-region resolve of the range matcher has been timed only after synthesis and never placed, because `matcher_small` holds 16 regions.
@@ -109,7 +108,6 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 - `make synth-port` and `make synth-shared` have not been run since the range matcher's group order change, which also changed the region table, so their figures are from the RTL before it. A run of `make synth-port` on the current RTL was stopped before it wrote a netlist, to free the machine for other runs.
 - The figures of `make top-macros`, `make gate-netlist`, `make gate-xcheck` and `make gate-smoke` were measured before the last merger, range matcher and bridge changes and have not been repeated, because of their run times.
 - The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle, nor that unwritten bits stay stable under a masked write. The design relies on both, and the models of `dv/macros/` return the old word and count such cycles in `make top-macros`.
-- OpenSTA warns that XOR and XNOR cells of the BC library have timing arcs that the WC library lacks (STA-1111). Their effect on the BC hold figures of `make pnr` has not been checked.
 - When the order-list set of a key and all 32 overflow entries hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port's decisions until an entry frees. Faults on idle keys of such a set are then answered one at a time three or four cycles apart, so a third queued fault can take more than 14 cycles.
 - A pair that waits for an order-list entry looks up only every second cycle, because its sets are read again before each lookup, so such a stall lasts up to one cycle longer.
 - When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, as the specification's stop conditions state (`wdb_full_faults`).
