@@ -5,3 +5,4 @@ formal/arn_formal_sink.sv
 formal/arn_formal_table.sv
 formal/arn_formal_env.sv
 formal/arn_formal_follow.sv
+rtl/arn_owner_track.sv

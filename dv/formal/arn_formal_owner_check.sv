@@ -29,15 +29,22 @@ module arn_formal_owner_check
 
   localparam int unsigned Takers = 2 * MAX_LINES;
 
-  logic [NumTags-1:0] tag_owned;
-  logic [NumFaultSlots-1:0] fault_owned;
-  logic [NumReadLines-1:0] line_owned;
   logic [1:0] tag_taken;
   logic [1:0] fault_taken;
   logic [Takers-1:0] line_taken;
-  logic [Takers-1:0][LineIdxW-1:0] line_index;
+  logic [1:0] tag_take_legal;
+  logic [1:0] tag_free_legal;
+  logic tag_takes_distinct;
+  logic tag_frees_distinct;
+  logic [1:0] fault_take_legal;
+  logic [1:0] fault_free_legal;
+  logic fault_takes_distinct;
+  logic fault_frees_distinct;
+  logic [Takers-1:0] line_take_legal;
+  logic line_free_legal;
   logic lines_distinct;
 
+  // Decode the takers of one cycle
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       tag_taken[lane]   = alloc_valid[lane] && !alloc_fault[lane];
@@ -45,75 +52,85 @@ module arn_formal_owner_check
       for (int line = 0; line < MAX_LINES; line++) begin
         line_taken[lane*MAX_LINES+line] = tag_taken[lane] && returns_data(alloc_opcode[lane]) &&
             DCOUNT_W'(line) < alloc_dcount[lane];
-        line_index[lane*MAX_LINES+line] = alloc_line[lane][line];
-      end
-    end
-
-    // Read lines of one cycle differ from each other
-    lines_distinct = 1'b1;
-    for (int first = 0; first < Takers; first++) begin
-      for (int second = first + 1; second < Takers; second++) begin
-        if (line_taken[first] && line_taken[second]
-            && line_index[first] == line_index[second]) begin
-          lines_distinct = 1'b0;
-        end
       end
     end
   end
 
-  // Free on retire, then take on allocation
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_owned   <= '0;
-      fault_owned <= '0;
-      line_owned  <= '0;
-    end else begin
-      for (int lane = 0; lane < 2; lane++) begin
-        if (retire_tag_valid[lane]) begin
-          tag_owned[retire_tag[lane]] <= 1'b0;
-        end
-        if (retire_fault_valid[lane]) begin
-          fault_owned[retire_fault[lane]] <= 1'b0;
-        end
-      end
-      if (retire_line_valid) begin
-        line_owned[retire_line] <= 1'b0;
-      end
-      for (int lane = 0; lane < 2; lane++) begin
-        if (tag_taken[lane]) begin
-          tag_owned[TagW'(alloc_index[lane])] <= 1'b1;
-        end
-        if (fault_taken[lane]) begin
-          fault_owned[FaultW'(alloc_index[lane])] <= 1'b1;
-        end
-      end
-      for (int taker = 0; taker < Takers; taker++) begin
-        if (line_taken[taker]) begin
-          line_owned[line_index[taker]] <= 1'b1;
-        end
-      end
-    end
-  end
+  // Track the owners
+  arn_owner_track #(
+      .Entries(NumTags),
+      .Takes  (2),
+      .Frees  (2),
+      .TakeW  (IndexW)
+  ) tag_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take_valid(tag_taken),
+      .take_index(alloc_index),
+      .free_valid(retire_tag_valid),
+      .free_index(retire_tag),
+      .owned(),
+      .take_legal(tag_take_legal),
+      .free_legal(tag_free_legal),
+      .takes_distinct(tag_takes_distinct),
+      .frees_distinct(tag_frees_distinct)
+  );
+
+  arn_owner_track #(
+      .Entries(NumFaultSlots),
+      .Takes  (2),
+      .Frees  (2),
+      .TakeW  (IndexW)
+  ) fault_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take_valid(fault_taken),
+      .take_index(alloc_index),
+      .free_valid(retire_fault_valid),
+      .free_index(retire_fault),
+      .owned(),
+      .take_legal(fault_take_legal),
+      .free_legal(fault_free_legal),
+      .takes_distinct(fault_takes_distinct),
+      .frees_distinct(fault_frees_distinct)
+  );
+
+  arn_owner_track #(
+      .Entries(NumReadLines),
+      .Takes  (Takers),
+      .Frees  (1)
+  ) line_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take_valid(line_taken),
+      .take_index(alloc_line),
+      .free_valid(retire_line_valid),
+      .free_index(retire_line),
+      .owned(),
+      .take_legal(line_take_legal),
+      .free_legal(line_free_legal),
+      .takes_distinct(lines_distinct),
+      .frees_distinct()
+  );
 
   // One owner at a time
   always_comb begin
     if (rst_n) begin
       for (int lane = 0; lane < 2; lane++) begin
-        assert (!tag_taken[lane] || !tag_owned[TagW'(alloc_index[lane])]);
-        assert (!fault_taken[lane] || !fault_owned[FaultW'(alloc_index[lane])]);
-        assert (!retire_tag_valid[lane] || tag_owned[retire_tag[lane]]);
-        assert (!retire_fault_valid[lane] || fault_owned[retire_fault[lane]]);
+        assert (tag_take_legal[lane]);
+        assert (fault_take_legal[lane]);
+        assert (tag_free_legal[lane]);
+        assert (fault_free_legal[lane]);
       end
-      assert (!(tag_taken[0] && tag_taken[1] && alloc_index[0] == alloc_index[1]));
-      assert (!(fault_taken[0] && fault_taken[1] && alloc_index[0] == alloc_index[1]));
-      assert (!(retire_tag_valid[0] && retire_tag_valid[1] && retire_tag[0] == retire_tag[1]));
-      assert (!(retire_fault_valid[0] && retire_fault_valid[1]
-          && retire_fault[0] == retire_fault[1]));
+      assert (tag_takes_distinct);
+      assert (fault_takes_distinct);
+      assert (tag_frees_distinct);
+      assert (fault_frees_distinct);
       for (int taker = 0; taker < Takers; taker++) begin
-        assert (!line_taken[taker] || !line_owned[line_index[taker]]);
+        assert (line_take_legal[taker]);
       end
       assert (lines_distinct);
-      assert (!retire_line_valid || line_owned[retire_line]);
+      assert (line_free_legal);
     end
   end
 

@@ -1,3 +1,4 @@
+rtl/arn_owner_track.sv
 formal/arn_formal_tracker_pkg.sv
 formal/arn_formal_tracker_list.sv
 formal/arn_formal_tracker_owner.sv

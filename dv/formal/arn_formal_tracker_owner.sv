@@ -64,7 +64,16 @@ module arn_formal_tracker_owner
   logic [1:0] tag_taken;
   logic [1:0] fault_taken;
   logic [Takers-1:0] line_taken;
-  logic [Takers-1:0][LineIdxW-1:0] line_index;
+  logic [1:0] tag_take_legal;
+  logic [1:0] tag_free_legal;
+  logic tag_takes_distinct;
+  logic tag_frees_distinct;
+  logic [1:0] fault_take_legal;
+  logic [1:0] fault_free_legal;
+  logic fault_takes_distinct;
+  logic fault_frees_distinct;
+  logic [Takers-1:0] line_take_legal;
+  logic line_free_legal;
   logic lines_distinct;
   logic [1:0][3:0] lane_holds;
   logic [Takers-1:0] taker_holds;
@@ -81,17 +90,6 @@ module arn_formal_tracker_owner
       for (int line = 0; line < MAX_LINES; line++) begin
         line_taken[lane*MAX_LINES+line] = tag_taken[lane] && returns_data(alloc_opcode[lane]) &&
             DCOUNT_W'(line) < alloc_dcount[lane];
-        line_index[lane*MAX_LINES+line] = alloc_line[lane][line];
-      end
-    end
-
-    lines_distinct = 1'b1;
-    for (int first = 0; first < Takers; first++) begin
-      for (int second = first + 1; second < Takers; second++) begin
-        if (line_taken[first] && line_taken[second]
-            && line_index[first] == line_index[second]) begin
-          lines_distinct = 1'b0;
-        end
       end
     end
 
@@ -108,40 +106,74 @@ module arn_formal_tracker_owner
     end
   end
 
-  // Free on retire, then take on allocation
+  // Track the owners
+  arn_owner_track #(
+      .Entries(NumTags),
+      .Takes  (2),
+      .Frees  (2),
+      .TakeW  (IndexW)
+  ) tag_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take_valid(tag_taken),
+      .take_index(alloc_index),
+      .free_valid(retire_tag_valid),
+      .free_index(retire_tag),
+      .owned(tag_owned),
+      .take_legal(tag_take_legal),
+      .free_legal(tag_free_legal),
+      .takes_distinct(tag_takes_distinct),
+      .frees_distinct(tag_frees_distinct)
+  );
+
+  arn_owner_track #(
+      .Entries(NumFaultSlots),
+      .Takes  (2),
+      .Frees  (2),
+      .TakeW  (IndexW)
+  ) fault_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take_valid(fault_taken),
+      .take_index(alloc_index),
+      .free_valid(retire_fault_valid),
+      .free_index(retire_fault),
+      .owned(fault_owned),
+      .take_legal(fault_take_legal),
+      .free_legal(fault_free_legal),
+      .takes_distinct(fault_takes_distinct),
+      .frees_distinct(fault_frees_distinct)
+  );
+
+  arn_owner_track #(
+      .Entries(NumReadLines),
+      .Takes  (Takers),
+      .Frees  (1)
+  ) line_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take_valid(line_taken),
+      .take_index(alloc_line),
+      .free_valid(retire_line_valid),
+      .free_index(retire_line),
+      .owned(line_owned),
+      .take_legal(line_take_legal),
+      .free_legal(line_free_legal),
+      .takes_distinct(lines_distinct),
+      .frees_distinct()
+  );
+
+  // Mark a tag done until it retires
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tag_owned   <= '0;
-      tag_done    <= '0;
-      fault_owned <= '0;
-      line_owned  <= '0;
+      tag_done <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
         if (retire_tag_valid[lane]) begin
-          tag_owned[retire_tag[lane]] <= 1'b0;
-          tag_done[retire_tag[lane]]  <= 1'b0;
-        end
-        if (retire_fault_valid[lane]) begin
-          fault_owned[retire_fault[lane]] <= 1'b0;
+          tag_done[retire_tag[lane]] <= 1'b0;
         end
         if (done_valid[lane]) begin
           tag_done[done_tag[lane]] <= 1'b1;
-        end
-      end
-      if (retire_line_valid) begin
-        line_owned[retire_line] <= 1'b0;
-      end
-      for (int lane = 0; lane < 2; lane++) begin
-        if (tag_taken[lane]) begin
-          tag_owned[TagW'(alloc_index[lane])] <= 1'b1;
-        end
-        if (fault_taken[lane]) begin
-          fault_owned[FaultW'(alloc_index[lane])] <= 1'b1;
-        end
-      end
-      for (int taker = 0; taker < Takers; taker++) begin
-        if (line_taken[taker]) begin
-          line_owned[line_index[taker]] <= 1'b1;
         end
       end
     end
@@ -172,24 +204,12 @@ module arn_formal_tracker_owner
   always_comb begin
     response_legal = (!r_valid || owed_r[r_tag] != '0) && (!b_valid || owed_b[b_tag] != '0);
 
-    retire_legal   = 1'b1;
+    retire_legal = &tag_free_legal && &fault_free_legal && tag_frees_distinct
+        && fault_frees_distinct && line_free_legal;
     for (int lane = 0; lane < 2; lane++) begin
-      if (retire_tag_valid[lane] && !(tag_owned[retire_tag[lane]] && tag_done[retire_tag[lane]]))
-      begin
+      if (retire_tag_valid[lane] && !tag_done[retire_tag[lane]]) begin
         retire_legal = 1'b0;
       end
-      if (retire_fault_valid[lane] && !fault_owned[retire_fault[lane]]) begin
-        retire_legal = 1'b0;
-      end
-    end
-    if (retire_tag_valid == 2'b11 && retire_tag[0] == retire_tag[1]) begin
-      retire_legal = 1'b0;
-    end
-    if (retire_fault_valid == 2'b11 && retire_fault[0] == retire_fault[1]) begin
-      retire_legal = 1'b0;
-    end
-    if (retire_line_valid && !line_owned[retire_line]) begin
-      retire_legal = 1'b0;
     end
   end
 
@@ -199,17 +219,17 @@ module arn_formal_tracker_owner
     taker_holds = '1;
 `ifdef FORMAL_TAG
     for (int lane = 0; lane < 2; lane++) begin
-      lane_holds[lane][0] = !tag_taken[lane] || !tag_owned[TagW'(alloc_index[lane])];
+      lane_holds[lane][0] = tag_take_legal[lane];
     end
 `endif
 `ifdef FORMAL_FAULT
     for (int lane = 0; lane < 2; lane++) begin
-      lane_holds[lane][1] = !fault_taken[lane] || !fault_owned[FaultW'(alloc_index[lane])];
+      lane_holds[lane][1] = fault_take_legal[lane];
     end
 `endif
 `ifdef FORMAL_LINE
     for (int taker = 0; taker < Takers; taker++) begin
-      taker_holds[taker] = !line_taken[taker] || !line_owned[line_index[taker]];
+      taker_holds[taker] = line_take_legal[taker];
     end
 `endif
 
@@ -236,10 +256,10 @@ module arn_formal_tracker_owner
     holds[6] = lane_holds[0][2] && lane_holds[1][2];
     holds[7] = lane_holds[0][3] && lane_holds[1][3];
 `ifdef FORMAL_TAG
-    holds[1] = !(tag_taken == 2'b11 && alloc_index[0] == alloc_index[1]);
+    holds[1] = tag_takes_distinct;
 `endif
 `ifdef FORMAL_FAULT
-    holds[3] = !(fault_taken == 2'b11 && alloc_index[0] == alloc_index[1]);
+    holds[3] = fault_takes_distinct;
 `endif
 `ifdef FORMAL_LINE
     holds[5] = lines_distinct;
