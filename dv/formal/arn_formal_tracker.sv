@@ -240,22 +240,16 @@ module arn_formal_tracker
       .retire_legal(retire_legal)
   );
 
-  // Locate every tag, fault slot and read line
-  logic [CopyW-1:0] tag_even_free;
-  logic [NumTags / 2-1:0][CopyW-1:0] tag_even_listed;
-  logic tag_even_consistent;
-  logic [CopyW-1:0] tag_odd_free;
-  logic [NumTags / 2-1:0][CopyW-1:0] tag_odd_listed;
-  logic tag_odd_consistent;
-  logic [CopyW-1:0] fault_even_free;
-  logic [NumFaultSlots / 2-1:0][CopyW-1:0] fault_even_listed;
-  logic fault_even_consistent;
-  logic [CopyW-1:0] fault_odd_free;
-  logic [NumFaultSlots / 2-1:0][CopyW-1:0] fault_odd_listed;
-  logic fault_odd_consistent;
-  logic [CopyW-1:0] line_free;
-  logic [NumReadLines-1:0][CopyW-1:0] line_listed;
-  logic line_consistent;
+  // Read the free lists
+  logic [1:0][CopyW-1:0] tag_free;
+  logic [1:0][NumTags / 2-1:0][CopyW-1:0] tag_listed;
+  logic [1:0] tag_consistent;
+  logic [1:0][CopyW-1:0] fault_free;
+  logic [1:0][NumFaultSlots / 2-1:0][CopyW-1:0] fault_listed;
+  logic [1:0] fault_consistent;
+  logic [0:0][CopyW-1:0] line_free;
+  logic [0:0][NumReadLines-1:0][CopyW-1:0] line_listed;
+  logic [0:0] line_consistent;
 
   arn_formal_tracker_list #(
       .Depth(NumTags / 2)
@@ -273,9 +267,9 @@ module arn_formal_tracker
       .prefetch_read_ptr(tracker.tag_even_list.prefetch_read_ptr),
       .prefetch_write_ptr(tracker.tag_even_list.prefetch_write_ptr),
       .prefetch_count(tracker.tag_even_list.prefetch_count),
-      .free_count(tag_even_free),
-      .copies(tag_even_listed),
-      .consistent(tag_even_consistent)
+      .free_count(tag_free[0]),
+      .copies(tag_listed[0]),
+      .consistent(tag_consistent[0])
   );
 
   arn_formal_tracker_list #(
@@ -294,9 +288,9 @@ module arn_formal_tracker
       .prefetch_read_ptr(tracker.tag_odd_list.prefetch_read_ptr),
       .prefetch_write_ptr(tracker.tag_odd_list.prefetch_write_ptr),
       .prefetch_count(tracker.tag_odd_list.prefetch_count),
-      .free_count(tag_odd_free),
-      .copies(tag_odd_listed),
-      .consistent(tag_odd_consistent)
+      .free_count(tag_free[1]),
+      .copies(tag_listed[1]),
+      .consistent(tag_consistent[1])
   );
 
   arn_formal_tracker_list #(
@@ -315,9 +309,9 @@ module arn_formal_tracker
       .prefetch_read_ptr(tracker.fault_even_list.prefetch_read_ptr),
       .prefetch_write_ptr(tracker.fault_even_list.prefetch_write_ptr),
       .prefetch_count(tracker.fault_even_list.prefetch_count),
-      .free_count(fault_even_free),
-      .copies(fault_even_listed),
-      .consistent(fault_even_consistent)
+      .free_count(fault_free[0]),
+      .copies(fault_listed[0]),
+      .consistent(fault_consistent[0])
   );
 
   arn_formal_tracker_list #(
@@ -336,9 +330,9 @@ module arn_formal_tracker
       .prefetch_read_ptr(tracker.fault_odd_list.prefetch_read_ptr),
       .prefetch_write_ptr(tracker.fault_odd_list.prefetch_write_ptr),
       .prefetch_count(tracker.fault_odd_list.prefetch_count),
-      .free_count(fault_odd_free),
-      .copies(fault_odd_listed),
-      .consistent(fault_odd_consistent)
+      .free_count(fault_free[1]),
+      .copies(fault_listed[1]),
+      .consistent(fault_consistent[1])
   );
 
   arn_formal_tracker_list #(
@@ -357,22 +351,13 @@ module arn_formal_tracker
       .prefetch_read_ptr(tracker.line_list.prefetch_read_ptr),
       .prefetch_write_ptr(tracker.line_list.prefetch_write_ptr),
       .prefetch_count(tracker.line_list.prefetch_count),
-      .free_count(line_free),
-      .copies(line_listed),
-      .consistent(line_consistent)
+      .free_count(line_free[0]),
+      .copies(line_listed[0]),
+      .consistent(line_consistent[0])
   );
 
   out_record_t [1:0] stage_record;
   logic [1:0] stage_valid;
-  logic [1:0][CopyW-1:0] stage_tags;
-  logic [1:0][CopyW-1:0] stage_faults;
-  logic [CopyW-1:0] stage_lines;
-  logic [NumTags-1:0][CopyW-1:0] tag_copies;
-  logic [NumFaultSlots-1:0][CopyW-1:0] fault_copies;
-  logic [NumReadLines-1:0][CopyW-1:0] line_copies;
-  logic [NumTags-1:0] tag_single;
-  logic [NumFaultSlots-1:0] fault_single;
-  logic [NumReadLines-1:0] line_single;
   alloc_record_t record;
   issue_record_t issued;
   alloc_record_t partner;
@@ -388,12 +373,15 @@ module arn_formal_tracker
   logic stage_tag;
   logic stage_issue;
   req_t stage_req;
-  logic [1:0][CopyW-1:0] owned_tags;
-  logic [1:0][CopyW-1:0] owned_faults;
-  logic [CopyW-1:0] owned_lines;
-  logic [1:0][CopyW-1:0] retiring_tags;
-  logic [1:0][CopyW-1:0] retiring_faults;
-  logic [CopyW-1:0] retiring_lines;
+  logic tag_placed_consistent;
+  logic tag_placed_single;
+  logic [1:0] tag_counts_add_up;
+  logic fault_placed_consistent;
+  logic fault_placed_single;
+  logic [1:0] fault_counts_add_up;
+  logic line_placed_consistent;
+  logic line_placed_single;
+  logic [0:0] line_counts_add_up;
 
   // Decode the output stage and its skid entry
   assign stage_record[0] = out_record_t'(tracker.out_stage.out_data);
@@ -456,118 +444,85 @@ module arn_formal_tracker
     end
   end
 
-  // Count each index in the free lists, the output stage, the owners and the registered retires
-  always_comb begin
-    stage_tags   = '0;
-    stage_faults = '0;
-    stage_lines  = '0;
-    for (int slot = 0; slot < StageSlots; slot++) begin
-      stage_tags[staged_index[slot][0]] = stage_tags[staged_index[slot][0]]
-          + CopyW'(staged_tag[slot]);
-      stage_faults[staged_index[slot][0]] = stage_faults[staged_index[slot][0]]
-          + CopyW'(staged_fault[slot]);
-    end
-    for (int taker = 0; taker < StageLines; taker++) begin
-      stage_lines = stage_lines + CopyW'(staged_line[taker]);
-    end
+  // Locate every index in the free lists, the output stage, the owners and the registered retires
+  arn_formal_tracker_place #(
+      .Entries(NumTags),
+      .Banks  (2),
+      .Staged (StageSlots),
+      .StagedW(IndexW),
+      .Retires(2)
+  ) tag_place (
+      .listed_consistent(tag_consistent),
+      .listed_free(tag_free),
+      .listed_copies(tag_listed),
+      .owned(owner_tag_owned),
+      .staged_valid(staged_tag),
+      .staged_index(staged_index),
+      .retire_valid(tracker.retire_tag_valid),
+      .retire_index(tracker.retire_tag),
+      .consistent(tag_placed_consistent),
+      .single(tag_placed_single),
+      .counts_add_up(tag_counts_add_up)
+  );
 
-    owned_tags   = '0;
-    owned_faults = '0;
-    owned_lines  = '0;
-    for (int index = 0; index < NumTags; index++) begin
-      owned_tags[index%2] = owned_tags[index%2] + CopyW'(owner_tag_owned[index]);
-    end
-    for (int index = 0; index < NumFaultSlots; index++) begin
-      owned_faults[index%2] = owned_faults[index%2] + CopyW'(owner_fault_owned[index]);
-    end
-    for (int index = 0; index < NumReadLines; index++) begin
-      owned_lines = owned_lines + CopyW'(owner_line_owned[index]);
-    end
+  arn_formal_tracker_place #(
+      .Entries(NumFaultSlots),
+      .Banks  (2),
+      .Staged (StageSlots),
+      .StagedW(IndexW),
+      .Retires(2)
+  ) fault_place (
+      .listed_consistent(fault_consistent),
+      .listed_free(fault_free),
+      .listed_copies(fault_listed),
+      .owned(owner_fault_owned),
+      .staged_valid(staged_fault),
+      .staged_index(staged_index),
+      .retire_valid(tracker.retire_fault_valid),
+      .retire_index(tracker.retire_fault),
+      .consistent(fault_placed_consistent),
+      .single(fault_placed_single),
+      .counts_add_up(fault_counts_add_up)
+  );
 
-    retiring_tags   = '0;
-    retiring_faults = '0;
-    for (int lane = 0; lane < 2; lane++) begin
-      retiring_tags[tracker.retire_tag[lane][0]] = retiring_tags[tracker.retire_tag[lane][0]]
-          + CopyW'(tracker.retire_tag_valid[lane]);
-      retiring_faults[tracker.retire_fault[lane][0]] =
-          retiring_faults[tracker.retire_fault[lane][0]] + CopyW'(tracker.retire_fault_valid[lane]);
-    end
-    retiring_lines = CopyW'(tracker.retire_line_valid);
-
-    for (int index = 0; index < NumTags; index++) begin
-      tag_copies[index] = (index % 2 == 1) ? tag_odd_listed[index/2] : tag_even_listed[index/2];
-      tag_copies[index] = tag_copies[index] + CopyW'(owner_tag_owned[index]);
-      for (int slot = 0; slot < StageSlots; slot++) begin
-        tag_copies[index] = tag_copies[index]
-            + CopyW'(staged_tag[slot] && TagW'(staged_index[slot]) == TagW'(index));
-      end
-      for (int lane = 0; lane < 2; lane++) begin
-        tag_copies[index] = tag_copies[index] + CopyW'(tracker.retire_tag_valid[lane]
-            && tracker.retire_tag[lane] == TagW'(index));
-      end
-    end
-    for (int index = 0; index < NumFaultSlots; index++) begin
-      fault_copies[index] = (index % 2 == 1) ? fault_odd_listed[index/2]
-                                             : fault_even_listed[index/2];
-      fault_copies[index] = fault_copies[index] + CopyW'(owner_fault_owned[index]);
-      for (int slot = 0; slot < StageSlots; slot++) begin
-        fault_copies[index] = fault_copies[index]
-            + CopyW'(staged_fault[slot] && FaultW'(staged_index[slot]) == FaultW'(index));
-      end
-      for (int lane = 0; lane < 2; lane++) begin
-        fault_copies[index] = fault_copies[index] + CopyW'(tracker.retire_fault_valid[lane]
-            && tracker.retire_fault[lane] == FaultW'(index));
-      end
-    end
-    for (int index = 0; index < NumReadLines; index++) begin
-      line_copies[index] = line_listed[index] + CopyW'(owner_line_owned[index])
-          + CopyW'(tracker.retire_line_valid && tracker.retire_line == LineIdxW'(index));
-      for (int taker = 0; taker < StageLines; taker++) begin
-        line_copies[index] = line_copies[index]
-            + CopyW'(staged_line[taker] && staged_line_index[taker] == LineIdxW'(index));
-      end
-    end
-  end
+  arn_formal_tracker_place #(
+      .Entries(NumReadLines),
+      .Banks  (1),
+      .Staged (StageLines),
+      .Retires(1)
+  ) line_place (
+      .listed_consistent(line_consistent),
+      .listed_free(line_free),
+      .listed_copies(line_listed),
+      .owned(owner_line_owned),
+      .staged_valid(staged_line),
+      .staged_index(staged_line_index),
+      .retire_valid(tracker.retire_line_valid),
+      .retire_index(tracker.retire_line),
+      .consistent(line_placed_consistent),
+      .single(line_placed_single),
+      .counts_add_up(line_counts_add_up)
+  );
 
   // Nothing is lost or doubled, and the free counts add up
   always_comb begin
-    count_holds  = '1;
-    tag_single   = '1;
-    fault_single = '1;
-    line_single  = '1;
+    count_holds = '1;
 `ifdef FORMAL_TAG_COUNT
-    // Keep list pointers in step, place every tag once, and add up the free counts
-    count_holds[0] = tag_even_consistent && tag_odd_consistent;
-    for (int index = 0; index < NumTags; index++) begin
-      tag_single[index] = tag_copies[index] == CopyW'(1);
-    end
-    count_holds[1] = &tag_single;
-    count_holds[2] = tag_even_free + stage_tags[0] + owned_tags[0] + retiring_tags[0]
-        == CopyW'(NumTags / 2);
-    count_holds[3] = tag_odd_free + stage_tags[1] + owned_tags[1] + retiring_tags[1]
-        == CopyW'(NumTags / 2);
+    count_holds[0] = tag_placed_consistent;
+    count_holds[1] = tag_placed_single;
+    count_holds[2] = tag_counts_add_up[0];
+    count_holds[3] = tag_counts_add_up[1];
 `endif
 `ifdef FORMAL_FAULT
-    // Same for fault slots
-    count_holds[4] = fault_even_consistent && fault_odd_consistent;
-    for (int index = 0; index < NumFaultSlots; index++) begin
-      fault_single[index] = fault_copies[index] == CopyW'(1);
-    end
-    count_holds[5] = &fault_single;
-    count_holds[6] = fault_even_free + stage_faults[0] + owned_faults[0] + retiring_faults[0]
-        == CopyW'(NumFaultSlots / 2);
-    count_holds[7] = fault_odd_free + stage_faults[1] + owned_faults[1] + retiring_faults[1]
-        == CopyW'(NumFaultSlots / 2);
+    count_holds[4] = fault_placed_consistent;
+    count_holds[5] = fault_placed_single;
+    count_holds[6] = fault_counts_add_up[0];
+    count_holds[7] = fault_counts_add_up[1];
 `endif
 `ifdef FORMAL_LINE
-    // Same for read lines
-    count_holds[8] = line_consistent;
-    for (int index = 0; index < NumReadLines; index++) begin
-      line_single[index] = line_copies[index] == CopyW'(1);
-    end
-    count_holds[9] = &line_single;
-    count_holds[10] = line_free + stage_lines + owned_lines + retiring_lines
-        == CopyW'(NumReadLines);
+    count_holds[8]  = line_placed_consistent;
+    count_holds[9]  = line_placed_single;
+    count_holds[10] = line_counts_add_up[0];
 `endif
   end
 
