@@ -8,6 +8,7 @@ rtl/arn_merger_inputs_checker.sv
 rtl/arn_merger_lane_ram_checker.sv
 rtl/arn_merger_order_table_checker.sv
 rtl/arn_merger_slot_ram_checker.sv
+rtl/arn_owner_track.sv
 rtl/arn_port_checker.sv
 rtl/arn_range_matcher_checker.sv
 rtl/arn_region_table_checker.sv

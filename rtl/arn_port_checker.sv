@@ -39,77 +39,103 @@ module arn_port_checker
     input logic [TagW-1:0] awid
 );
 
+  localparam int unsigned Takers = 2 * MAX_LINES;
+
+  logic [1:0] tag_taken;
+  logic [1:0] fault_taken;
   logic [NumTags-1:0] tag_owned;
-  logic [NumFaultSlots-1:0] fault_owned;
+  logic [1:0] tag_take_legal;
+  logic [1:0] tag_free_legal;
+  logic tag_takes_distinct;
+  logic tag_frees_distinct;
+  logic [1:0] fault_take_legal;
+  logic [1:0] fault_free_legal;
+  logic fault_takes_distinct;
+  logic fault_frees_distinct;
   logic [OutstandingW-1:0] outstanding;
   logic [1:0] decided;
   logic [1:0] retired;
 
+  assign tag_taken = alloc_valid & ~alloc_fault;
+  assign fault_taken = alloc_valid & alloc_fault;
   assign decided = 2'(decision_valid[0]) + 2'(decision_valid[1]);
   assign retired = 2'(retire_tag_valid[0]) + 2'(retire_tag_valid[1]) +
       2'(retire_fault_valid[0]) + 2'(retire_fault_valid[1]);
 
   // Track owners of tags and fault slots
+  arn_owner_track #(
+      .Entries(NumTags),
+      .Takes  (2),
+      .Frees  (2),
+      .TakeW  (IndexW)
+  ) tag_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take_valid(tag_taken),
+      .take_index(alloc_index),
+      .free_valid(retire_tag_valid),
+      .free_index(retire_tag),
+      .owned(tag_owned),
+      .take_legal(tag_take_legal),
+      .free_legal(tag_free_legal),
+      .takes_distinct(tag_takes_distinct),
+      .frees_distinct(tag_frees_distinct)
+  );
+
+  arn_owner_track #(
+      .Entries(NumFaultSlots),
+      .Takes  (2),
+      .Frees  (2),
+      .TakeW  (IndexW)
+  ) fault_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take_valid(fault_taken),
+      .take_index(alloc_index),
+      .free_valid(retire_fault_valid),
+      .free_index(retire_fault),
+      .owned(),
+      .take_legal(fault_take_legal),
+      .free_legal(fault_free_legal),
+      .takes_distinct(fault_takes_distinct),
+      .frees_distinct(fault_frees_distinct)
+  );
+
+  // Count accepted requests not yet answered
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tag_owned   <= '0;
-      fault_owned <= '0;
       outstanding <= '0;
     end else begin
-      for (int lane = 0; lane < 2; lane++) begin
-        if (retire_tag_valid[lane]) begin
-          tag_owned[retire_tag[lane]] <= 1'b0;
-        end
-        if (retire_fault_valid[lane]) begin
-          fault_owned[retire_fault[lane]] <= 1'b0;
-        end
-      end
-      for (int lane = 0; lane < 2; lane++) begin
-        if (alloc_valid[lane] && !alloc_fault[lane]) begin
-          tag_owned[TagW'(alloc_index[lane])] <= 1'b1;
-        end
-        if (alloc_valid[lane] && alloc_fault[lane]) begin
-          fault_owned[FaultW'(alloc_index[lane])] <= 1'b1;
-        end
-      end
       outstanding <= outstanding + OutstandingW'(decided) - OutstandingW'(retired);
     end
   end
 
   // One owner per tag and fault slot
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (alloc_valid[lane] && !alloc_fault[lane]) |-> !tag_owned[TagW'(alloc_index[lane])])
+    assert property (@(posedge clk) disable iff (!rst_n) tag_take_legal[lane])
     else $error("arn_port: tag allocated while still owned");
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (alloc_valid[lane] && alloc_fault[lane]) |-> !fault_owned[FaultW'(alloc_index[lane])])
+    assert property (@(posedge clk) disable iff (!rst_n) fault_take_legal[lane])
     else $error("arn_port: fault slot allocated while still owned");
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        retire_tag_valid[lane] |-> tag_owned[retire_tag[lane]])
+    assert property (@(posedge clk) disable iff (!rst_n) tag_free_legal[lane])
     else $error("arn_port: response for a tag that is not outstanding");
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        retire_fault_valid[lane] |-> fault_owned[retire_fault[lane]])
+    assert property (@(posedge clk) disable iff (!rst_n) fault_free_legal[lane])
     else $error("arn_port: response for a fault slot that is not outstanding");
   end
 
   // Two lanes never take or free one index in the same cycle
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (alloc_valid == 2'b11 && alloc_fault == 2'b00) |-> alloc_index[0] != alloc_index[1])
+  assert property (@(posedge clk) disable iff (!rst_n) tag_takes_distinct)
   else $error("arn_port: one tag allocated on both lanes");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (alloc_valid == 2'b11 && alloc_fault == 2'b11) |-> alloc_index[0] != alloc_index[1])
+  assert property (@(posedge clk) disable iff (!rst_n) fault_takes_distinct)
   else $error("arn_port: one fault slot allocated on both lanes");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (retire_tag_valid == 2'b11) |-> retire_tag[0] != retire_tag[1])
+  assert property (@(posedge clk) disable iff (!rst_n) tag_frees_distinct)
   else $error("arn_port: one tag retired on both lanes");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (retire_fault_valid == 2'b11) |-> retire_fault[0] != retire_fault[1])
+  assert property (@(posedge clk) disable iff (!rst_n) fault_frees_distinct)
   else $error("arn_port: one fault slot retired on both lanes");
 
   // Only permitted requests reach AXI, because only they own tags
@@ -125,56 +151,48 @@ module arn_port_checker
   else $error("arn_port: more responses than accepted requests");
 
   // Read lines reserved by permitted requests that return data
-  logic [NumReadLines-1:0] line_owned;
-  logic [1:0][MAX_LINES-1:0] line_taken;
+  logic [Takers-1:0] line_taken;
+  logic [Takers-1:0] line_take_legal;
+  logic line_free_legal;
+  logic lines_distinct;
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       for (int line = 0; line < MAX_LINES; line++) begin
-        line_taken[lane][line] = alloc_valid[lane] && !alloc_fault[lane] &&
-            returns_data(alloc_opcode[lane]) && (DCOUNT_W'(line) < alloc_dcount[lane]);
+        line_taken[lane*MAX_LINES+line] = tag_taken[lane] && returns_data(alloc_opcode[lane]) &&
+            (DCOUNT_W'(line) < alloc_dcount[lane]);
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      line_owned <= '0;
-    end else begin
-      if (retire_line_valid) begin
-        line_owned[retire_line] <= 1'b0;
-      end
-      for (int lane = 0; lane < 2; lane++) begin
-        for (int line = 0; line < MAX_LINES; line++) begin
-          if (line_taken[lane][line]) begin
-            line_owned[alloc_line[lane][line]] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
+  arn_owner_track #(
+      .Entries(NumReadLines),
+      .Takes  (Takers),
+      .Frees  (1)
+  ) line_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take_valid(line_taken),
+      .take_index(alloc_line),
+      .free_valid(retire_line_valid),
+      .free_index(retire_line),
+      .owned(),
+      .take_legal(line_take_legal),
+      .free_legal(line_free_legal),
+      .takes_distinct(lines_distinct),
+      .frees_distinct()
+  );
 
-  for (genvar lane = 0; lane < 2; lane++) begin : g_line_lane
-    for (genvar line = 0; line < MAX_LINES; line++) begin : g_line
-      assert property (@(posedge clk) disable iff (!rst_n)
-          line_taken[lane][line] |-> !line_owned[alloc_line[lane][line]])
-      else $error("arn_port: read line reserved while still owned");
-    end
+  for (genvar taker = 0; taker < Takers; taker++) begin : g_line
+    assert property (@(posedge clk) disable iff (!rst_n) line_take_legal[taker])
+    else $error("arn_port: read line reserved while still owned");
   end
 
   // Lines taken in one cycle differ from each other
-  for (genvar first = 0; first < 2 * MAX_LINES; first++) begin : g_line_first
-    for (genvar second = first + 1; second < 2 * MAX_LINES; second++) begin : g_line_second
-      assert property (@(posedge clk) disable iff (!rst_n)
-          (line_taken[first/MAX_LINES][first%MAX_LINES]
-          && line_taken[second/MAX_LINES][second%MAX_LINES])
-          |-> alloc_line[first/MAX_LINES][first%MAX_LINES]
-          != alloc_line[second/MAX_LINES][second%MAX_LINES])
-      else $error("arn_port: one read line reserved twice in a cycle");
-    end
-  end
+  assert property (@(posedge clk) disable iff (!rst_n) lines_distinct)
+  else $error("arn_port: one read line reserved twice in a cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) retire_line_valid |-> line_owned[retire_line])
+  assert property (@(posedge clk) disable iff (!rst_n) line_free_legal)
   else $error("arn_port: read line freed that no request owns");
 
   // Order within each source and stream, kept as the latest slot of each key
