@@ -184,7 +184,8 @@ tags, 8 fault slots, 8 read lines and a decision queue of 4. Each proof shows
 that a tag, fault slot or read line is taken only while free and never by
 both lanes in one cycle, and that every index is in exactly one place (the
 free list, the output stage, an owner, or a retirement in flight), with the
-free counts of each parity adding up. The ``axi_id`` proof follows one tag
+free counts of each parity adding up (``arn_formal_tracker_place``, once per
+resource). The ``axi_id`` proof follows one tag
 that the solver picks through its response counts. All four close by
 k-induction at depth 1, because the place invariants are themselves asserted
 and proved. They leave out every decision field other than permit, opcode,
@@ -470,7 +471,8 @@ leaves this out:
 - The ownership proof checks AXI IDs at the link, and tags, fault slots and
   read lines through a checker bound to the port's allocation and retirement
   interfaces (``arn_formal_owner_check``). The same rules run in simulation as
-  concurrent assertions in ``arn_port_checker``.
+  concurrent assertions in ``arn_port_checker``. Both, and the tracker
+  proofs, keep the owners in ``arn_owner_track``, one instance per resource.
 
 Yosys with ``read_slang`` turns a variable that is never driven into an
 independent free value at each place it is read, so an ``anyseq`` or
