@@ -90,9 +90,11 @@ rm -f "$build"/logs/*.verdict "$build"/logs/*.seconds
 mkdir -p "$build/coverage"
 rm -f "$build"/coverage/*.dat
 
-# Start the top-level tests with long traffic runs first, so that none of them starts near the end
-long_tests="throughput_one_stream_writes throughput_one_stream log_flood throughput
-  throughput_key_space order_set_pressure"
+# Start the top-level tests that run longer than 20 s first, longest first, so that none of
+# them starts near the end. Keep this list in the order of the run times that make test prints.
+long_tests="intake_one_line throughput_one_stream_writes log_flood throughput_one_stream
+  key_space_scale throughput throughput_full_flits throughput_key_space register_map
+  intake_random_mix order_set_pressure log_drain log_reset order_full_churn"
 
 echo "== $slots jobs"
 
@@ -108,11 +110,19 @@ if [ -f dv/tb/tests.txt ]; then
   top_pid=$!
 fi
 
-# Unit testbenches beside it, each built with a few jobs
-units=()
+# Unit testbenches beside it, each built with a few jobs, the two longest builds first
+long_units="range_matcher rsp_merger"
+ordered=()
+for unit in $long_units; do
+  [ -f "dv/unit/$unit/tb.f" ] && ordered+=("$unit")
+done
 for list in dv/unit/*/tb.f; do
   [ -f "$list" ] || continue
   unit=$(basename "$(dirname "$list")")
+  [[ " $long_units " == *" $unit "* ]] || ordered+=("$unit")
+done
+units=()
+for unit in "${ordered[@]}"; do
   start_task "$unit_jobs" run_one "unit-$unit" make --no-print-directory -s unit-"$unit" \
     BUILD="$build" JOBS="$unit_jobs"
   units+=("unit-$unit")

@@ -20,6 +20,25 @@ if [ "${#proofs[@]}" -eq 0 ]; then
   exit 1
 fi
 
+# Start the longest proofs first, so that none of them starts near the end. Keep this list
+# in the order of the times that the summary prints.
+long_proofs="merger.once merger.fault matcher.decision port.response merger.order tracker.line
+  merger.answer port.order bridge.bursts port.owner port.deny"
+declare -A known=()
+for proof in "${proofs[@]}"; do
+  known[$proof]=1
+done
+ordered=()
+for proof in $long_proofs; do
+  if [ -n "${known[$proof]:-}" ]; then
+    ordered+=("$proof")
+    unset "known[$proof]"
+  fi
+done
+for proof in "${proofs[@]}"; do
+  [ -n "${known[$proof]:-}" ] && ordered+=("$proof")
+done
+
 # Run one proof and leave its verdict and time beside its log
 run_one() {
   local proof=$1
@@ -32,7 +51,7 @@ run_one() {
 }
 
 running=0
-for proof in "${proofs[@]}"; do
+for proof in "${ordered[@]}"; do
   if [ "$running" -ge "$jobs" ]; then
     wait -n
     running=$((running - 1))

@@ -130,13 +130,16 @@ run_tree() {
   rm -rf "$tree/build"
 }
 
-# Split each test's rows into trees of at most share rows, the top-level trees first
-# because their builds are the longest
+# Split each test's rows into trees of at most share rows. Start the top-level trees
+# first, then the units with the longest builds, then the rest by their number of rows.
+long_units="unit-range_matcher unit-rsp_merger"
 mapfile -t rows < <(tail -n +2 "$table" | grep -v '^$')
 share=$(( (${#rows[@]} + workers - 1) / workers ))
 [ "$share" -ge 1 ] || share=1
 mapfile -t tests < <(printf '%s\n' "${rows[@]}" | cut -f 7 | sort | uniq -c \
-  | awk '{ print ($2 ~ /^top-/ ? 0 : 1), $1, $2 }' | sort -k1,1n -k2,2nr | awk '{ print $3 }')
+  | awk -v long="$long_units" 'BEGIN { count = split(long, names, " "); for (i = 1; i <= count; i++) rank[names[i]] = i }
+      { print ($2 ~ /^top-/ ? 0 : ($2 in rank ? rank[$2] : 100)), $1, $2 }' \
+  | sort -k1,1n -k2,2nr | awk '{ print $3 }')
 echo "== ${#rows[@]} mutants, $workers trees at a time, at most $share in a tree"
 
 for test in "${tests[@]}"; do
