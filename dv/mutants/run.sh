@@ -131,8 +131,9 @@ run_tree() {
 }
 
 # Split each test's rows into trees of at most share rows. Start the top-level trees
-# first, then the units with the longest builds, then the rest by their number of rows.
-long_units="unit-range_matcher unit-rsp_merger"
+# first, then the units whose mutants took the most CPU time in the last run (builds and
+# equivalence proofs), then the rest by their number of rows.
+long_units="unit-req_tracker unit-range_matcher unit-rsp_merger unit-axi_bridge unit-viol_logger"
 mapfile -t rows < <(tail -n +2 "$table" | grep -v '^$')
 share=$(( (${#rows[@]} + workers - 1) / workers ))
 [ "$share" -ge 1 ] || share=1
