@@ -19,7 +19,7 @@ order: depth 15
 owner: depth 13
 
 [engines]
-deny: smtbmc bitwuzla
+deny: smtbmc yices
 response: abc bmc3
 order: abc bmc3
 owner: abc bmc3
