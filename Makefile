@@ -116,9 +116,10 @@ test:
 coverage:
 	python3 dv/coverage/coverage.py $(BUILD)
 
-# One-line RTL faults against their tests, built without coverage
+# One-line RTL faults against their tests. They are built with the flags of make test, so
+# that every C++ file a fault does not reach comes from the compiler cache of its unit build.
 mutants:
-	COVERAGE=0 BUILD=$(BUILD) bash dv/mutants/run.sh
+	BUILD=$(BUILD) bash dv/mutants/run.sh
 
 # SymbiYosys proofs of one port at the proof size
 formal:
