@@ -408,7 +408,7 @@ AW permits it.
        and the next page's base on its second, and with no more bursts than
        its geometry gives
      - port
-     - bounded (smtbmc, bitwuzla)
+     - bounded (smtbmc, yices)
      - 10
      - pass
      - 84 s
@@ -609,7 +609,8 @@ memory), and each fault reports its build, run and proof times. A fault whose
 copy does not build is built once more alone after the others, and its first
 build log is printed, so that a machine short of memory or disk is told apart
 from a fault that does not compile. A fault that fails both builds counts as
-failed. The mutants are built with ``COVERAGE=0``.
+failed. The mutants are built with the flags of ``make test``, so that the
+files a fault does not reach come from the compiler cache of its unit build.
 
 The table holds 40 rows, 22 in control logic and 18 in data paths. These rows
 need a note:

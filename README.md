@@ -30,7 +30,7 @@ The doc folder holds the Arnsberg-FW interface specification (ports, registers, 
 
 ## Building and testing
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, eqy, SymbiYosys with the bitwuzla solver, Python 3 and a C compiler. The targets outside CI also need OpenROAD-flow-scripts with the ASAP7 platform (`FLOW_HOME` set to its `flow` folder), Icarus Verilog and the `rumur` package. When ccache is installed, every simulator is compiled through it. The test command, which CI runs through `.ci/run` on a clean clone, is:
+You need Verilator 5.052, slang, Yosys with `read_slang`, eqy, SymbiYosys with the bitwuzla and Yices solvers, Python 3 and a C compiler. The targets outside CI also need OpenROAD-flow-scripts with the ASAP7 platform (`FLOW_HOME` set to its `flow` folder), Icarus Verilog and the `rumur` package. When ccache is installed, every simulator is compiled through it. The test command, which CI runs through `.ci/run` on a clean clone, is:
 
 ```
 make lint test elab coverage formal mutants
