@@ -15,6 +15,9 @@ module arn_merger_inputs_checker
 #(
     parameter int unsigned NumTags = NUM_TAGS,
     parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS,
+    // A tag's AR or AW is valid two cycles after its allocation, and AXI5 answers it no earlier
+    // than the cycle after its handshake. No register between R or B and done is assumed.
+    parameter int unsigned MinDoneLatency = 3,
     localparam int unsigned TagW = $clog2(NumTags),
     localparam int unsigned FaultW = $clog2(NumFaultSlots),
     localparam int unsigned IndexW = (TagW > FaultW) ? TagW : FaultW
@@ -79,6 +82,46 @@ module arn_merger_inputs_checker
     end
   end
 
+  // Keep the tags allocated in the cycles before, too young for a done
+  localparam int unsigned RecentCycles = MinDoneLatency - 1;
+
+  logic [RecentCycles-1:0][1:0] recent_valid;
+  logic [RecentCycles-1:0][1:0][TagW-1:0] recent_tag;
+  logic [1:0] done_early;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recent_valid <= '0;
+    end else begin
+      recent_valid[0] <= alloc_valid & ~alloc_fault;
+      for (int age = 1; age < RecentCycles; age++) begin
+        recent_valid[age] <= recent_valid[age-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      recent_tag[0][lane] <= TagW'(alloc_index[lane]);
+    end
+    for (int age = 1; age < RecentCycles; age++) begin
+      recent_tag[age] <= recent_tag[age-1];
+    end
+  end
+
+  always_comb begin
+    done_early = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int age = 0; age < RecentCycles; age++) begin
+        for (int alloc_lane = 0; alloc_lane < 2; alloc_lane++) begin
+          if (recent_valid[age][alloc_lane] && recent_tag[age][alloc_lane] == done_tag[lane]) begin
+            done_early[lane] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       slot_owned[lane] = alloc_fault[lane] ? fault_owned[FaultW'(alloc_index[lane])]
@@ -121,11 +164,14 @@ module arn_merger_inputs_checker
                      alloc_dcount[lane] == '0,
                      ("arn_merger_inputs: FAULT allocated with data flits"))
 
-    // A done only for a tag allocated in an earlier cycle, once per allocation, with a
-    // fabric status
+    // A done only for a tag in flight, not before MinDoneLatency cycles after its allocation,
+    // once per allocation, with a fabric status
     `ARN_MERGER_RULE(done_valid[lane], tag_owned[done_tag[lane]] && !tag_done[done_tag[lane]],
                      ("arn_merger_inputs: done for tag %0d that is not in flight",
                       done_tag[lane]))
+    `ARN_MERGER_RULE(done_valid[lane], !done_early[lane],
+                     ("arn_merger_inputs: done for tag %0d within %0d cycles of its allocation",
+                      done_tag[lane], MinDoneLatency - 1))
     `ARN_MERGER_RULE(done_valid[lane],
                      done_status[lane] == ST_OK || done_status[lane] == ST_FABRIC_ERROR,
                      ("arn_merger_inputs: done with status %0d", done_status[lane]))

@@ -59,6 +59,10 @@ module arn_formal_merger
   localparam int unsigned CountW = 6;
   localparam int unsigned WaitW = $clog2(Bound + 2);
 
+  // A tag's done reaches the merger three cycles after its allocation at the earliest, because
+  // its AR or AW is valid two cycles after the allocation and AXI5 answers one cycle later.
+  localparam int unsigned MinDoneLatency = 3;
+
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [KeyW-1:0] key_t;
   typedef logic [1:0] label_t;
@@ -150,7 +154,8 @@ module arn_formal_merger
   // The tracker's rules, as assumptions
   arn_merger_inputs_checker #(
       .NumTags(NumTags),
-      .NumFaultSlots(NumFaultSlots)
+      .NumFaultSlots(NumFaultSlots),
+      .MinDoneLatency(MinDoneLatency)
   ) inputs (
       .clk(clk),
       .rst_n(rst_n),
