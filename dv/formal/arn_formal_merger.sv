@@ -8,15 +8,14 @@ module arn_formal_merger
     parameter int unsigned NumOrderWays = 1,
     parameter int unsigned NumOrderOverflow = 1,
     // Cycles from the merger's allocation (stage budget cycle 6) to the response header flit
-    // (cycle 11) in which tx_valid is low
+    // (cycle 11), only those with tx_valid low unless Absolute is set
     parameter int unsigned Bound = 5,
     // The fault bound applies at zero load: nothing pending or allocated but the other headers
     // of the fault's flit. Clear to follow every fault with nothing earlier pending on its key.
     parameter bit ZeroLoad = 1'b1,
     // Check the stage budget's figure as it stands: with the link taking a flit in every cycle
     // and no data flits, count every cycle up to the fault's header flit, not only the idle
-    // ones. Not a task of merger.sby: on the current pick, the fourth header of a flit whose
-    // first pair is one key's tag and fault leaves a cycle late.
+    // ones. The fault task sets it, the answer bound counts idle cycles only.
     parameter bit Absolute = 1'b0
 ) (
     input logic clk,

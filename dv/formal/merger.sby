@@ -6,7 +6,8 @@
 # order: Responses of an ordered key leave in allocation order
 # once: A slot is answered only while allocated and unanswered, once per allocation, a tag after its done
 # answer: A complete allocation with every earlier one answered leaves within 5 idle link cycles
-# fault: A fault with nothing earlier on its key leaves within 5 idle link cycles at zero load
+# fault: A fault with nothing earlier on its key leaves within 5 cycles of its allocation at zero
+# load, with the link always ready and no data flits
 # cover: The depth reaches four answers on one list, appends on both lanes and at the tail, reuse and bypass
 
 [tasks]
@@ -23,7 +24,7 @@ cover: depth 12
 order: depth 10
 once: depth 10
 answer: depth 15
-fault: depth 16
+fault: depth 15
 vcd_sim on
 
 [engines]
@@ -33,7 +34,7 @@ smtbmc bitwuzla
 order: read_slang -D ARN_FORMAL_MERGER -f rtl/arn_firewall.f rtl/arn_merger_inputs_checker.sv formal/arn_formal_merger.sv --top arn_formal_merger -G Check=0
 once: read_slang -D ARN_FORMAL_MERGER -f rtl/arn_firewall.f rtl/arn_merger_inputs_checker.sv formal/arn_formal_merger.sv --top arn_formal_merger -G Check=1
 answer: read_slang -D ARN_FORMAL_MERGER -f rtl/arn_firewall.f rtl/arn_merger_inputs_checker.sv formal/arn_formal_merger.sv --top arn_formal_merger -G Check=2
-fault: read_slang -D ARN_FORMAL_MERGER -f rtl/arn_firewall.f rtl/arn_merger_inputs_checker.sv formal/arn_formal_merger.sv --top arn_formal_merger -G Check=3 -G NumOrderOverflow=2
+fault: read_slang -D ARN_FORMAL_MERGER -f rtl/arn_firewall.f rtl/arn_merger_inputs_checker.sv formal/arn_formal_merger.sv --top arn_formal_merger -G Check=3 -G NumOrderOverflow=2 -G Absolute=1
 cover: read_slang -D ARN_FORMAL_MERGER -f rtl/arn_firewall.f rtl/arn_merger_inputs_checker.sv formal/arn_formal_merger.sv --top arn_formal_merger -G Check=4
 prep -top arn_formal_merger
 flatten
