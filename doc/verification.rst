@@ -238,14 +238,25 @@ are bounded:
   response flit valid pass before its response header flit leaves. With
   ``once`` this gives exactly one answer per allocation, as long as the link
   takes flits and every tag gets its done.
-- ``fault`` (depth 16): a fault slot allocated with nothing earlier pending on
-  its key sees at most 5 such cycles from its allocation to the handshake of
-  its response header flit, at zero load. This is the merger's part of the
+- ``fault`` (depth 15): a fault slot allocated with nothing earlier pending
+  on its key is answered within 5 cycles, every cycle counted, from its
+  allocation to the handshake of its response header flit, at zero load with
+  the link always ready and no data flits. This is the merger's part of the
   stage budget (allocation in cycle 6, or 7 for the second pair, and the
   response header flit valid by cycle 11, or 12), so a fault path with nothing
   earlier on its stream never waits on fabric responses. Zero load means that
   nothing else is pending or allocated but the other headers of the fault's
-  flit. With other keys' done tags competing for the pick, a fault can see 6
+  flit. The harness takes a tag's done no earlier than 3 cycles after its
+  allocation (``MinDoneLatency``), the smallest gap the specification allows,
+  because AR or AW is valid 2 cycles after the allocation and AXI5 answers no
+  earlier than the cycle after the address handshake. The same rule is a
+  concurrent assertion of ``arn_merger_inputs_checker`` in simulation. Depth
+  9 is the least that reaches an overrun from reset, and with the bound
+  lowered to 4 the task fails at step 6. Step 16 did not finish within 10
+  minutes.
+- ``fault_idle`` (depth 16): the same bound counted only in cycles with the
+  link ready and no response flit valid, with link backpressure and data
+  flits. With other keys' done tags competing for the pick, a fault can see 6
   such cycles, which the specification allows, because it gives the bound at
   zero load and for the oldest request only.
 
@@ -261,16 +272,6 @@ contents. The second answer of a freed and reallocated tag needs depth 13, so
 answered again. At depth 13 those two had not passed step 10 after 20 minutes,
 and PDR stalled at frames 7 to 9 after 15 to 25 minutes, so the merger proofs
 stay bounded.
-
-The harness parameter ``Absolute`` counts every cycle of the fault bound, with
-the link always ready and no data flits, which is the stage budget's own
-figure. It is not part of ``make formal``. On the current RTL it fails at step
-10: a tag and a fault on one key in the first pair, two faults in the second,
-and the tag's done two cycles after its allocation, which is earlier than a
-fabric response can reach the merger in the port. Whether the port can give
-that timing has not been checked. The top-level tests of the stage budget
-(``second_pair_fault_latency`` and ``second_pair_fault_chain``) pass.
-
 
 Port harness
 ------------
@@ -389,12 +390,19 @@ AW permits it.
      - pass
      - 184 s
    * - ``merger.fault``: a fault with nothing earlier on its key leaves within
-       5 idle link cycles at zero load
+       5 cycles of its allocation at zero load, with the link always ready
+     - merger
+     - bounded (smtbmc, bitwuzla)
+     - 15
+     - pass
+     - 56 s
+   * - ``merger.fault_idle``: a fault with nothing earlier on its key leaves
+       within 5 idle link cycles at zero load
      - merger
      - bounded (smtbmc, bitwuzla)
      - 16
      - pass
-     - 533 s
+     - 62 s
    * - ``merger.cover``: the depth reaches four answers on one list, appends on
        both lanes and at the tail, reuse and a fault without a list
      - merger
@@ -575,7 +583,7 @@ gave the failing trace of the table.
      - A tag is answered before its done, and a slot is answered and retired
        a second time
      - 7, 7
-   * - ``merger.fault``, ``merger.answer``
+   * - ``merger.fault``, ``merger.fault_idle``, ``merger.answer``
      - ``arn_rsp_merger``: allocation events never compete for the pick in
        their first cycle
      - A lone fault waits 6 cycles with the link idle

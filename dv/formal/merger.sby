@@ -8,6 +8,7 @@
 # answer: A complete allocation with every earlier one answered leaves within 5 idle link cycles
 # fault: A fault with nothing earlier on its key leaves within 5 cycles of its allocation at zero
 # load, with the link always ready and no data flits
+# fault_idle: A fault with nothing earlier on its key leaves within 5 idle link cycles at zero load
 # cover: The depth reaches four answers on one list, appends on both lanes and at the tail, reuse and bypass
 
 [tasks]
@@ -15,6 +16,7 @@ order
 once
 answer
 fault
+fault_idle
 cover
 
 [options]
@@ -25,6 +27,7 @@ order: depth 10
 once: depth 10
 answer: depth 15
 fault: depth 15
+fault_idle: depth 16
 vcd_sim on
 
 [engines]
@@ -35,6 +38,7 @@ order: read_slang -D ARN_FORMAL_MERGER -f rtl/arn_firewall.f rtl/arn_merger_inpu
 once: read_slang -D ARN_FORMAL_MERGER -f rtl/arn_firewall.f rtl/arn_merger_inputs_checker.sv formal/arn_formal_merger.sv --top arn_formal_merger -G Check=1
 answer: read_slang -D ARN_FORMAL_MERGER -f rtl/arn_firewall.f rtl/arn_merger_inputs_checker.sv formal/arn_formal_merger.sv --top arn_formal_merger -G Check=2
 fault: read_slang -D ARN_FORMAL_MERGER -f rtl/arn_firewall.f rtl/arn_merger_inputs_checker.sv formal/arn_formal_merger.sv --top arn_formal_merger -G Check=3 -G NumOrderOverflow=2 -G Absolute=1
+fault_idle: read_slang -D ARN_FORMAL_MERGER -f rtl/arn_firewall.f rtl/arn_merger_inputs_checker.sv formal/arn_formal_merger.sv --top arn_formal_merger -G Check=3 -G NumOrderOverflow=2
 cover: read_slang -D ARN_FORMAL_MERGER -f rtl/arn_firewall.f rtl/arn_merger_inputs_checker.sv formal/arn_formal_merger.sv --top arn_formal_merger -G Check=4
 prep -top arn_formal_merger
 flatten
