@@ -237,6 +237,7 @@ class arn_tb_axi_memory;
       txn = writes_waiting[0];
       beat = w_beats.pop_front();
       txn.beats.push_back(beat);
+      sb.on_w_beat(port, txn.addr, txn.beats.size() - 1, beat, now);
       if (txn.beats.size() == txn.addr.len + 1) begin
         void'(writes_waiting.pop_front());
         sb.on_w_burst(port, txn.addr, txn.beats);

@@ -57,6 +57,9 @@ class arn_tb_scoreboard;
   // Read lines of permitted requests, from the first AR or AW to the response
   int unsigned lines_held[NUM_PORTS];
 
+  // W beats of the burst in progress on each port
+  w_beat_t w_open[NUM_PORTS][$];
+
   int unsigned twins_moved;
   int unsigned responses_checked;
   int unsigned status_count[4];
@@ -77,6 +80,7 @@ class arn_tb_scoreboard;
       completed[p].delete();
       outstanding[p] = 0;
       lines_held[p] = 0;
+      w_open[p].delete();
     end
     history.delete();
     done_seen.delete();
@@ -332,6 +336,67 @@ class arn_tb_scoreboard;
                     port, addr.valid_cycle, req.data_flits_sent, req.hdr.dcount,
                     req.data_done_cycle, req.describe()));
     claim_id(port, req, addr, "AW");
+  endfunction
+
+  // One W beat against the line it must carry for request req
+  function bit beat_fits(arn_tb_request req, int unsigned burst_number, int unsigned index,
+                         w_beat_t beat);
+    burst_t burst = req.bursts[burst_number];
+    int unsigned flit = burst.first_flit + index;
+    longint unsigned line_index = req.first_byte / LINE_BYTES + flit;
+    strobe_t strobe = line_strobe(line_index, req.first_byte, req.last_byte);
+    line_t mask = strobe_mask(strobe);
+    if (index >= burst.beats) return 1'b0;
+    return beat.strobe == strobe && (beat.data & mask) == (req.data[flit] & mask) &&
+        beat.last == (index == burst.beats - 1);
+  endfunction
+
+  // Beats already written by the owner, then the beats of the open burst up to count
+  function bit beats_fit(arn_tb_request owner, arn_tb_request req, int unsigned port,
+                         int unsigned count);
+    w_beat_t beat;
+    foreach (owner.w_data[i]) begin
+      beat = '{data: owner.w_data[i], strobe: owner.w_strobe[i], last: owner.w_last[i]};
+      if (!beat_fits(req, owner.w_burst[i], owner.w_index[i], beat)) return 1'b0;
+    end
+    for (int unsigned k = 0; k < count; k++)
+      if (!beat_fits(req, owner.bursts_written, k, w_open[port][k])) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // One W beat as the memory model pairs it with its AW. The owner and, while it is open, every
+  // later twin are candidates, and the beats so far must fit at least one of them. Report only
+  // the beat that leaves no candidate, so one wrong beat gives one error here.
+  function void on_w_beat(int unsigned port, axi_addr_t addr, int unsigned index, w_beat_t beat,
+                          longint unsigned cycle);
+    arn_tb_request owner;
+    arn_tb_request twins[$];
+    arn_tb_request candidates[$];
+    arn_tb_request survivors[$];
+    string names;
+
+    if (index == 0) w_open[port].delete();
+    w_open[port].push_back(beat);
+    if (!tag_map[port].exists(addr.id)) return;
+    owner = tag_map[port][addr.id];
+    if (owner.bursts_written >= owner.bursts.size()) return;
+
+    // Collect the candidates
+    candidates.push_back(owner);
+    if (binding_open(owner)) begin
+      twins_of(owner, twins);
+      foreach (twins[i]) if (twins[i].seq > owner.seq) candidates.push_back(twins[i]);
+    end
+
+    // Narrow them by the beats so far
+    candidates = candidates.find(c) with (beats_fit(owner, c, port, w_open[port].size() - 1));
+    if (candidates.size() == 0) return;
+    survivors = candidates.find(c) with (beats_fit(owner, c, port, w_open[port].size()));
+    foreach (candidates[i]) names = {names, $sformatf(" %0d", candidates[i].seq)};
+    check(survivors.size() != 0, $sformatf(
+          "port %0d: W beat %0d of burst %0d for AXI ID %0d at cycle %0d (WSTRB 0x%0h WLAST %0d) fits none of %0d candidate requests (req%s), owner so far %s",
+          port, index, owner.bursts_written, addr.id, cycle, beat.strobe, beat.last,
+          candidates.size(), names, owner.describe()));
   endfunction
 
   // One W burst, paired with its AW by the memory model
