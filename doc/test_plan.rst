@@ -535,8 +535,10 @@ written from the W beats as they left. R beats need no deferral, because
 twins read the same lines. After the shift, the AW of the new owner is checked
 again against its own last data flit.
 
-Only the time at which an error is reported stays open. A wrong W beat of an
-open owner is reported at the answer rather than at the beat, and a transfer that
+Every W beat is checked when it arrives against the owner and, while the owner
+is open, each later twin, and a beat that fits none of them is reported at
+that beat. A beat that carries the data of another of those twins is reported
+only at the answer, and a transfer that
 no twin can own (a denied answer with no later twin without transfers) is
 reported as an error. ``commit_twins`` runs both directions with twins whose
 W data differ.

@@ -116,7 +116,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 - The merger and bridge proofs are bounded (10 to 16 cycles), not unbounded, at 8 tags with order-list sets of one way and bridge queues of two, because deeper or larger runs did not finish within minutes. The port proofs see only the first requests to reach AXI and the first response flits, with header slots 0 and 1, at most six requests per trace and addresses in 16 pages. The verification guide lists what each proof leaves out.
 - The fault-path progress bound is proved on the merger alone, from its allocation to its response header flit at zero load. The stages before the merger are covered by the port response proof within its depth and by the top-level latency tests, not by an unbounded proof.
 - The merger proof of the fault bound with every cycle counted (`merger.fault`) has the link always ready and no data flits, and stops at depth 15 because step 16 did not finish within 10 minutes. It takes a tag's done no earlier than 3 cycles after its allocation, the smallest gap the specification allows, which `arn_merger_inputs_checker` asserts in the top-level tests. Under link backpressure and with data flits the bound is proved only in idle link cycles (`merger.fault_idle`).
-- The top-level reference model matches AR and AW transfers to requests in decision order by address, length, cache, QoS and AWATOP. Identical requests around a commit are told apart only when one of them is answered, because the specification does not say which tag a request takes, so a wrong W beat of such a request is reported at its answer rather than at the beat (`commit_twins`).
+- The top-level reference model matches AR and AW transfers to requests in decision order by address, length, cache, QoS and AWATOP. Identical requests around a commit are told apart only when one of them is answered, because the specification does not say which tag a request takes. Every W beat is checked when it arrives against each request that may still own it, so a beat that fits none of them is reported at the beat, but a beat that carries the data of another of those requests is reported only at the answer (`commit_twins`).
 - The top-level test `tracker_collisions` times the RLAST and B pair from the stage budget and cannot see that the two headers were being decided in exactly that cycle. The `req_tracker` unit testbench forces the case.
 - `throughput_key_space` reaches at most 242 requests in flight and 9 active keys in one set at the 400-cycle latency. The overflow table at the port's sized load is exercised only by `key_space_scale`, over 30,000 cycles instead of 100,000 to save test time.
 - A decision that waits for an order-list entry cannot be seen at the ports. `key_space_scale` shows only that every cycle without link credit falls where tags or read lines are close to running out, by the testbench's own allocation per the specification.
