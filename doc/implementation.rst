@@ -373,6 +373,16 @@ Known issues of the README.
      - +97.3 ps
      - +907.8 ps
      - +47.9 ps
+   * - ``tracker_small``
+     - 39,448
+     - 5,403
+     - 42.3%
+     - 38,849 of 38,849
+     - 0
+     - +391.0 ps
+     - +78.6 ps
+     - +1,179.0 ps
+     - +39.4 ps
 
 ``receive`` meets every layout condition with the 40 ps hold margin, which
 placed 41 hold buffers at clock tree synthesis and 29 after global routing.
@@ -397,6 +407,12 @@ output register of the same bit.
 builds and proofs. It has 28,995 cells after synthesis. Its figures come from
 each corner timed alone. The flow's run with both corners gave the same WC
 figures and +926.3 ps setup and +47.6 ps hold at BC.
+
+``tracker_small`` meets every layout condition on its first run, which took
+50 minutes, 24 of them in detailed routing, with 37,124 cells after synthesis.
+Its figures come from each corner timed alone. The flow's run with both
+corners gave the same WC figures and +1,181.3 ps setup and +39.0 ps hold at
+BC. Detailed routing peaked at 13.4 GB of memory.
 
 The BC figures of ``receive`` and ``matcher_small`` in the table were taken
 from the flow's run with both corners, before each corner was timed alone. That run misses two effects.

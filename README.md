@@ -83,7 +83,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 | Worst setup slack of the response merger, as above | 300 ps or more | +441.1 ps | `make synth-merger` |
 | Worst setup slack of the shared units, as above | 300 ps or more | +845.3 ps (earlier RTL) | `make synth-shared` |
 | Worst setup slack of one port, as above | 300 ps or more | +310.6 ps (earlier RTL) | `make synth-port` |
-| Layout of every unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `receive`, `matcher_small` and `table_small` meet every condition, with worst slacks over the three of +463.6 ps setup and +36.6 ps hold at WC and +907.8 ps setup and +7.6 ps hold at BC (each unit in the implementation guide). The other four units have not been routed | `make pnr-receive`, `make pnr-matcher_small`, `make pnr-table_small` |
+| Layout of every unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `receive`, `matcher_small`, `table_small` and `tracker_small` meet every condition, with worst slacks over the four of +391.0 ps setup and +36.6 ps hold at WC and +907.8 ps setup and +7.6 ps hold at BC (each unit in the implementation guide). The other three units have not been routed | `make pnr-receive`, `make pnr-matcher_small`, `make pnr-table_small`, `make pnr-tracker_small` |
 | Line coverage of the shipped RTL | 90% | 99.1% (2,068 of 2,086 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.1% (647 of 666 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 212 of 212 bins hit | `make coverage` |
@@ -97,8 +97,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 
 - `merger_small` has not been routed. Its first attempt, with a minimum input delay of 104 ps, failed hold at clock tree synthesis (-171.0 ps after the flow's hold buffer limit, on the read data buffer's write data pins), and its third failed global routing on congestion between register files (total overflow 8 after 30 iterations). With the current 5 um halo it passed global routing at +385.8 ps setup and +28.5 ps hold and was stopped in detailed routing (`make pnr-merger_small`).
 - `logger` has not been routed. Its first attempt failed hold at clock tree synthesis (-182.8 ps after the hold buffer limit, on the entry registers fed from the inputs), and its third failed global routing on congestion between register files (total overflow 3,588 after 10 iterations, too slow a fall to reach zero). With the current 5 um halo it passed global routing at +120.5 ps setup and +10.1 ps hold and was stopped in detailed routing. Its setup slack after clock tree synthesis (+72.2 ps) has not been traced to a path (`make pnr-logger`).
-- `tracker_small` has been synthesized but never placed, because a layout run takes about an hour on this machine and runs alone, and the runs so far went to other units (`make pnr-tracker_small`).
-- `bridge` has been synthesized but never placed, for the same reason. Its 4,822 pins would fill about 81% of the pin positions on its die edge at 40% utilization, an estimate from the pin positions of `receive` and `matcher_small`, not from a run (`make pnr-bridge`).
+- `bridge` has been synthesized but never placed, because a layout run takes about an hour on this machine and runs alone, and the runs so far went to other units. Its 4,822 pins would fill about 81% of the pin positions on its die edge at 40% utilization, an estimate from the pin positions of `receive` and `matcher_small`, not from a run (`make pnr-bridge`).
 - `matcher_small` was laid out without the 40 ps hold margin that `syn/config.mk` now sets, which `receive` needed after it missed hold at BC by 11.1 ps in its first run, and before the signoff timed each corner alone. Its BC figures come from the flow's run with both corners, which drops the BC-only arcs of the XOR, XNOR and half-adder cells and times BC with the WC net loads. Timed again at BC alone, `receive` moved from +29.1 to +32.4 ps hold and from +1,059.5 to +1,018.0 ps setup, and its endpoints by -6.8 to +14.2 ps. `matcher_small` has not been laid out again.
 - The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the three handshakes that cross a unit boundary without a register are timed only in two parts, because the block is laid out unit by unit.
 - The hold checks at the unit boundary are no bound for the block. With the earlier 2 um halo, the clock reached the registers of `merger_small` 154.9 to 240.4 ps and those of `logger` 238.8 to 427.0 ps after the edge at BC (`make pnr-merger_small`, `make pnr-logger`, read with `report_clock_latency`), so a neighbour with such a tree launches earlier than the 416.6 ps minimum input delay and captures later than the zero minimum output delay assumes.
