@@ -35,6 +35,10 @@ export DESIGN_NAME = arn_req_tracker_syn
 export VERILOG_TOP_PARAMS = NumTags 32 NumFaultSlots 32 NumReadLines 32
 else ifeq ($(SYN_UNIT),bridge)
 export DESIGN_NAME = arn_axi_bridge_syn
+# Spread the die and widen the channels between the register files, because global routing
+# overflowed across the whole die at 40% utilization and a 2 um halo
+export CORE_UTILIZATION = 25
+export MACRO_PLACE_HALO = 5 5
 else ifeq ($(SYN_UNIT),merger_small)
 export DESIGN_NAME = arn_rsp_merger_syn
 export VERILOG_TOP_PARAMS = NumTags 8 NumFaultSlots 8 NumReadLines 8 NumOrderSets 2 NumOrderWays 2 \
