@@ -264,13 +264,16 @@ of 0.5, with a 2 um halo around each register file, and is timed at the WC
 (slow) and BC (fast) corners. Hold is repaired after clock tree synthesis and
 after global routing to a margin of 40 ps (``HOLD_SLACK_MARGIN``), because the
 routed clock wires reach the register files later than the estimates of those
-steps. The margin was added after the first ``receive`` run below. Three units
+steps. The margin was added after the first ``receive`` run below. Four units
 differ:
 
 - ``merger_small`` and ``logger`` use a 5 um halo, at a ``CORE_UTILIZATION``
   of 30 and 25. Every register file has its signal pins on one edge on M4, so
   the nets of two facing macros leave through the same channel, and a 2 um
   halo leaves channels too narrow for them.
+- ``bridge`` uses a 5 um halo at a ``CORE_UTILIZATION`` of 25. At 40% and
+  2 um, with 36,831 cells after synthesis and 16 register files, global
+  routing overflowed across the whole die on the wide data buses to its pins.
 - ``matcher_small`` uses a ``CORE_UTILIZATION`` of 20, because its 3,114
   inputs and outputs need a longer die edge. The pin placer keeps two tracks
   between pins, and at 40% the edge holds about 3,100. At 20% it offers 4,512

@@ -99,7 +99,7 @@ The list starts with open work, up to the line on the run time of the test comma
 
 - `merger_small` has not been routed. Its first attempt, with a minimum input delay of 104 ps, failed hold at clock tree synthesis (-171.0 ps after the flow's hold buffer limit, on the read data buffer's write data pins), and its third failed global routing on congestion between register files (total overflow 8 after 30 iterations). With the current 5 um halo it passed global routing at +385.8 ps setup and +28.5 ps hold and was stopped in detailed routing (`make pnr-merger_small`).
 - `logger` has not been routed. Its first attempt failed hold at clock tree synthesis (-182.8 ps after the hold buffer limit, on the entry registers fed from the inputs), and its third failed global routing on congestion between register files (total overflow 3,588 after 10 iterations, too slow a fall to reach zero). With the current 5 um halo it passed global routing at +120.5 ps setup and +10.1 ps hold and was stopped in detailed routing. Its setup slack after clock tree synthesis (+72.2 ps) has not been traced to a path (`make pnr-logger`).
-- `bridge` has been synthesized but never placed, because a layout run takes about an hour on this machine and runs alone, and the runs so far went to other units. Its 4,822 pins would fill about 81% of the pin positions on its die edge at 40% utilization, an estimate from the pin positions of `receive` and `matcher_small`, not from a run (`make pnr-bridge`).
+- `bridge` has not been routed. Its first run, at 40% utilization with a 2 um halo and 36,831 cells after synthesis, met every condition after clock tree synthesis (+551.7 ps setup, no hold violation) but overflowed in global routing across the whole die (4,585 overflowing cells of the routing grid after 25 extra iterations, 2,082 with a total overflow of 3,609 five iterations into the second round). It was stopped there, so it counts as no attempt, and the unit is now placed at 25% with a 5 um halo (`make pnr-bridge`).
 - `matcher_small` was laid out without the 40 ps hold margin that `syn/config.mk` now sets, which `receive` needed after it missed hold at BC by 11.1 ps in its first run, and before the signoff timed each corner alone. Its BC figures come from the flow's run with both corners, which drops the BC-only arcs of the XOR, XNOR and half-adder cells and times BC with the WC net loads. Timed again at BC alone, `receive` moved from +29.1 to +32.4 ps hold and from +1,059.5 to +1,018.0 ps setup, and its endpoints by -6.8 to +14.2 ps. `matcher_small` has not been laid out again.
 - The response merger's pick ranks allocation events ahead of successors, so that the third and fourth header of a flit meet the stage budget. That change has not been synthesized at full size, so the merger and port slacks above are from the RTL before it. At the proof size, Yosys without ABC gives the pick the same gate depth before and after the change.
 - The AXI5 bridge's disposition queue holds 72 records at full size, one for every flit of a full write data buffer and eight more, so that faults behind a full buffer never wait for W once their header flit has left the receive buffer (`wdb_full_toggle_pattern`, `wdb_full_toggle_random`). The queue held 32 records when `bridge` was synthesized, and the larger queue has not been synthesized or placed.
