@@ -102,7 +102,7 @@ The list starts with open work, up to the line on the run time of the test comma
 - `bridge` has not been routed. Its first run, at 40% utilization with a 2 um halo and 36,831 cells after synthesis, met every condition after clock tree synthesis (+551.7 ps setup, no hold violation) but overflowed in global routing across the whole die (4,585 overflowing cells of the routing grid after 25 extra iterations, 2,082 with a total overflow of 3,609 five iterations into the second round). It was stopped there, so it counts as no attempt, and the unit is now placed at 25% with a 5 um halo (`make pnr-bridge`).
 - `matcher_small` was laid out without the 40 ps hold margin that `syn/config.mk` now sets, which `receive` needed after it missed hold at BC by 11.1 ps in its first run, and before the signoff timed each corner alone. Its BC figures come from the flow's run with both corners, which drops the BC-only arcs of the XOR, XNOR and half-adder cells and times BC with the WC net loads. Timed again at BC alone, `receive` moved from +29.1 to +32.4 ps hold and from +1,059.5 to +1,018.0 ps setup, and its endpoints by -6.8 to +14.2 ps. `matcher_small` has not been laid out again.
 - The response merger's pick ranks allocation events ahead of successors, so that the third and fourth header of a flit meet the stage budget. That change has not been synthesized at full size, so the merger and port slacks above are from the RTL before it. At the proof size, Yosys without ABC gives the pick the same gate depth before and after the change.
-- The AXI5 bridge's disposition queue holds 72 records at full size, one for every flit of a full write data buffer and eight more, so that faults behind a full buffer never wait for W once their header flit has left the receive buffer (`wdb_full_toggle_pattern`, `wdb_full_toggle_random`). The queue held 32 records when `bridge` was synthesized, and the larger queue has not been synthesized or placed.
+- The AXI5 bridge's disposition queue holds 72 records at full size, one for every flit of a full write data buffer and eight more, so that faults behind a full buffer never wait for W once their header flit has left the receive buffer (`wdb_full_toggle_pattern`, `wdb_full_toggle_random`). With it `bridge` has 36,831 cells after synthesis, against 32,152 with the earlier 32 records, and it has not been routed yet.
 - `make synth-port` and `make synth-shared` have not been run since the range matcher's group order change, which also changed the region table, so their figures are from the RTL before it. A run of `make synth-port` on the current RTL was stopped before it wrote a netlist, to free the machine for other runs.
 - The figures of `make top-macros`, `make gate-netlist`, `make gate-xcheck` and `make gate-smoke` were measured before the last merger, range matcher and bridge changes and have not been repeated, because of their run times.
 - The test command has not met its half-hour aim in a timed run, and it has not been timed on an idle machine with eight cores or on two cores since the unit proofs were added. The proofs alone used 71 minutes of CPU time in the last run, on a loaded machine.
