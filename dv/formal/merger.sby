@@ -6,8 +6,7 @@
 # order: Responses of an ordered key leave in allocation order
 # once: A slot is answered only while allocated and unanswered, once per allocation, a tag after its done
 # answer: A complete allocation with every earlier one answered leaves within 5 idle link cycles
-# fault: A fault with nothing earlier on its key leaves within 5 cycles of its allocation at zero
-# load, with the link always ready and no data flits
+# fault: A fault with nothing earlier on its key leaves within 5 cycles at zero load, link always ready
 # fault_idle: A fault with nothing earlier on its key leaves within 5 idle link cycles at zero load
 # cover: The depth reaches four answers on one list, appends on both lanes and at the tail, reuse and bypass
 
