@@ -298,7 +298,7 @@ accepted before a COMMIT may be compared under either table, so a request
 counts as permitted when a table active between its acceptance and its AR or
 AW permits it.
 
-.. list-table:: Proofs (``make formal``)
+.. list-table:: Proofs (``make formal`` with two jobs in the two-core ``.ci/run`` of the README)
    :header-rows: 1
    :widths: 40 8 16 7 8 8
 
@@ -314,102 +314,102 @@ AW permits it.
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 32 s
+     - 9 s
    * - ``tracker.fault``: the same for fault slots
      - tracker
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 33 s
+     - 8 s
    * - ``tracker.line``: a read line is taken only while free, never twice in a
        cycle, and every line is in exactly one place
      - tracker
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 278 s
+     - 142 s
    * - ``tracker.axi_id``: an AXI ID is reused only after every response of its
        previous request has arrived and left
      - tracker
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 34 s
+     - 10 s
    * - ``matcher.decision``: every decision of both lanes follows the access
        rule under the table of its compare cycle
      - range matcher
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 513 s
+     - 173 s
    * - ``bridge.permit``: no AR, AW or W beat for a request not issued as
        permitted
      - bridge
      - bounded (smtbmc, bitwuzla)
      - 10
      - pass
-     - 51 s
+     - 23 s
    * - ``bridge.bursts``: each permitted request gives its bursts in decision
        order, two with one ID at a page crossing
      - bridge
      - bounded (smtbmc, bitwuzla)
      - 10
      - pass
-     - 259 s
+     - 96 s
    * - ``bridge.drop``: no data flit of a denied or malformed request reaches W
      - bridge
      - bounded (smtbmc, bitwuzla)
      - 10
      - pass
-     - 65 s
+     - 28 s
    * - ``bridge.reach``: a trace of the proof depth finishes four requests, two
        from lane 1, one split, and drops a flit
      - bridge
      - cover
      - 10
      - pass
-     - 26 s
+     - 14 s
    * - ``merger.order``: responses of an ordered key leave in allocation order
      - merger
      - bounded (smtbmc, bitwuzla)
      - 10
      - pass
-     - 479 s
+     - 80 s
    * - ``merger.once``: a slot is answered only while allocated and unanswered,
        once per allocation, a tag only after its done
      - merger
      - bounded (smtbmc, bitwuzla)
      - 10
      - pass
-     - 774 s
+     - 101 s
    * - ``merger.answer``: a complete allocation with every earlier one answered
        leaves within 5 idle link cycles
      - merger
      - bounded (smtbmc, bitwuzla)
      - 15
      - pass
-     - 184 s
+     - 52 s
    * - ``merger.fault``: a fault with nothing earlier on its key leaves within
        5 cycles of its allocation at zero load, with the link always ready
      - merger
      - bounded (smtbmc, bitwuzla)
      - 15
      - pass
-     - 56 s
+     - 51 s
    * - ``merger.fault_idle``: a fault with nothing earlier on its key leaves
        within 5 idle link cycles at zero load
      - merger
      - bounded (smtbmc, bitwuzla)
      - 16
      - pass
-     - 62 s
+     - 78 s
    * - ``merger.cover``: the depth reaches four answers on one list, appends on
        both lanes and at the tail, reuse and a fault without a list
      - merger
      - cover
      - 12
      - pass
-     - 39 s
+     - 22 s
    * - ``port.deny``: a request reaches AR or AW only if it is well formed and
        a table active between its acceptance and the transfer permits it, on
        the channel of its opcode, with the header address on its first burst
@@ -419,7 +419,7 @@ AW permits it.
      - bounded (smtbmc, yices)
      - 10
      - pass
-     - 84 s
+     - 35 s
    * - ``port.response``: every response header belongs to an accepted
        request. The tracked request is answered at most once, with opcode,
        requester tag, source and stream echoed and status, reason and dcount
@@ -431,7 +431,7 @@ AW permits it.
      - bounded (ABC ``bmc3``)
      - 15
      - pass
-     - 370 s
+     - 105 s
    * - ``port.order``: no later ordered response of the tracked request's key
        leaves before it, in an earlier cycle or in an earlier slot of the same
        header flit
@@ -439,7 +439,7 @@ AW permits it.
      - bounded (ABC ``bmc3``)
      - 15
      - pass
-     - 287 s
+     - 69 s
    * - ``port.owner``: a tag, fault slot or read line is taken only while free
        and freed only while owned, never by both lanes in one cycle, and an AXI
        ID is reused only after the response of its previous request has left
@@ -447,7 +447,7 @@ AW permits it.
      - bounded (ABC ``bmc3``)
      - 13
      - pass
-     - 205 s
+     - 58 s
 
 The times are from the ``make formal`` step of one ``.ci/run`` with 8 jobs, on
 a machine that was also running a layout and a second proof run. It took 12
