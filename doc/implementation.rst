@@ -386,6 +386,16 @@ Known issues of the README.
      - +78.6 ps
      - +1,179.0 ps
      - +39.4 ps
+   * - ``bridge``
+     - 56,989
+     - 10,192
+     - 28.9%
+     - 52,953 of 52,953
+     - 0
+     - +411.0 ps
+     - +99.9 ps
+     - +1,051.2 ps
+     - +50.3 ps
 
 ``receive`` meets every layout condition with the 40 ps hold margin, which
 placed 41 hold buffers at clock tree synthesis and 29 after global routing.
@@ -416,6 +426,17 @@ figures and +926.3 ps setup and +47.6 ps hold at BC.
 Its figures come from each corner timed alone. The flow's run with both
 corners gave the same WC figures and +1,181.3 ps setup and +39.0 ps hold at
 BC. Detailed routing peaked at 13.4 GB of memory.
+
+``bridge`` meets every layout condition at 25% utilization with a 5 um halo,
+in 60 minutes, 32 of them in detailed routing, with 36,831 cells after
+synthesis and 16 register files. Global routing took 19 seconds. The cell
+count after layout includes the buffers that the larger die needs. Its
+figures come from each corner timed alone, and the flow's run with both
+corners gave the same WC figures and +1,056.4 ps setup and +49.6 ps hold at
+BC. Detailed routing peaked at 21.6 GB of memory, so nothing else of size can
+run beside it on a machine with 24 GB. An earlier run at 40% with a 2 um halo
+met every condition after clock tree synthesis but overflowed in global
+routing across the whole die and was stopped there.
 
 The BC figures of ``receive`` and ``matcher_small`` in the table were taken
 from the flow's run with both corners, before each corner was timed alone. That run misses two effects.
