@@ -457,8 +457,9 @@ XOR or XNOR cell lies on the 100 worst BC hold paths, and 10 of the unit's 85
 lie on the 1,678 paths within 50 ps of the worst. The ``matcher_small``
 figures have not been timed again.
 
-No other unit has a routed result. The state of each is given in the section
-Known issues of the README.
+``merger_small`` and ``logger`` have no routed result after two completed
+attempts each. Their best figures are given in the section Known issues of
+the README.
 
 Gate-level netlist
 ==================
