@@ -1118,7 +1118,9 @@ key's set and the whole overflow table in one cycle. An ordered request of
 a key with no request outstanding takes a free way of its set, or a free
 overflow entry when every way of the set holds another key. The entry is freed
 when the last outstanding response of that key leaves the port. Unordered
-requests take no entry.
+requests take no entry. When the two requests of one lookup both need the last
+free way of a set or the last free overflow entry, the earlier one in request
+order takes it.
 
 The keys and tails of the ways are held in register files, and the valid bits,
 the set marks and the overflow table in flops. The response merger registers
@@ -1331,12 +1333,16 @@ The status seen by software is as follows:
 * TABLE_STATUS.EPOCH shows the new epoch from the cycle after an accepted
   COMMIT.
 * TABLE_STATUS.PENDING is 1 while any port has a request of an epoch other
-  than the current one outstanding.
+  than the current one outstanding. It reads 1 from the cycle after every
+  accepted COMMIT, also when nothing of an older epoch is outstanding, and is
+  cleared at the clock edge at which COMMIT_DONE is set.
 * An accepted COMMIT clears IRQ_STATUS.COMMIT_DONE in its access cycle,
   overriding any setting from an earlier epoch's drain in that cycle.
-  COMMIT_DONE is set once per accepted COMMIT, when every count of every
-  epoch other than the current one is zero on every port. A W1C clear after
-  that leaves it clear until the next COMMIT drains.
+  COMMIT_DONE is set when every count of every epoch other than the current
+  one is zero on every port, once for each accepted COMMIT. A COMMIT accepted
+  before the previous one has drained takes over that drain, so COMMIT_DONE
+  is then set once for both. A W1C clear after that leaves it clear until the
+  next COMMIT drains.
 
 PENDING, COMMIT_DONE and the COMMIT refusal follow the responses with a lag of
 at most 24 cycles. Neither PENDING nor COMMIT_DONE shows an epoch as drained
@@ -1381,7 +1387,10 @@ While ``rst_n`` is low the outputs are:
 
 No port accepts a transfer while the block is in reset. In the first cycle
 with ``rst_n`` high, ``rx_ready`` and ``pready`` are high, and a flit or an
-APB access presented in that cycle is accepted.
+APB access presented in that cycle is accepted. An APB transfer under way
+during reset also completes in that cycle, and a read then returns the value
+that the register held in the last reset cycle. That is its reset value when
+``rst_n`` was low for at least two cycles.
 
 Register map
 ============
@@ -1442,7 +1451,7 @@ Control and status
 ``irq`` is ``|(IRQ_STATUS & IRQ_ENABLE)`` registered, so it follows a change
 of either register one cycle later. Writing 1 to an IRQ_STATUS bit clears it.
 When the hardware sets a bit in the cycle that software clears it, the bit
-stays set.
+stays set. Events of several bits in one cycle set every one of them.
 
 Port identities (shadow)
 ------------------------
@@ -1520,7 +1529,9 @@ Region *r* (0 to ``NumRegions`` - 1) is at 0x1000 + 0x20 * *r*. Offsets
        ``perm_atomic``, [15:8] ``priority_level``, [23:16] partition
 
 Shadow registers read back the shadow bank. The active bank cannot be read. A
-COMMIT copies every shadow value written by an earlier completed access.
+COMMIT copies every shadow value written by an earlier completed access. You
+can write the shadow bank at any time, also while PENDING is 1, and the writes
+reach the active bank only at the next accepted COMMIT.
 
 Violation logger
 ----------------
@@ -1531,8 +1542,8 @@ decided, then by port, then lane 0 before lane 1. Within one port that is
 request order. The log holds 2,048 entries. A violation that finds the log full
 is not written, and it is counted in the drop counter of its reason and sets
 IRQ_STATUS.DROP. Drop counters are exact however many violations arrive in one
-cycle. The first violation after reset or after LOG_CLEAR bit 0 is also
-captured in the FIRST registers, which keep it until the next clear.
+cycle. The first violation in log order after reset or after LOG_CLEAR bit 0
+is also captured in the FIRST registers, which keep it until the next clear.
 
 .. list-table::
    :header-rows: 1
@@ -1613,9 +1624,10 @@ the end of its access phase, so it is seen from cycle *c* + 1.
 * LOG_POP in cycle *c* removes the oldest entry when LOG_COUNT held in cycle
   *c* is nonzero, and does nothing otherwise, also when records are in
   flight. LOG_COUNT drops at the end of cycle *c* and LOG_ENTRY shows the next
-  entry from cycle *c* + 1. The freed entry can take a record at the boundary
-  in cycle *c* + 1 or later, never one in cycle *c*, so a pop in the cycle of a
-  full batch does not make room for that batch.
+  entry from cycle *c* + 1. A pop and an addition in the same cycle both take
+  effect. The freed entry can take a record at the boundary in cycle *c* + 1
+  or later, never one in cycle *c*, so a pop in the cycle of a full batch does
+  not make room for that batch.
 * LOG_CLEAR bit 0 in cycle *c* empties the log, discards every record at the
   boundary in cycle *c* or earlier that has not yet been added, clears the
   first error and stops the coalescing timer. Records at the boundary from
@@ -1650,8 +1662,7 @@ status bit is seen from cycle *u* + 1.
 * THRESHOLD set while the timer runs stops it. When THRESHOLD and the timer's
   last cycle meet, both bits are set.
 * DROP is set in cycle *t* + 3 when a record at the boundary in cycle *t* did
-  not fit. A full log and the timer expiring in the same cycle set both DROP
-  and TIMER.
+  not fit.
 * Pops do not stop the timer.
 
 Statistics

@@ -95,7 +95,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 
 ## Known issues
 
-The list starts with open work, up to the line on the run time of the test command. Each line after that is a limit of the block as built, with the reason it stands.
+The list starts with open work, up to the line on the run time of the test command. Each line after that is a limit of the block or of its verification as built, with the reason it stands.
 
 - `merger_small` misses the layout conditions after two completed attempts and has not been routed. Its first attempt, with a minimum input delay of 104 ps, failed hold at clock tree synthesis (-171.0 ps after the flow's hold buffer limit, on the read data buffer's write data pins), and its third failed global routing on congestion between register files (total overflow 8 after 30 iterations). With the current 5 um halo it passed global routing at +385.8 ps setup and +28.5 ps hold and was stopped in detailed routing (`make pnr-merger_small`).
 - `logger` misses the layout conditions after two completed attempts and has not been routed. Its first attempt failed hold at clock tree synthesis (-182.8 ps after the hold buffer limit, on the entry registers fed from the inputs), and its third failed global routing on congestion between register files (total overflow 3,588 after 10 iterations, too slow a fall to reach zero). With the current 5 um halo it passed global routing at +120.5 ps setup and +10.1 ps hold and was stopped in detailed routing. Its setup slack after clock tree synthesis (+72.2 ps) has not been traced to a path (`make pnr-logger`).
@@ -110,17 +110,17 @@ The list starts with open work, up to the line on the run time of the test comma
 - A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port (`make synth-port`, `make synth`). No full-size layout has been run, because the block is far above the 40,000 cells that one layout run here takes, and these two structures are the most likely not to fit.
 - The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle, nor that unwritten bits stay stable under a masked write. The design relies on both, and the models of `dv/macros/` return the old word and count such cycles in `make top-macros`. The platform's register files are placeholder macros, so the memories that replace them must be checked for both at integration.
 - When the order-list set of a key and all 32 overflow entries hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port's decisions until an entry frees. Faults on idle keys of such a set are then answered one at a time three or four cycles apart, so a third queued fault can take more than 14 cycles. This is a stall and not a hang, because an entry frees as soon as the last answer of one of those keys leaves.
-- A pair that waits for an order-list entry looks up only every second cycle, because its sets are read again before each lookup, so such a stall lasts up to one cycle longer.
-- When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, as the specification's stop conditions state (`wdb_full_faults`).
+- A pair that waits in the merger's lookup stage, for an order-list entry or behind a set mark, looks up only every second cycle, because the rows it read miss the decisions of its failed lookup and its sets must be read again. Such a stall lasts up to one cycle longer than the wait.
+- When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, because the data flit at the head of the receive buffer holds back the header flits behind it (`wdb_full_faults`).
 - A permitted write whose data flits follow those of other headers in its flit has AW valid no earlier than the cycle after its last data flit, later than 10 cycles behind three three-line writes, because AW waits for the write's own data. The latency target is measured only on reads behind denied writes (`latency`).
 - The merger and bridge proofs are bounded (10 to 16 cycles), not unbounded, at 8 tags with order-list sets of one way and bridge queues of two, because deeper or larger runs did not finish within minutes. The port proofs see only the first requests to reach AXI and the first response flits, with header slots 0 and 1, at most six requests per trace and addresses in 16 pages. The verification guide lists what each proof leaves out.
-- The fault-path progress bound is proved on the merger alone, from its allocation to its response header flit at zero load. The stages before the merger are covered by the port response proof within its depth and by the top-level latency tests, not by an unbounded proof.
+- From the header flit on, the fault-path bound is checked on a whole port only by the port response proof, within its depth of 15 and for malformed requests and permitted ones. It leaves out well-formed denied requests, because telling them apart needs the access decision that only the deny proof carries. For those the bound rests on the merger proofs below and the top-level latency tests.
 - The merger proof of the fault bound with every cycle counted (`merger.fault`) has the link always ready and no data flits, and stops at depth 15 because step 16 did not finish within 10 minutes. It takes a tag's done no earlier than 3 cycles after its allocation, the smallest gap the specification allows, which `arn_merger_inputs_checker` asserts in the top-level tests. Under link backpressure and with data flits the bound is proved only in idle link cycles (`merger.fault_idle`).
 - The top-level reference model matches AR and AW transfers to requests in decision order by address, length, cache, QoS and AWATOP. Identical requests around a commit are told apart only when one of them is answered, because the specification does not say which tag a request takes. Every W beat is checked when it arrives against each request that may still own it, so a beat that fits none of them is reported at the beat, but a beat that carries the data of another of those requests is reported only at the answer (`commit_twins`).
 - The top-level test `tracker_collisions` times the RLAST and B pair from the stage budget and cannot see that the two headers were being decided in exactly that cycle. The `req_tracker` unit testbench forces the case.
 - `throughput_key_space` reaches at most 242 requests in flight and 9 active keys in one set at the 400-cycle latency. The overflow table at the port's sized load is exercised only by `key_space_scale`, over 30,000 cycles instead of 100,000 to save test time.
-- A decision that waits for an order-list entry cannot be seen at the ports. `key_space_scale` shows only that every cycle without link credit falls where tags or read lines are close to running out, by the testbench's own allocation per the specification.
-- The drop counters saturate at 2^32 - 1 and the statistics counters wrap at 32 bits, which the top level never reaches. The `viol_logger` unit testbench saturates 5-bit drop counters and the `stats` unit testbench wraps 6-bit counters instead.
+- A decision that waits for an order-list entry cannot be seen at the ports. `key_space_scale` only reports, from the testbench's own count of tags and read lines per the specification, that every cycle without link credit fell where tags or read lines were close to running out, and it does not check this.
+- The drop counters saturate at 2^32 - 1 and the statistics counters wrap at 32 bits, which no top-level test reaches. The `viol_logger` unit testbench saturates 5-bit drop counters and the `stats` unit testbench wraps 6-bit counters instead.
 - `make gate-smoke` runs one test on one seed in two-state Verilator, so it sees no X, and reset from X is checked only by `make gate-xcheck`. Both stay outside CI because of their build time and memory.
-- The gate-level netlist runs all four ports on the module of port 0 with the identity bus rotated. That the ports differ only in this select rests on a one-time comparison of their elaborated RTLIL with internal names masked, not on an equivalence proof.
+- The gate-level netlist runs all four ports on the module of port 0 with the identity bus rotated. That the ports differ only in this select rests on the RTL, where `PortIndex` has no other use, and on a one-time comparison of their elaborated RTLIL with internal names masked, not on an equivalence proof.
 - The top-level testbench works only with receive buffers of the full 64 flits, because its link holds that many credits. It cannot run the top at the proof size, so the gate-level netlist keeps full-depth receive buffers.
