@@ -134,6 +134,7 @@ SYN_TOP_port := arn_port_syn
 SYN_TOP_shared := arn_shared_syn
 SYN_TOP_range_matcher := arn_range_matcher_syn
 SYN_TOP_rsp_merger := arn_rsp_merger_syn
+SYN_TOP_logger := arn_viol_logger_syn
 
 synth: $(addprefix synth-,$(SYN_UNITS))
 

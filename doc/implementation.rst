@@ -105,12 +105,16 @@ is not part of CI.
      - ``make synth-merger``
      - ``arn_rsp_merger_syn``
      - The response merger of one port
+   * - ``logger``
+     - ``make synth-logger``
+     - ``arn_viol_logger_syn``
+     - The violation logger alone, as the layout unit ``logger`` holds it
 
 The port, the merger and the shared units keep their hierarchy, so
 ``synth_stat.txt`` in the unit's report folder under ``build/syn/reports``
 gives cells and area per module. They are mapped with ABC's area script
-(``ABC_AREA``), and the range matcher with the speed script. The timing
-reports (``paths.txt`` and ``endpoints.txt``) are written to
+(``ABC_AREA``), and the range matcher and the logger with the speed script.
+The timing reports (``paths.txt`` and ``endpoints.txt``) are written to
 ``build/syn/sta/<unit>``.
 
 ``syn/sta.tcl`` times each netlist at the slow corner twice, as it leaves
