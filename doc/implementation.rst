@@ -129,24 +129,28 @@ with estimated wires.
 
 .. list-table:: Synthesis at full size, slow corner
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 25 15 15 15 15 15
 
    * - Figure
      - ``make synth-range_matcher``
      - ``make synth-shared``
      - ``make synth-merger``
      - ``make synth-port``
+     - ``make synth-logger``
    * - Worst setup slack after buffering
      - +966.3 ps
      - +845.3 ps
      - +441.1 ps
      - +310.6 ps
+     - +907.1 ps
    * - Worst setup slack as synthesized
      - +1,047.3 ps
      - +857.6 ps
      - -6,681.3 ps
      - -6,685.9 ps
+     - +941.3 ps
    * - Failing endpoints after buffering
+     - 0
      - 0
      - 0
      - 0
@@ -156,21 +160,25 @@ with estimated wires.
      - 174,339
      - 225,128
      - 649,005
+     - 19,042
    * - Flops
      - 2,046
      - 39,612
      - 21,153
      - 67,748
+     - 2,657
    * - Register files
      - 0
      - 32
      - 250
      - 289
+     - 32
    * - Area
      - 14,800 um2
      - 37,069 um2
      - 96,735 um2
      - 158,649 um2
+     - 11,400 um2
    * - Worst endpoints
      - Compare-stage registers (``first_grant``, ``first_hit``), from a
        request start page bit through the page compare
@@ -181,6 +189,8 @@ with estimated wires.
        successor
      - Write enable and write address pins of the context RAM's register
        files in the merger
+     - The free entry count, from the valid input of a violation record
+       through the record count and the fit compare
 
 The ``make synth-port`` and ``make synth-shared`` figures are from the RTL
 before the range matcher's group order change (see the section Known issues
