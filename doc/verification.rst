@@ -207,16 +207,60 @@ of headers that are denied before the match. The invariants name internal
 signals of ``arn_range_matcher``, so renaming them breaks the proof.
 
 The bridge proofs (``dv/formal/bridge.sby``) run ``arn_axi_bridge`` with 8
-tags and its AR and AW queues and write data buffer cut to two entries, because
-with queues of four the bounded run had not finished step 9 after five minutes
-and PDR did not converge on the permit property. They are bounded at 10
-cycles. The cover task ``reach`` shows that such a trace holds four finished
-requests, two of them from lane 1 and one split at a page, and one dropped
-data flit. Each data flit carries its own number in bits 4 to 0 and zeros
-above, which is all the proofs read of W data. R and B are tied off, so no
-tag is freed in a trace. Address, length and fields are checked on one tag
-that the solver picks, and the strobes, WLAST and the line-to-beat mapping of
-W are not checked.
+tags and its AR, AW and disposition queues and write data buffer cut to two
+entries, because with queues of four the bounded run had not finished step 9
+after five minutes. The harness keeps, for each tag, the bursts and W beats
+that its permitted request still owes and its turn on its channel. R and B are
+tied off, because the bridge only registers them, and a tag may be issued
+again as soon as it owes no AXI traffic, which is earlier than the tracker
+frees it.
+
+The ``permit`` and ``drop`` proofs close by k-induction at depth 1, with these
+invariants asserted and proved beside them (define ``BRIDGE_INVARIANTS``):
+
+- Every queue bank holds at most one record with its pointers at zero, and the
+  banks fill in turn from the read bank (``arn_formal_bridge_queue``, once for
+  each queue).
+- A pending second burst belongs to the record at the head of its queue and
+  has the ID on AR or AW.
+- The queued records and the bursts on AR and AW carry different tags, and
+  each matches the bursts that its tag still owes.
+- The forwarded records of the disposition queue, and a W beat whose record
+  has already left it, match in decision order the writes that still owe W
+  beats, with the number of beats owed, and no two of these writes share a
+  turn.
+- The beat count stays below the data count of the head record, and the flits
+  of the queued records end at the harness count of declared flits.
+- A buffered flit carries the mark exactly when it is the marked flit. While
+  the marked flit is buffered, it is claimed exactly when a queued record
+  covers it, and with that record's permit. Every flit declared ahead of the
+  buffer has its record's permit in the harness history.
+
+The invariants that read only the bridge are also concurrent assertions in
+simulation: the pointer rule in ``arn_fifo_checker``, the bank turn in
+``arn_bridge_queue_checker``, and the second burst, beat count and write data
+pointers in ``arn_axi_bridge_checker``. The others compare the bridge with
+the harness record of issued requests, which rests on the input rules that
+``arn_bridge_inputs_checker`` asserts. ABC PDR, run on ``permit`` without
+these invariants, proved two of its three assertions within seconds but had
+not decided the third after three minutes.
+
+The drop proof marks one data flit that the solver picks with a one in bit 0,
+and every other flit is zero, which is all the proofs read of W data. The
+harness notes the permit of the record that claims the marked flit, whether
+the record is issued before or after the flit arrives. The bounded proof
+numbered every flit in five bits instead, which does not hold without a
+bound, because a flit held on W while 32 others are dropped shares its number
+with a later flit.
+
+The ``bursts`` proof is bounded at 10 cycles. The cover task ``reach`` shows
+that a trace of 10 cycles holds four finished requests, two of them from lane
+1 and one split at a page, and one dropped data flit, and that the marked flit
+can reach W and can be dropped. Address, length and fields are checked on one
+tag that the solver picks. None of the proofs checks the strobes, WLAST or the
+line-to-beat mapping of W, or the R and B path. The invariants name internal
+signals of ``arn_axi_bridge``, ``arn_bridge_wdata`` and their queues, so
+renaming them breaks the proofs.
 
 The merger proofs (``dv/formal/merger.sby``) run ``arn_rsp_merger`` with its
 order table and slot memory at 8 tags and 8 fault slots, with 2 order-list
@@ -345,10 +389,10 @@ AW permits it.
    * - ``bridge.permit``: no AR, AW or W beat for a request not issued as
        permitted
      - bridge
-     - bounded (smtbmc, bitwuzla)
-     - 10
+     - k-induction (smtbmc, bitwuzla)
+     - 1
      - pass
-     - 23 s
+     - 5 s
    * - ``bridge.bursts``: each permitted request gives its bursts in decision
        order, two with one ID at a page crossing
      - bridge
@@ -358,17 +402,18 @@ AW permits it.
      - 96 s
    * - ``bridge.drop``: no data flit of a denied or malformed request reaches W
      - bridge
-     - bounded (smtbmc, bitwuzla)
-     - 10
+     - k-induction (smtbmc, bitwuzla)
+     - 1
      - pass
-     - 28 s
-   * - ``bridge.reach``: a trace of the proof depth finishes four requests, two
-       from lane 1, one split, and drops a flit
+     - 5 s
+   * - ``bridge.reach``: a trace of 10 cycles finishes four requests, two from
+       lane 1, one split, and drops a flit, and others send or drop the marked
+       flit
      - bridge
      - cover
      - 10
      - pass
-     - 14 s
+     - 18 s
    * - ``merger.order``: responses of an ordered key leave in allocation order
      - merger
      - bounded (smtbmc, bitwuzla)
@@ -455,6 +500,12 @@ min 54 s from the first proof's start to the last one's end, and the proofs
 used 71 minutes of CPU time in all. Yosys spends 60 to 110 s of each ABC proof
 building the AIG model.
 
+The times of ``bridge.permit``, ``bridge.drop`` and ``bridge.reach`` are from
+a later run of each task alone (``sby -f dv/formal/bridge.sby <task>`` at
+``nice -n 19``), one at a time beside a layout on all cores, not from ``make
+formal``. The two induction proofs took 5 s of CPU time each and ``reach``
+19 s.
+
 The port proofs are bounded and close nothing by induction. The first AR or AW
 can appear in step 9 and the first response in step 12, so the deny proof
 sees the first one or two requests issued, and the response and order proofs
@@ -496,7 +547,9 @@ RTL outside the repository and the proof run on it. These are deliberate test
 bugs, and the faulty copies are not kept. The step is the cycle after reset in
 which the counterexample fails. A proof by induction that meets such a fault
 ends undecided, which fails ``make formal``, and a bounded run from reset then
-gave the failing trace of the table.
+gave the failing trace of the table. The bridge copies were run from reset at
+10 cycles with and without ``BRIDGE_INVARIANTS``, to give both the first
+invariant to fail and the step at which the property itself fails.
 
 .. list-table::
    :header-rows: 1
@@ -558,8 +611,10 @@ gave the failing trace of the table.
    * - ``bridge.permit``
      - ``arn_axi_bridge``: the AR queue no longer checks the permit bit
        (``issue.permit[lane] &&`` removed from ``ar_push``)
-     - AR for a request not issued as permitted
-     - 3
+     - The queued tag and queued burst invariants (induction), from reset the
+       bursts owed by a queued read, and without the invariants AR for a
+       request not issued as permitted
+     - 2 (invariant), 3 (AR)
    * - ``bridge.bursts``
      - ``arn_axi_bridge``: the second burst of a page crossing takes the first
        page (``req[lane].start_page + 1'b1`` changed to
@@ -569,8 +624,10 @@ gave the failing trace of the table.
    * - ``bridge.drop``
      - ``arn_axi_bridge``: every data flit is forwarded
        (``disposition_forward[lane] = 1'b1;``)
-     - A data flit of a denied request reaches W
-     - 3
+     - The marked flit and declared flit invariants (induction), from reset
+       the permit of a declared flit, and without the invariants a data flit
+       of a denied request on W
+     - 2 (invariant), 3 (W)
    * - ``merger.order``
      - ``arn_merger_order_table``: a second append to a new key in one cycle
        opens its own list (``assign chain = 1'b0;``)

@@ -7,6 +7,7 @@ module arn_axi_bridge_checker
     parameter int unsigned WdbDepth = WDB_DEPTH,
     parameter int unsigned AwDepth = 16,
     localparam int unsigned WdbCountW = $clog2(WdbDepth + 1),
+    localparam int unsigned WdbPtrW = (WdbDepth > 1) ? $clog2(WdbDepth) : 1,
     localparam int unsigned AwCountW = $clog2(AwDepth + 1)
 ) (
     input logic clk,
@@ -81,13 +82,21 @@ module arn_axi_bridge_checker
     input logic ar_load,
     input logic ar_pop,
     input logic ar_second,
+    input logic [TagW-1:0] ar_head_id,
+    input logic ar_head_split,
     input logic aw_empty,
     input logic aw_load,
     input logic aw_pop,
     input logic aw_second,
+    input logic [TagW-1:0] aw_head_id,
+    input logic aw_head_split,
     input logic aw_data_in,
     input logic [AwCountW-1:0] writes_released,
     input logic [WdbCountW-1:0] wdb_count,
+    input logic [WdbPtrW-1:0] wdb_write_ptr,
+    input logic [WdbPtrW-1:0] wdb_read_ptr,
+    input logic [DCOUNT_W-1:0] beat,
+    input logic [DCOUNT_W-1:0] disposition_dcount,
     input logic disposition_empty,
     input logic disposition_pop,
     input logic forward_beat
@@ -238,8 +247,16 @@ module arn_axi_bridge_checker
   assert property (@(posedge clk) disable iff (!rst_n) ar_second |-> !ar_empty)
   else $error("arn_axi_bridge: second read burst without its record");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_second |-> ar_head_split && ar_head_id == arid)
+  else $error("arn_axi_bridge: second read burst pending for another record");
+
   assert property (@(posedge clk) disable iff (!rst_n) aw_second |-> !aw_empty)
   else $error("arn_axi_bridge: second write burst without its record");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_second |-> aw_head_split && aw_head_id == awid)
+  else $error("arn_axi_bridge: second write burst pending for another record");
 
   // Release writes only with their data in
   assert property (@(posedge clk) disable iff (!rst_n) aw_load && !aw_second |-> aw_data_in)
@@ -261,6 +278,17 @@ module arn_axi_bridge_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       data_ready == (wdb_count != WdbCountW'(WdbDepth)))
   else $error("arn_axi_bridge: write data ready does not follow buffer room");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(wdb_write_ptr) == (32'(wdb_read_ptr) + 32'(wdb_count)) % WdbDepth)
+  else $error("arn_axi_bridge: write data pointers do not match the count");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !disposition_empty |-> disposition_dcount != '0 && beat < disposition_dcount)
+  else $error("arn_axi_bridge: disposition head without data or past its last flit");
+
+  assert property (@(posedge clk) disable iff (!rst_n) disposition_empty |-> beat == '0)
+  else $error("arn_axi_bridge: beat count held with no disposition");
 
   assert property (@(posedge clk) disable iff (!rst_n) disposition_pop |-> !disposition_empty && wdb_count != '0)
   else $error("arn_axi_bridge: disposition retired without its flit");
@@ -335,13 +363,21 @@ bind arn_axi_bridge arn_axi_bridge_checker #(
     .ar_load(ar_load),
     .ar_pop(ar_pop),
     .ar_second(ar_second),
+    .ar_head_id(ar_head.id),
+    .ar_head_split(ar_head.split),
     .aw_empty(aw_empty),
     .aw_load(aw_load),
     .aw_pop(aw_pop),
     .aw_second(aw_second),
+    .aw_head_id(aw_head.burst.id),
+    .aw_head_split(aw_head.burst.split),
     .aw_data_in(aw_data_in),
     .writes_released(write_data.writes_released),
     .wdb_count(write_data.wdb_count),
+    .wdb_write_ptr(write_data.wdb_write_ptr),
+    .wdb_read_ptr(write_data.wdb_read_ptr),
+    .beat(write_data.beat),
+    .disposition_dcount(write_data.disposition_head.dcount),
     .disposition_empty(write_data.disposition_empty),
     .disposition_pop(write_data.disposition_pop),
     .forward_beat(write_data.forward_beat)

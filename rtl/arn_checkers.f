@@ -1,5 +1,6 @@
 rtl/arn_axi_bridge_checker.sv
 rtl/arn_bridge_inputs_checker.sv
+rtl/arn_bridge_queue_checker.sv
 rtl/arn_fifo_checker.sv
 rtl/arn_flit_rx_checker.sv
 rtl/arn_hdr_unpack_checker.sv

@@ -1,8 +1,9 @@
 // FIFO checker
 
 module arn_fifo_checker #(
-    parameter int unsigned Width = 8,
-    parameter int unsigned Depth = 4,
+    parameter  int unsigned Width  = 8,
+    parameter  int unsigned Depth  = 4,
+    localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input logic clk,
@@ -12,7 +13,9 @@ module arn_fifo_checker #(
     input logic [Width-1:0] head,
     input logic empty,
     input logic full,
-    input logic [CountW-1:0] count
+    input logic [CountW-1:0] count,
+    input logic [PtrW-1:0] write_ptr,
+    input logic [PtrW-1:0] read_ptr
 );
 
   // Overflow and underflow
@@ -24,6 +27,15 @@ module arn_fifo_checker #(
 
   assert property (@(posedge clk) disable iff (!rst_n) count <= CountW'(Depth))
   else $error("arn_fifo: count past depth");
+
+  // Pointers stay in range and apart by the count
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(read_ptr) < Depth && 32'(write_ptr) < Depth)
+  else $error("arn_fifo: pointer past depth");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(write_ptr) == (32'(read_ptr) + 32'(count)) % Depth)
+  else $error("arn_fifo: pointers do not match the count");
 
   // Head holds while nothing is popped
   assert property (@(posedge clk) disable iff (!rst_n) (!empty && !pop) |=> $stable(head))

@@ -18,12 +18,19 @@ module arn_formal_bridge
 
   logic rst_n = 1'b0;
 
-  // Tag and flit whose details the proof follows, each chosen once by the solver because the
-  // registers have no initial value
+  // Tag whose details the proof follows, chosen once by the solver because the register has no
+  // initial value
   logic [TagW-1:0] tracked_tag;
-  logic [FlitSeqW-1:0] tracked_flit;
   burst_expect_t tracked_burst;
-  logic tracked_flit_dropped;
+
+  logic marking;
+  logic marked;
+  logic [1:0] mark_age;
+  logic mark_claimed;
+  logic mark_dropped;
+  logic [FlitSeqW-1:0] mark_index;
+  logic [FlitSeqW-1:0] declared_ahead;
+  logic [FlitHistory-1:0] flit_forward;
 
   owed_t [BridgeTags-1:0] owed;
   logic [BridgeTags-1:0] busy;
@@ -55,16 +62,15 @@ module arn_formal_bridge
   // Hold reset in the first cycle
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  always_ff @(posedge clk) begin
-    tracked_tag  <= tracked_tag;
-    tracked_flit <= tracked_flit;
-  end
+  always_ff @(posedge clk) tracked_tag <= tracked_tag;
 
-  // Number every data flit in its payload and cut the rest of the data path
+  // Mark one data flit that the solver picks and cut the rest of the data path
   assign data_flit.valid = free.data_valid;
+  assign marking = data_flit.valid && data_flit.ready && !marked && free.data_mark;
+
   always_comb begin
     data_flit.flit = '0;
-    data_flit.flit[FlitSeqW-1:0] = received;
+    data_flit.flit[0] = !marked && free.data_mark;
   end
 
   assign issue.valid = free.issue_valid;
@@ -210,20 +216,162 @@ module arn_formal_bridge
     end
   end
 
-  // Note whether a denied record claims the tracked flit
+  // Keep the permit of each declared flit until it arrives
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tracked_flit_dropped <= 1'b0;
-    end
     for (int lane = 0; lane < 2; lane++) begin
       for (int k = 0; k < MAX_LINES; k++) begin
-        if (issue.valid[lane] && k < int'(issue.req[lane].dcount)
-            && flit_base[lane] + FlitSeqW'(k) == tracked_flit) begin
-          tracked_flit_dropped <= !issue.permit[lane];
+        if (issue.valid[lane] && k < int'(issue.req[lane].dcount)) begin
+          flit_forward[FlitHistoryW'(flit_base[lane]+FlitSeqW'(k))] <= issue.permit[lane];
         end
       end
     end
   end
+
+  // Find the marked flit's number while no record has claimed it
+  assign mark_index = marked ? received - FlitSeqW'(mark_age) : received;
+  assign declared_ahead = declared - received;
+
+  // Note the record that claims the marked flit, and count the flits taken since. The count
+  // stops at 3, past the buffer depth, so that a flit long gone never looks buffered again.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marked <= 1'b0;
+      mark_age <= '0;
+      mark_claimed <= 1'b0;
+      mark_dropped <= 1'b0;
+    end else begin
+      if (marking) begin
+        marked   <= 1'b1;
+        mark_age <= 2'd1;
+      end else if (marked && data_flit.valid && data_flit.ready && mark_age != 2'd3) begin
+        mark_age <= mark_age + 1'b1;
+      end
+
+      // Take the permit from the history when the record came first
+      if (marking && declared_ahead != '0 && !declared_ahead[FlitSeqW-1]) begin
+        mark_claimed <= 1'b1;
+        mark_dropped <= !flit_forward[FlitHistoryW'(received)];
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if ((marking || (marked && !mark_claimed)) && issue.valid[lane]
+            && mark_index - flit_base[lane] < FlitSeqW'(issue.req[lane].dcount)) begin
+          mark_claimed <= 1'b1;
+          mark_dropped <= !issue.permit[lane];
+        end
+      end
+    end
+  end
+
+`ifdef BRIDGE_INVARIANTS
+  queued_burst_t [1:0] ar_entry;
+  queued_write_t [1:0] aw_entry;
+  queued_disposition_t [1:0] disposition_bank;
+  queued_disposition_t [1:0] disposition;
+  logic [1:0] ar_held;
+  logic [1:0] aw_held;
+  logic [1:0] disposition_bank_held;
+  logic [1:0] disposition_held;
+  logic ar_read_bank;
+  logic aw_read_bank;
+
+  // Hold every queue to its shape
+  arn_formal_bridge_queue ar_shape (
+      .rst_n(rst_n),
+      .count({bridge.ar_queue.gen_bank[1].fifo.count, bridge.ar_queue.gen_bank[0].fifo.count}),
+      .read_ptr({
+        bridge.ar_queue.gen_bank[1].fifo.read_ptr, bridge.ar_queue.gen_bank[0].fifo.read_ptr
+      }),
+      .write_ptr({
+        bridge.ar_queue.gen_bank[1].fifo.write_ptr, bridge.ar_queue.gen_bank[0].fifo.write_ptr
+      }),
+      .read_bank(bridge.ar_queue.read_bank),
+      .write_bank(bridge.ar_queue.write_bank)
+  );
+
+  arn_formal_bridge_queue aw_shape (
+      .rst_n(rst_n),
+      .count({bridge.aw_queue.gen_bank[1].fifo.count, bridge.aw_queue.gen_bank[0].fifo.count}),
+      .read_ptr({
+        bridge.aw_queue.gen_bank[1].fifo.read_ptr, bridge.aw_queue.gen_bank[0].fifo.read_ptr
+      }),
+      .write_ptr({
+        bridge.aw_queue.gen_bank[1].fifo.write_ptr, bridge.aw_queue.gen_bank[0].fifo.write_ptr
+      }),
+      .read_bank(bridge.aw_queue.read_bank),
+      .write_bank(bridge.aw_queue.write_bank)
+  );
+
+  arn_formal_bridge_queue disposition_shape (
+      .rst_n(rst_n),
+      .count({
+        bridge.write_data.disposition_queue.gen_bank[1].fifo.count,
+        bridge.write_data.disposition_queue.gen_bank[0].fifo.count
+      }),
+      .read_ptr({
+        bridge.write_data.disposition_queue.gen_bank[1].fifo.read_ptr,
+        bridge.write_data.disposition_queue.gen_bank[0].fifo.read_ptr
+      }),
+      .write_ptr({
+        bridge.write_data.disposition_queue.gen_bank[1].fifo.write_ptr,
+        bridge.write_data.disposition_queue.gen_bank[0].fifo.write_ptr
+      }),
+      .read_bank(bridge.write_data.disposition_queue.read_bank),
+      .write_bank(bridge.write_data.disposition_queue.write_bank)
+  );
+
+  arn_formal_bridge_queue pending_shape (
+      .rst_n(rst_n),
+      .count({
+        bridge.write_data.pending_queue.gen_bank[1].fifo.count,
+        bridge.write_data.pending_queue.gen_bank[0].fifo.count
+      }),
+      .read_ptr({
+        bridge.write_data.pending_queue.gen_bank[1].fifo.read_ptr,
+        bridge.write_data.pending_queue.gen_bank[0].fifo.read_ptr
+      }),
+      .write_ptr({
+        bridge.write_data.pending_queue.gen_bank[1].fifo.write_ptr,
+        bridge.write_data.pending_queue.gen_bank[0].fifo.write_ptr
+      }),
+      .read_bank(bridge.write_data.pending_queue.read_bank),
+      .write_bank(bridge.write_data.pending_queue.write_bank)
+  );
+
+  // Read the queued records, dispositions from the head
+  assign ar_entry[0] = bridge.ar_queue.gen_bank[0].fifo.entry[0];
+  assign ar_entry[1] = bridge.ar_queue.gen_bank[1].fifo.entry[0];
+  assign aw_entry[0] = bridge.aw_queue.gen_bank[0].fifo.entry[0];
+  assign aw_entry[1] = bridge.aw_queue.gen_bank[1].fifo.entry[0];
+  assign disposition_bank[0] = bridge.write_data.disposition_queue.gen_bank[0].fifo.entry[0];
+  assign disposition_bank[1] = bridge.write_data.disposition_queue.gen_bank[1].fifo.entry[0];
+  assign ar_held = {bridge.ar_queue.gen_bank[1].fifo.count, bridge.ar_queue.gen_bank[0].fifo.count};
+  assign aw_held = {bridge.aw_queue.gen_bank[1].fifo.count, bridge.aw_queue.gen_bank[0].fifo.count};
+  assign disposition_bank_held = {
+    bridge.write_data.disposition_queue.gen_bank[1].fifo.count,
+    bridge.write_data.disposition_queue.gen_bank[0].fifo.count
+  };
+  assign ar_read_bank = bridge.ar_queue.read_bank;
+  assign aw_read_bank = bridge.aw_queue.read_bank;
+
+  always_comb begin
+    logic head_bank;
+    head_bank = bridge.write_data.disposition_queue.read_bank;
+    disposition[0] = disposition_bank[head_bank];
+    disposition[1] = disposition_bank[!head_bank];
+    disposition_held[0] = disposition_bank_held[head_bank];
+    disposition_held[1] = disposition_bank_held[!head_bank];
+  end
+
+  // Keep the beat count inside the head record
+  always_comb begin
+    if (rst_n) begin
+      assert (!disposition_held[0] || disposition[0].dcount != '0);
+      assert (!disposition_held[1] || disposition[1].dcount != '0);
+      assert (disposition_held[0] ? bridge.write_data.beat < disposition[0].dcount
+          : bridge.write_data.beat == '0);
+    end
+  end
+`endif
 
 `ifdef BRIDGE_PERMIT
   // Only a request issued as permitted reaches AR, AW or W
@@ -234,6 +382,119 @@ module arn_formal_bridge
       assert (!axi.wvalid || w_found);
     end
   end
+
+`ifdef BRIDGE_INVARIANTS
+  // Keep a split head under its first burst and every queued tag apart
+  always_comb begin
+    if (rst_n) begin
+      assert (!bridge.ar_second || (bridge.ar_valid_q && ar_held[ar_read_bank]
+          && ar_entry[ar_read_bank].split && ar_entry[ar_read_bank].id == axi.arid));
+      assert (!bridge.aw_second || (bridge.aw_valid_q && aw_held[aw_read_bank]
+          && aw_entry[aw_read_bank].burst.split && aw_entry[aw_read_bank].burst.id == axi.awid));
+      assert (ar_held != 2'b11 || ar_entry[0].id != ar_entry[1].id);
+      assert (aw_held != 2'b11 || aw_entry[0].burst.id != aw_entry[1].burst.id);
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_queued_id
+    always_comb begin
+      if (rst_n) begin
+        assert (!ar_held[bank] || !bridge.ar_valid_q || ar_entry[bank].id != axi.arid
+            || (bank == int'(ar_read_bank) && bridge.ar_second));
+        assert (!aw_held[bank] || !bridge.aw_valid_q || aw_entry[bank].burst.id != axi.awid
+            || (bank == int'(aw_read_bank) && bridge.aw_second));
+      end
+    end
+  end
+
+  // Match every queued burst to the tag that owes it
+  always_comb begin
+    if (rst_n) begin
+      assert (!axi.arvalid || (owed[axi.arid].read
+          && owed[axi.arid].bursts_left == 2'd1 + 2'(bridge.ar_second)));
+      assert (!axi.awvalid || (!owed[axi.awid].read
+          && owed[axi.awid].bursts_left == 2'd1 + 2'(bridge.aw_second)));
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_queued_owed
+    always_comb begin
+      if (rst_n) begin
+        assert (!ar_held[bank] || (bank == int'(ar_read_bank) && bridge.ar_second)
+            || (owed[ar_entry[bank].id].read
+            && owed[ar_entry[bank].id].bursts_left == (ar_entry[bank].split ? 2'd2 : 2'd1)));
+        assert (!aw_held[bank] || (bank == int'(aw_read_bank) && bridge.aw_second)
+            || (!owed[aw_entry[bank].burst.id].read
+            && owed[aw_entry[bank].burst.id].bursts_left
+            == (aw_entry[bank].burst.split ? 2'd2 : 2'd1)));
+      end
+    end
+  end
+
+  // Find the writes that still owe W beats, and the queued dispositions they belong to
+  logic [BridgeTags-1:0] owes_beats;
+  logic w_in_head;
+  logic w_alone;
+  logic [1:0] forward_held;
+  logic [1:0][OrderW-1:0] order_due;
+  logic [1:0][1:0] beats_due;
+  logic [OrderW-1:0] writes_pending;
+  logic [1:0] due_found;
+  logic alone_found;
+
+  always_comb begin
+    w_in_head = bridge.write_data.w_valid_q && disposition_held[0] && disposition[0].forward
+        && bridge.write_data.beat != '0;
+    w_alone = bridge.write_data.w_valid_q && !w_in_head;
+    forward_held = disposition_held & {disposition[1].forward, disposition[0].forward};
+    order_due[0] = writes_w_done + OrderW'(w_alone);
+    order_due[1] = order_due[0] + OrderW'(forward_held[0]);
+    beats_due[0] = disposition[0].dcount - bridge.write_data.beat + 2'(w_in_head);
+    beats_due[1] = disposition[1].dcount;
+    writes_pending = OrderW'(w_alone) + OrderW'(forward_held[0]) + OrderW'(forward_held[1]);
+
+    due_found = '0;
+    alone_found = 1'b0;
+    for (int t = 0; t < BridgeTags; t++) begin
+      owes_beats[t] = !owed[t].read && owed[t].beats_left != '0;
+      for (int p = 0; p < 2; p++) begin
+        if (owes_beats[t] && owed[t].order == order_due[p]
+            && owed[t].beats_left == beats_due[p]) begin
+          due_found[p] = 1'b1;
+        end
+      end
+      if (owes_beats[t] && owed[t].order == writes_w_done && owed[t].beats_left == 2'd1) begin
+        alone_found = 1'b1;
+      end
+    end
+  end
+
+  // Give each forwarded record its write in decision order
+  always_comb begin
+    if (rst_n) begin
+      assert (writes_issued - writes_w_done == writes_pending);
+      assert (!w_alone || alone_found);
+      assert (!forward_held[0] || due_found[0]);
+      assert (!forward_held[1] || due_found[1]);
+    end
+  end
+
+  for (genvar t = 0; t < BridgeTags; t++) begin : g_write_order
+    always_comb begin
+      if (rst_n) begin
+        assert (!owes_beats[t] || owed[t].order - writes_w_done < writes_pending);
+      end
+    end
+
+    for (genvar u = t + 1; u < BridgeTags; u++) begin : g_other
+      always_comb begin
+        if (rst_n) begin
+          assert (!owes_beats[t] || !owes_beats[u] || owed[t].order != owed[u].order);
+        end
+      end
+    end
+  end
+`endif
 `endif
 
 `ifdef BRIDGE_BURSTS
@@ -263,9 +524,79 @@ module arn_formal_bridge
   // Never send a dropped data flit on W
   always_comb begin
     if (rst_n) begin
-      assert (!axi.wvalid || axi.wdata[FlitSeqW-1:0] != tracked_flit || !tracked_flit_dropped);
+      assert (!axi.wvalid || !axi.wdata[0] || (mark_claimed && !mark_dropped));
     end
   end
+
+`ifdef BRIDGE_INVARIANTS
+  // Place the marked flit in the buffer and under the record that covers it
+  logic [FlitSeqW-1:0] head_start;
+  logic [2:0] first_declared;
+  logic [2:0] held_declared;
+  logic [2:0] received_ahead;
+  logic [2:0] mark_slot;
+  logic mark_held;
+  logic mark_covered;
+  logic mark_forward;
+
+  always_comb begin
+    head_start = received - FlitSeqW'(bridge.write_data.wdb_count)
+        - FlitSeqW'(bridge.write_data.beat);
+    first_declared = disposition_held[0] ? 3'(disposition[0].dcount) : '0;
+    held_declared = first_declared + (disposition_held[1] ? 3'(disposition[1].dcount) : '0);
+    received_ahead = 3'(bridge.write_data.beat) + 3'(bridge.write_data.wdb_count);
+    mark_held = marked && mark_age <= bridge.write_data.wdb_count;
+    mark_slot = received_ahead - 3'(mark_age);
+    mark_covered = mark_slot < held_declared;
+    mark_forward = (mark_slot < first_declared) ? disposition[0].forward : disposition[1].forward;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (declared == head_start + FlitSeqW'(held_declared));
+      assert (bridge.write_data.wdb_count <= 2'(BridgeDepth));
+      assert (bridge.write_data.wdb_write_ptr
+          == bridge.write_data.wdb_read_ptr + 1'(bridge.write_data.wdb_count));
+      assert (marked == (mark_age != '0));
+      assert (marked || !mark_claimed);
+      assert (!marked || mark_claimed || (mark_held && !mark_covered));
+      assert (!mark_held || !mark_claimed || (mark_covered && mark_dropped == !mark_forward));
+    end
+  end
+
+  for (genvar slot = 0; slot < BridgeDepth; slot++) begin : g_buffered
+    logic offset;
+    logic [1:0] age;
+
+    assign offset = 1'(slot) - bridge.write_data.wdb_read_ptr;
+    assign age = bridge.write_data.wdb_count - 2'(offset);
+
+    always_comb begin
+      if (rst_n) begin
+        assert (2'(offset) >= bridge.write_data.wdb_count
+            || bridge.write_data.wdb.g_model.mem[slot][0] == (marked && mark_age == age));
+      end
+    end
+  end
+
+  // Keep the permit of every flit declared ahead of the buffer
+  for (genvar position = 0; position < 2; position++) begin : g_declared
+    for (genvar k = 0; k < MAX_LINES; k++) begin : g_flit
+      logic [2:0] slot;
+
+      assign slot = (position == 0 ? '0 : first_declared) + 3'(k);
+
+      always_comb begin
+        if (rst_n) begin
+          assert (!disposition_held[position] || k >= int'(disposition[position].dcount)
+              || slot < received_ahead
+              || flit_forward[FlitHistoryW'(head_start + FlitSeqW'(slot))]
+              == disposition[position].forward);
+        end
+      end
+    end
+  end
+`endif
 `endif
 
 `ifdef BRIDGE_REACH
@@ -304,6 +635,8 @@ module arn_formal_bridge
     if (rst_n) begin
       cover (finished >= 4'd4 && finished_lane1 >= 4'd2 && finished_split != '0
           && dropped_handled != '0);
+      cover (axi.wvalid && axi.wdata[0]);
+      cover (mark_claimed && mark_dropped && mark_age > bridge.write_data.wdb_count);
     end
   end
 `endif

@@ -7,8 +7,11 @@ package arn_formal_bridge_pkg;
   localparam int unsigned BridgeTags = 8;
   localparam int unsigned BridgeTagW = $clog2(BridgeTags);
   localparam int unsigned BridgeDepth = 2;
-  // Flits are numbered modulo this width, above the flits a trace of the proof depth holds
+  // Flit counts wrap at this width, far above the gap between flits received and declared
   localparam int unsigned FlitSeqW = 5;
+  // Declared flits still to come, at most two records of three lines
+  localparam int unsigned FlitHistoryW = 3;
+  localparam int unsigned FlitHistory = 1 << FlitHistoryW;
   localparam int unsigned OrderW = 4;
 
   // Inputs of one cycle. R and B stay idle, because the bridge only registers them.
@@ -18,6 +21,7 @@ package arn_formal_bridge_pkg;
     logic [1:0][BridgeTagW-1:0] issue_tag;
     req_t [1:0] issue_req;
     logic data_valid;
+    logic data_mark;
     logic arready;
     logic awready;
     logic wready;
@@ -43,6 +47,32 @@ package arn_formal_bridge_pkg;
     logic [CACHE_W-1:0] cache;
     logic [QOS_W-1:0] qos;
   } burst_expect_t;
+
+  // Queue entries of the bridge, in the order of its own records
+  typedef struct packed {
+    logic [BridgeTagW-1:0] id;
+    logic [ADDR_W-1:0] addr;
+    logic [PAGE_W-1:0] next_page;
+    logic split;
+    logic [DCOUNT_W-1:0] first_len;
+    logic [DCOUNT_W-1:0] second_len;
+    logic [CACHE_W-1:0] cache;
+    logic [QOS_W-1:0] qos;
+  } queued_burst_t;
+
+  typedef struct packed {
+    queued_burst_t burst;
+    logic [AXI_SIZE_W-1:0] size;
+    logic [AXI_ATOP_W-1:0] atop;
+  } queued_write_t;
+
+  typedef struct packed {
+    logic forward;
+    logic [DCOUNT_W-1:0] dcount;
+    logic [DCOUNT_W-1:0] first_lines;
+    logic [LINE_OFFSET_W-1:0] first_offset;
+    logic [LINE_OFFSET_W-1:0] last_offset;
+  } queued_disposition_t;
 
   function automatic req_hdr_t header_of(req_t req);
     req_hdr_t hdr;

@@ -2,7 +2,7 @@
 # permit: No AR, AW or W beat for a request not issued as permitted
 # bursts: Each permitted request gives its bursts in decision order, two with one ID at a page crossing
 # drop: No data flit of a denied or malformed request reaches W
-# reach: A trace of the proof depth finishes four requests, two from lane 1, a split one and a dropped flit
+# reach: A trace of ten cycles finishes four requests, two from lane 1, a split one and a dropped flit, and others send or drop the marked flit
 
 [tasks]
 permit
@@ -11,19 +11,22 @@ drop
 reach
 
 [options]
-permit: mode bmc
+permit: mode prove
 bursts: mode bmc
-drop: mode bmc
+drop: mode prove
 reach: mode cover
-depth 10
+permit: depth 1
+bursts: depth 10
+drop: depth 1
+reach: depth 10
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-permit: read_slang -D BRIDGE_PERMIT -f rtl/arn_firewall.f formal/arn_formal_pkg.sv formal/arn_formal_bridge_pkg.sv formal/arn_formal_bridge.sv --top arn_formal_bridge
+permit: read_slang -D BRIDGE_PERMIT -D BRIDGE_INVARIANTS -f rtl/arn_firewall.f formal/arn_formal_pkg.sv formal/arn_formal_bridge_pkg.sv formal/arn_formal_bridge_queue.sv formal/arn_formal_bridge.sv --top arn_formal_bridge
 bursts: read_slang -D BRIDGE_BURSTS -f rtl/arn_firewall.f formal/arn_formal_pkg.sv formal/arn_formal_bridge_pkg.sv formal/arn_formal_bridge.sv --top arn_formal_bridge
-drop: read_slang -D BRIDGE_DROP -f rtl/arn_firewall.f formal/arn_formal_pkg.sv formal/arn_formal_bridge_pkg.sv formal/arn_formal_bridge.sv --top arn_formal_bridge
+drop: read_slang -D BRIDGE_DROP -D BRIDGE_INVARIANTS -f rtl/arn_firewall.f formal/arn_formal_pkg.sv formal/arn_formal_bridge_pkg.sv formal/arn_formal_bridge_queue.sv formal/arn_formal_bridge.sv --top arn_formal_bridge
 reach: read_slang -D BRIDGE_REACH -f rtl/arn_firewall.f formal/arn_formal_pkg.sv formal/arn_formal_bridge_pkg.sv formal/arn_formal_bridge.sv --top arn_formal_bridge
 prep -top arn_formal_bridge
 

@@ -87,7 +87,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 | Line coverage of the shipped RTL | 90% | 99.1% (2,068 of 2,086 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.1% (647 of 666 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 212 of 212 bins hit | `make coverage` |
-| Proofs at 8 regions and 8 tags | every proof passes | 19 proofs pass: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound (every cycle counted at zero load, and idle link cycles counted under backpressure) on the merger bounded at 10 to 16 cycles, no denied request on AXI on the bridge bounded at 10, and the four port proofs bounded at 10 to 15 | `make formal` |
+| Proofs at 8 regions and 8 tags | every proof passes | 19 proofs pass: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound (every cycle counted at zero load, and idle link cycles counted under backpressure) on the merger bounded at 10 to 16 cycles, no denied request or its data on AXI on the bridge by k-induction and its burst order bounded at 10, and the four port proofs bounded at 10 to 15. The two bridge proofs by k-induction were run alone with `sby`, not yet in `make formal` | `make formal` |
 | Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed, with the same latency as the default build | `make top-macros` |
 | Control outputs of the proof-size netlist after reset from X | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
 | Top-level test `smoke` on the proof-size netlist | the run passes | Passed, 5,590 checks, 300 of 300 requests answered (280 OK, 20 FAULT), 291 AXI transfers checked | `make gate-smoke` |
@@ -113,7 +113,7 @@ The list starts with open work, up to the line on the run time of the test comma
 - A pair that waits for an order-list entry looks up only every second cycle, because its sets are read again before each lookup, so such a stall lasts up to one cycle longer.
 - When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, as the specification's stop conditions state (`wdb_full_faults`).
 - A permitted write whose data flits follow those of other headers in its flit has AW valid no earlier than the cycle after its last data flit, later than 10 cycles behind three three-line writes, because AW waits for the write's own data. The latency target is measured only on reads behind denied writes (`latency`).
-- The merger and bridge proofs are bounded (10 to 16 cycles), not unbounded, at 8 tags with order-list sets of one way and bridge queues of two, because deeper or larger runs did not finish within minutes. The port proofs see only the first requests to reach AXI and the first response flits, with header slots 0 and 1, at most six requests per trace and addresses in 16 pages. The verification guide lists what each proof leaves out.
+- The merger proofs and the bridge burst order proof are bounded (10 to 16 cycles), not unbounded, at 8 tags with order-list sets of one way and bridge queues of two, because deeper or larger runs did not finish within minutes. The bridge permit and drop proofs hold without a bound by k-induction, but only with queues of two. The port proofs see only the first requests to reach AXI and the first response flits, with header slots 0 and 1, at most six requests per trace and addresses in 16 pages. The verification guide lists what each proof leaves out.
 - The fault-path progress bound is proved on the merger alone, from its allocation to its response header flit at zero load. The stages before the merger are covered by the port response proof within its depth and by the top-level latency tests, not by an unbounded proof.
 - The merger proof of the fault bound with every cycle counted (`merger.fault`) has the link always ready and no data flits, and stops at depth 15 because step 16 did not finish within 10 minutes. It takes a tag's done no earlier than 3 cycles after its allocation, the smallest gap the specification allows, which `arn_merger_inputs_checker` asserts in the top-level tests. Under link backpressure and with data flits the bound is proved only in idle link cycles (`merger.fault_idle`).
 - The top-level reference model matches AR and AW transfers to requests in decision order by address, length, cache, QoS and AWATOP. Identical requests around a commit are told apart only when one of them is answered, because the specification does not say which tag a request takes. Every W beat is checked when it arrives against each request that may still own it, so a beat that fits none of them is reported at the beat, but a beat that carries the data of another of those requests is reported only at the answer (`commit_twins`).
