@@ -315,7 +315,12 @@ contents. The second answer of a freed and reallocated tag needs depth 13, so
 ``order`` and ``once`` (depth 10) see a tag freed and allocated again but not
 answered again. At depth 13 those two had not passed step 10 after 20 minutes,
 and PDR stalled at frames 7 to 9 after 15 to 25 minutes, so the merger proofs
-stay bounded.
+stay bounded. A later PDR run of ``once`` had proved one of its assertions and
+reached frame 8 when it was stopped at 5 minutes of CPU time. K-induction of
+``order`` at depth 1 fails from a state in which the response flit already
+carries the label of the later allocation before that allocation is chosen, so
+an unbounded proof needs invariants on every label held in the merger (slot
+memory, event queues and flit packer) and then on the order of its lists.
 
 Port harness
 ------------
