@@ -48,7 +48,7 @@ package arn_formal_bridge_pkg;
     logic [QOS_W-1:0] qos;
   } burst_expect_t;
 
-  // Queue entries of the bridge, in the order of its own records
+  // Queue entries, laid out as the bridge packs them
   typedef struct packed {
     logic [BridgeTagW-1:0] id;
     logic [ADDR_W-1:0] addr;
