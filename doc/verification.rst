@@ -215,8 +215,11 @@ tied off, because the bridge only registers them, and a tag may be issued
 again as soon as it owes no AXI traffic, which is earlier than the tracker
 frees it.
 
-The ``permit`` and ``drop`` proofs close by k-induction at depth 1, with these
-invariants asserted and proved beside them (define ``BRIDGE_INVARIANTS``):
+The ``permit`` and ``drop`` proofs close by k-induction at depth 5, with these
+invariants asserted and proved beside them (define ``BRIDGE_INVARIANTS``).
+Induction alone closes at depth 1. The depth is 5 so that the base case from
+reset reaches the step at which each deliberate test bug below fails, and such
+a fault gives a failing trace instead of an undecided induction.
 
 - Every queue bank holds at most one record with its pointers at zero, and the
   banks fill in turn from the read bank (``arn_formal_bridge_queue``, once for
@@ -395,7 +398,7 @@ AW permits it.
        permitted
      - bridge
      - k-induction (smtbmc, bitwuzla)
-     - 1
+     - 5
      - pass
      - 5 s
    * - ``bridge.bursts``: each permitted request gives its bursts in decision
@@ -408,7 +411,7 @@ AW permits it.
    * - ``bridge.drop``: no data flit of a denied or malformed request reaches W
      - bridge
      - k-induction (smtbmc, bitwuzla)
-     - 1
+     - 5
      - pass
      - 5 s
    * - ``bridge.reach``: a trace of 10 cycles finishes four requests, two from
@@ -508,8 +511,8 @@ building the AIG model.
 The times of ``bridge.permit``, ``bridge.drop`` and ``bridge.reach`` are from
 a later run of each task alone (``sby -f dv/formal/bridge.sby <task>`` at
 ``nice -n 19``), one at a time beside a layout on all cores, not from ``make
-formal``. The two induction proofs took 5 s of CPU time each and ``reach``
-19 s.
+formal``. At depth 1 the two induction proofs took 5 s of CPU time each and
+``reach`` 19 s. At depth 5 each induction proof took about 10 s of CPU time.
 
 The port proofs are bounded and close nothing by induction. The first AR or AW
 can appear in step 9 and the first response in step 12, so the deny proof

@@ -15,9 +15,9 @@ permit: mode prove
 bursts: mode bmc
 drop: mode prove
 reach: mode cover
-permit: depth 1
+permit: depth 5
 bursts: depth 10
-drop: depth 1
+drop: depth 5
 reach: depth 10
 
 [engines]
