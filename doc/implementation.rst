@@ -224,7 +224,7 @@ of ``make pnr-<unit>``.
        and its read data buffer on 16 ``fakeregfile_64x64``
      - 8 tags, 8 fault slots, 8 read lines, 2 order-list sets of 2 ways,
        2 overflow entries
-     - 26,735
+     - 26,618
    * - ``logger``
      - ``arn_viol_logger_syn``
      - The violation logger with its eight banks on 32
@@ -360,6 +360,16 @@ Known issues of the README.
      - WC hold
      - BC setup
      - BC hold
+   * - ``merger_small``
+     - 34,900
+     - 7,688
+     - 31.9%
+     - 30,862 of 30,862
+     - 0
+     - +348.5 ps
+     - +83.0 ps
+     - +1,032.5 ps
+     - +36.1 ps
    * - ``receive``
      - 13,972
      - 5,568
@@ -410,6 +420,15 @@ Known issues of the README.
      - +99.9 ps
      - +1,051.2 ps
      - +50.3 ps
+
+``merger_small`` meets every layout condition at 30% utilization with a
+5 um halo, on its third completed run, which took 86 minutes, 57 of them in
+detailed routing, on eight cores that unit builds and proofs also used. It has
+26,618 cells after synthesis. Clock tree synthesis placed 228 hold buffers for
+the 40 ps margin and global routing 5 more. Detailed routing peaked at 15.3 GB
+of memory. Its figures come from each corner timed alone. The flow's run with
+both corners gave the same WC figures and +1,042.2 ps setup and +32.0 ps hold
+at BC.
 
 ``receive`` meets every layout condition with the 40 ps hold margin, which
 placed 41 hold buffers at clock tree synthesis and 29 after global routing.
@@ -471,9 +490,8 @@ XOR or XNOR cell lies on the 100 worst BC hold paths, and 10 of the unit's 85
 lie on the 1,678 paths within 50 ps of the worst. The ``matcher_small``
 figures have not been timed again.
 
-``merger_small`` and ``logger`` have no routed result after two completed
-attempts each. Their best figures are given in the section Known issues of
-the README.
+``logger`` has no routed result after two completed attempts. Its best
+figures are given in the section Known issues of the README.
 
 Gate-level netlist
 ==================
