@@ -234,8 +234,10 @@ specification follow in `Top-level measurements`_.
        eight records
    * - ``log_full_timer`` (602)
      - A full log with the coalescing timer running and a record dropped in
-       its last cycle
-     - TIMER and DROP do not rise together, or ``irq`` stays low
+       its last cycle, four times, the last time with a LOG_CLEAR bit 0 in
+       that cycle
+     - TIMER and DROP do not rise together, ``irq`` stays low, or the clear
+       leaves an entry or the first error behind or loses the drop
    * - ``log_first_error`` (603)
      - First errors on lane 1 behind a permitted lane 0, on two ports in one
        cycle, among eight records in one cycle and after a LOG_CLEAR during
@@ -250,8 +252,12 @@ specification follow in `Top-level measurements`_.
    * - ``log_coalesce`` (605)
      - THRESHOLD, TIMER and DROP with partial strobes, thresholds of 6 and
        2,048 and above, W1C in the cycle of an event, the timer across pops,
-       COAL_TIMER changes, 1 and 0, and THRESHOLD meeting the timer
-     - IRQ_STATUS or ``irq`` differs from the log model
+       COAL_TIMER changes, 1 and 0, THRESHOLD meeting the timer, and a
+       LOG_CLEAR bit 0 in the timer's last cycle that discards a record
+       which would have set THRESHOLD
+     - IRQ_STATUS or ``irq`` differs from the log model, or that clear does
+       not leave TIMER set alone with an empty log and a timer that starts
+       afresh at the next entry
    * - ``log_reset`` (606)
      - Reset in a flood with records in flight, reads from the first cycle
        after it, then a new flood

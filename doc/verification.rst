@@ -71,8 +71,9 @@ README.
        the context RAM and random traffic
    * - ``viol_logger``
      - The logger against a model in every cycle, with first-error cases,
-       pops and clears, beside a second logger with 5-bit drop counters
-       (``DropCountW``) that must saturate and hold at their maximum
+       pops and clears (also in the last cycle of the coalescing timer),
+       beside a second logger with 5-bit drop counters (``DropCountW``) that
+       must saturate and hold at their maximum
    * - ``stats``
      - The statistics counters at 6 bits, so that they wrap, with clears and
        resets in mid-run

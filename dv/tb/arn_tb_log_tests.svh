@@ -492,7 +492,10 @@
     longint unsigned boundary;
     longint unsigned expiry;
     bit [31:0] value;
+    longint unsigned drops_before;
+    longint unsigned drops_after;
     longint unsigned meets;
+    longint unsigned clear_meets;
     log_setup(1'b1);
     env.log_model.keep_stamps = 1'b1;
     log_write(REG_COAL_TIMER, FullTimerCycles);
@@ -500,7 +503,7 @@
     fill_log(0);
     env.wait_cycles(FullTimerCycles + 10);
 
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < 4; round++) begin
       // Make room for one entry and clear the status
       log_write(REG_LOG_POP, 32'h1);
       log_write(REG_IRQ_STATUS, 32'h7);
@@ -508,6 +511,7 @@
       check(value[2:0] == 0, $sformatf("round %0d: IRQ_STATUS 0x%0h after clearing", round,
                                        value));
       meets = env.log_model.full_timer_meets;
+      if (round == 3) read_drop_total(drops_before);
 
       // Fill the log and start the timer, then drop a record in its last cycle
       first = violation(env.sources[0], malformed_kind());
@@ -525,7 +529,8 @@
       $display("[%0d] round %0d: log full in cycle %0d, timer and drop due in cycle %0d",
                env.now(), round, boundary + LOG_ADD_DELAY, expiry);
 
-      // Read just before and after the cycle both bits rise
+      // Read just before and after the cycle both bits rise, and in the last round clear the log
+      // in that cycle
       case (round)
         0: begin
           log_read_at(REG_IRQ_STATUS, expiry, value);
@@ -534,6 +539,14 @@
           log_read(REG_IRQ_STATUS, value);
         end
         1: log_read_at(REG_IRQ_STATUS, expiry + 1, value);
+        3: begin
+          check(env.log_model.timer_running && env.log_model.timer_expiry == expiry, $sformatf(
+                "round 3: model timer due in cycle %0d (running %0d), expected %0d",
+                env.log_model.timer_expiry, env.log_model.timer_running, expiry));
+          clear_meets = env.log_model.clear_timer_meets;
+          log_write_at(REG_LOG_CLEAR, 32'h1, expiry);
+          log_read_at(REG_IRQ_STATUS, expiry + 2, value);
+        end
         default: begin
           log_read_at(REG_IRQ_STATUS, expiry - 1, value);
           check(value[2:1] == 2'b00, $sformatf(
@@ -549,6 +562,21 @@
             "round %0d: the drop and the timer did not meet in cycle %0d", round, expiry));
       env.wait_cycles(4);
       check(env.cfg.cb.irq, $sformatf("round %0d: irq low after TIMER and DROP", round));
+
+      // Check the log emptied and the drop counted
+      if (round == 3) begin
+        check(env.log_model.clear_timer_meets == clear_meets + 1, $sformatf(
+              "round 3: LOG_CLEAR did not meet the timer's last cycle %0d", expiry));
+        log_read(REG_LOG_COUNT, value);
+        check(value == 0, $sformatf("round 3: LOG_COUNT %0d after LOG_CLEAR in the timer's last cycle",
+                                    value));
+        log_read(REG_FIRST_STATUS, value);
+        check(value == 0, "round 3: FIRST_STATUS set after LOG_CLEAR in the timer's last cycle");
+        read_drop_total(drops_after);
+        check(drops_after == drops_before + 1, $sformatf(
+              "round 3: drop counters went from %0d to %0d in all, expected one drop in the cycle of the clear",
+              drops_before, drops_after));
+      end
       settle();
     end
 
@@ -559,8 +587,9 @@
     check(!env.cfg.cb.irq, "irq high with every status bit clear");
     settle();
     env.log_model.final_check();
-    $display("irq compared in %0d cycles, %0d timer and drop meetings",
-             env.log_model.irq_checks, env.log_model.full_timer_meets);
+    $display("irq compared in %0d cycles, %0d timer and drop meetings, %0d LOG_CLEAR in the timer's last cycle",
+             env.log_model.irq_checks, env.log_model.full_timer_meets,
+             env.log_model.clear_timer_meets);
   endtask
 
   // First-error capture
@@ -866,9 +895,12 @@
   // THRESHOLD, TIMER and DROP with their enables and clears
   task log_coalesce();
     arn_tb_request req;
+    arn_tb_request late;
     arn_tb_request group[$];
+    log_entry_t entry;
     longint unsigned boundary;
     longint unsigned start;
+    longint unsigned expiry;
     longint unsigned events;
     bit [31:0] value;
     bit done;
@@ -1058,6 +1090,48 @@
     check(value[1:0] == 2'b11, $sformatf("IRQ_STATUS 0x%0h when THRESHOLD met the timer's last cycle",
                                          value));
     check(env.log_model.threshold_timer_meets != 0, "THRESHOLD and the timer did not meet");
+    log_write(REG_IRQ_STATUS, 32'h3);
+
+    // Clear the log in the timer's last cycle, which also discards a record that would have
+    // reached COAL_THRESHOLD in that cycle
+    $display("[%0d] LOG_CLEAR in the timer's last cycle", env.now());
+    log_write(REG_LOG_CLEAR, 32'h1);
+    log_write(REG_COAL_THRESHOLD, 32'd2);
+    events = env.log_model.clear_timer_meets;
+    req = violation(env.sources[2], any_kind());
+    send_in_cycle(2, '{req}, env.now() + 4);
+    wait_record(req, boundary);
+    env.wait_cycles(LOG_ADD_DELAY + 2);
+    check(env.log_model.timer_running, "model timer not running after the first entry");
+    expiry = env.log_model.timer_expiry;
+    check(expiry == boundary + LOG_ADD_DELAY + 50, $sformatf(
+          "model timer due in cycle %0d for an entry added in cycle %0d", expiry,
+          boundary + LOG_ADD_DELAY));
+    violation_at(3, expiry - LOG_ADD_DELAY, late);
+    log_write_at(REG_LOG_CLEAR, 32'h1, expiry);
+    expect_record(late, expiry - LOG_ADD_DELAY);
+    log_read(REG_IRQ_STATUS, value);
+    check(value[1:0] == 2'b10, $sformatf(
+          "IRQ_STATUS 0x%0h after LOG_CLEAR in the timer's last cycle, expected TIMER alone", value));
+    check(env.log_model.clear_timer_meets == events + 1, $sformatf(
+          "LOG_CLEAR did not meet the timer's last cycle %0d", expiry));
+    log_read(REG_LOG_COUNT, value);
+    check(value == 0, $sformatf("LOG_COUNT %0d after LOG_CLEAR in the timer's last cycle", value));
+    log_read(REG_FIRST_STATUS, value);
+    check(value == 0, "FIRST_STATUS set after LOG_CLEAR in the timer's last cycle");
+    log_write(REG_IRQ_STATUS, 32'h3);
+
+    // Start the timer afresh from the next entry
+    req = violation(env.sources[0], any_kind());
+    send_in_cycle(0, '{req}, env.now() + 4);
+    wait_record(req, boundary);
+    start = boundary + LOG_ADD_DELAY;
+    log_read_at(REG_IRQ_STATUS, start + 50, value);
+    check(!value[IRQ_TIMER], "TIMER set before COAL_TIMER cycles after the clear");
+    log_read(REG_IRQ_STATUS, value);
+    check(value[IRQ_TIMER], "TIMER not set COAL_TIMER cycles after the first entry after the clear");
+    read_first(entry);
+    check(entry == reference_entry(req), "FIRST_ENTRY is not the first entry after the clear");
     log_write(REG_IRQ_STATUS, 32'h3);
 
     // Raise COMMIT_DONE with nothing outstanding

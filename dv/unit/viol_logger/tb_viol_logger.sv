@@ -187,11 +187,6 @@ module tb_viol_logger;
       end
     end
 
-    // Which of a clear and a timer expiry in one cycle wins is not specified, so keep them apart
-    if (in.clear_log && model.timer_due() == cycle) begin
-      in.clear_log = 1'b0;
-      in.clear_drops = 1'b0;
-    end
     if (in.pop || in.clear_log || in.clear_drops) last_access = cycle;
     return in;
   endfunction
@@ -253,7 +248,7 @@ module tb_viol_logger;
   endtask
 
   task automatic directed_first_error();
-    // Let any running timer expire, so no clear meets its last cycle
+    // Turn coalescing off and let the pipeline empty
     settings(0, 0, 0, 0, 0);
     next_threshold = '0;
     next_timer = '0;
@@ -282,6 +277,19 @@ module tb_viol_logger;
     repeat (3) run_cycle();
     idle(8);
     $display("[%0d] first-error cases done, %0d checks passed, %0d failed", cycle, passed, failed);
+  endtask
+
+  // Clear the log in the last cycle of the timer while a batch with drops is due
+  task automatic clear_at_timer_with_drop();
+    int unsigned guard = 0;
+    while (!model.timer_ends_with_drop() && guard < 5000) begin
+      run_cycle();
+      guard++;
+    end
+    force_access(1'b0, 1'b1, 1'b0);
+    idle(8);
+    $display("[%0d] clear in the last cycle of the timer with a drop, after %0d cycles", cycle,
+             guard);
   endtask
 
   // One strobe cycle with no records unless the phase settings add them
@@ -378,6 +386,7 @@ module tb_viol_logger;
     settings(95, 30, 0, 0, 30);
     full_batch_percent = 30;
     phase("full log with short timers", 800);
+    clear_at_timer_with_drop();
     pop_until_empty();
 
     // Reset with records and entries in flight, then traffic again

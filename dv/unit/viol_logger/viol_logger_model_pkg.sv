@@ -89,9 +89,10 @@ package viol_logger_model_pkg;
       return total;
     endfunction
 
-    // Cycle in which the running timer sets TIMER, or 0 when it is stopped
-    function longint unsigned timer_due();
-      return timer_running ? timer_expiry : 0;
+    // Whether the coming cycle is the last of the timer and has a batch with drops due
+    function bit timer_ends_with_drop();
+      return timer_running && timer_expiry == cycle && batches.size() != 0 &&
+             batches[0].cycle + AddLatency == cycle && batches[0].dropped;
     endfunction
 
     function log_outputs_t state_outputs();
@@ -155,7 +156,12 @@ package viol_logger_model_pkg;
       out.timer_event = timer_running && timer_expiry == cycle;
 
       // Timer
-      note("clear stops the timer", in.clear_log && timer_running);
+      note("clear stops the timer", in.clear_log && timer_running && !out.timer_event);
+      note("clear in the last cycle of the timer", in.clear_log && out.timer_event);
+      note("clear in the last cycle of the timer with entries due", in.clear_log &&
+           out.timer_event && due != null && !due.discarded && due.fitted.size() != 0);
+      note("clear in the last cycle of the timer with a drop", in.clear_log && out.timer_event &&
+           out.drop_event);
       note("threshold stops the timer", !in.clear_log && timer_running && out.threshold_event &&
            !out.timer_event);
       if (in.clear_log) begin
