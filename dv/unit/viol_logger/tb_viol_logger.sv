@@ -282,6 +282,10 @@ module tb_viol_logger;
   // Clear the log in the last cycle of the timer while a batch with drops is due
   task automatic clear_at_timer_with_drop();
     int unsigned guard = 0;
+
+    // Refill the log, with pops that make room for one entry at a time
+    settings(95, 30, 0, 0, 30);
+    full_batch_percent = 30;
     while (!model.timer_ends_with_drop() && guard < 5000) begin
       run_cycle();
       guard++;
@@ -386,8 +390,8 @@ module tb_viol_logger;
     settings(95, 30, 0, 0, 30);
     full_batch_percent = 30;
     phase("full log with short timers", 800);
-    clear_at_timer_with_drop();
     pop_until_empty();
+    clear_at_timer_with_drop();
 
     // Reset with records and entries in flight, then traffic again
     settings(60, 20, 0, 0, 10);
