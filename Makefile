@@ -65,10 +65,14 @@ elab:
 # Unit testbenches
 unit: $(addprefix unit-,$(UNITS))
 
+# Group a unit's C++ files in two for every JOBS, so that the mutant builds, which run
+# with their own job count, find the objects of make test in the compiler cache
+UNIT_GROUPS := --output-groups 2
+
 .SECONDEXPANSION:
 $(BUILD)/unit-%/sim: $(wildcard rtl/*.sv) dv/unit/%/tb.f $$(wildcard dv/unit/$$*/*.sv dv/unit/$$*/*.svh)
 	@mkdir -p $(BUILD)/unit-$*
-	$(VERILATOR_SIM) -Mdir $(BUILD)/unit-$* -o sim -f dv/unit/$*/tb.f > $(BUILD)/unit-$*/build.log 2>&1 \
+	$(VERILATOR_SIM) $(UNIT_GROUPS) -Mdir $(BUILD)/unit-$* -o sim -f dv/unit/$*/tb.f > $(BUILD)/unit-$*/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/unit-$*/build.log; exit 1)
 
 unit-%: $(BUILD)/unit-%/sim

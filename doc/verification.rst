@@ -619,6 +619,14 @@ build log is printed, so that a machine short of memory or disk is told apart
 from a fault that does not compile. A fault that fails both builds counts as
 failed. The mutants are built with the flags of ``make test``, so that the
 files a fault does not reach come from the compiler cache of its unit build.
+Verilator would group the generated C++ files by the number of build jobs,
+which differs between ``make test`` and the mutant copies on a two-core
+machine, so every unit build groups them in two (``--output-groups 2``).
+
+A survivor listed in ``dv/mutants/equivalent.tsv`` is compared with the
+design in the mutated module of port 0 alone, flattened below it, at the proof
+size. eqy proves all bits of a net together in one partition (``join *``),
+each partition by SAT-based temporal induction of up to five steps.
 
 The table holds 40 rows, 22 in control logic and 18 in data paths. These rows
 need a note:

@@ -19,7 +19,10 @@ for side in gold gate; do
   printf '[%s]\nread_slang %s --top arn_firewall --keep-hierarchy %s\nhierarchy -top \\%s\nrename \\%s dut\nprep -flatten -top dut\nmemory_map\n\n' \
     "$side" "$files" "$sizes" "$module" "$module"
 done > "$job/equiv.eqy"
-printf '[strategy sat]\nuse sat\ndepth 5\n' >> "$job/equiv.eqy"
+
+# Prove all bits of a net in one partition, because a Yosys process per bit (several
+# thousand in the tracker) takes three to six times the CPU time
+printf '[collect *]\njoin *\n\n[strategy sat]\nuse sat\ndepth 5\n' >> "$job/equiv.eqy"
 
 echo "proving $id equivalent in $module"
 cd "$job"
