@@ -85,8 +85,10 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - The compare stage registers hit, cover and grant bits per region, and
        the first resolve stage reads the pairwise order and levels that the
        region table registers from the compare cycle's bank.
-     - Top-level test ``commit_sweep`` and the commits around the compare
-       stage in the ``range_matcher`` unit testbench
+     - Top-level test ``commit_priority_swap`` and the commits around the
+       compare stage in the ``range_matcher`` unit testbench. The tables of
+       ``commit_sweep`` keep one priority order, so that test cannot see a
+       mixed decision
    * - 8
      - A 16-byte AtomicCompare at an address ending in 0xFF8 is legal in
        AXI5. Lines taken from the address give two lines and a page straddle,
@@ -292,8 +294,9 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        The specification states that a write's AW also waits for its own data
        flits, which can take it past the stage budget, and the case is listed
        among the known issues.
-     - Top-level test ``latency`` for the read case. The write behind many
-       data flits is not tested
+     - Top-level test ``latency`` for the read case, and top-level test
+       ``write_behind_data`` for the rule that the write's AW waits for its
+       own data flit
    * - 26
      - A fault as the fourth header of a flit, behind three permitted reads of
        other keys, is decided one cycle after the first pair and is eligible

@@ -53,25 +53,31 @@ specification follow in `Top-level measurements`_.
        in 40% of cycles, 2,500 requests per port
      -
    * - ``overlap_equal_priority`` (6)
-     - Four overlapping regions, three of them at one priority and one of
-       those disabled, with reads, writes and swaps in every overlap
-     - The lower index does not win among equal priorities
+     - Five overlapping regions, four of them at one priority and the lowest
+       index of those disabled, with reads, writes and swaps in every overlap
+     - The lower index does not win among equal priorities, the disabled
+       region wins, or fewer than all 156 requests are answered with the
+       expected reason
    * - ``straddle_write`` (7)
      - Writes across a page boundary that one region covers, that the winner
-       covers on the first page only, and that no region covers on the
-       second page, then reads of the written windows
-     - The first kind is not permitted or the others not denied with
-       STRADDLE
+       covers on the first page only or on the second page only, and that no
+       region covers on the second page, then reads of the written windows
+     - The first kind is not permitted in two bursts or the others not denied
+       with STRADDLE, or a request does not cross a page
    * - ``denied_between`` (8)
      - 20 flits of a slow permitted read, a denied write or read and a
        permitted write on one ordered key
-     - The three responses leave out of request order
+     - The three responses leave out of request order, the three headers are
+       not taken in one flit, or the slow read is answered less than its
+       200-cycle fabric delay after the flit
    * - ``commit_inflight`` (9)
      - 1,024 reads of port 0 held at the fabric for 3,000 cycles, a COMMIT
        that refuses reads, then 16 probe reads
-     - A probe is not denied with PERMISSION, COMMIT_DONE is read as set
-       while an old read is out, or ``irq`` rises before or more than 24
-       cycles after the last old-table response header
+     - Fewer than 1,024 reads are outstanding at the commit or one is
+       answered before its access cycle, a probe is not denied with
+       PERMISSION, COMMIT_DONE is read as set while an old read is out, or
+       ``irq`` rises before or more than 24 cycles after the last old-table
+       response header
    * - ``two_commits`` (10)
      - Two commits 60 cycles apart, each with reads held at the fabric, the
        first table denying writes and the second denying reads, then probes
@@ -83,10 +89,21 @@ specification follow in `Top-level measurements`_.
        after its compare cycle, between two tables that grant opposite
        operations
      - An offset from -3 to 3 is not reached
+   * - ``commit_priority_swap`` (44)
+     - 64 rounds of a lone write with a COMMIT 3 cycles before to 3 cycles
+       after its compare cycle, in slot 0 or 3, alternating between two
+       tables that both deny it. The tables swap the priorities of a
+       writable and a read-only region, and a third region covers the page
+       in only one of them, so that a decision mixing the hit, grant or
+       priority bits of the two tables permits the write.
+     - An offset from -3 to 3 is not reached in either direction, or a write
+       is not denied with PERMISSION
    * - ``aw_backpressure`` (12)
      - AWREADY held low with an ATOMIC_LOAD heading a key and 600 two-line
        reads behind it, then released
-     - An AW handshake happens while AWREADY is held low
+     - An AW handshake happens while AWREADY is held low, or the reads do not
+       run out of read lines around the atomic's own (fewer than 1,022 or all
+       1,024 held)
    * - ``fault_bypass`` (13), ``fault_bypass_same_set`` (14)
      - A read held 4,000 cycles at the fabric with 600 denied writes of its
        key behind it, then a denied write on an idle key of another set or
@@ -106,7 +123,8 @@ specification follow in `Top-level measurements`_.
      - A commit with 64 old reads out, a second commit while the first
        drains, a W1C clear of COMMIT_DONE and a commit with nothing
        outstanding
-     -
+     - COMMIT_DONE is read as set, or is never read, after the reads of the
+       first commit drained and while those of the second are out
    * - ``aw_waits_data`` (18)
      - A 256-byte write on port 0 whose data flits are held back while the
        other ports write
@@ -114,8 +132,9 @@ specification follow in `Top-level measurements`_.
    * - ``reset_mid`` (19)
      - Reset with traffic on every port, a flit on port 0 and an APB read of
        ID in the first cycle after it, then 300 requests per port
-     - The flit is not taken in that cycle or not answered, or the read does
-       not complete in the next cycle with the ID value
+     - A port has nothing outstanding at the reset, the flit is not taken in
+       the first cycle or not answered, or the read does not complete in the
+       next cycle with the ID value
    * - ``latency`` (20)
      - At zero load, a read and a write alone in each slot, a read in slot 2
        or 3 behind denied one-line writes, and a fault in each slot with
@@ -127,7 +146,7 @@ specification follow in `Top-level measurements`_.
        of that set, denied or permitted, in consecutive flits and in one
        flit, with more requests on held and new keys
      - A fault of a new key takes more than 14 cycles or leaves after a held
-       read
+       read, or a permitted read of a new key is answered after a held read
    * - ``list_reuse_race`` (25)
      - A fault in slot 0 and a read of its key at every later position of
        three header flits, the read held back 0 to 10 cycles in the last pass
@@ -157,7 +176,8 @@ specification follow in `Top-level measurements`_.
    * - ``throughput_one_stream`` (811), ``throughput_one_stream_writes`` (812)
      - The same with every request of a port on one source and ordered
        stream, the second with 64-byte writes only
-     - As ``throughput``
+     - As ``throughput``, or with writes only, a port takes 0.5 requests per
+       cycle or fewer on its key
    * - ``throughput_key_space`` (813)
      - The same with source and stream drawn from all 2\ :sup:`18` keys
      - As ``throughput``
@@ -206,8 +226,10 @@ specification follow in `Top-level measurements`_.
        cycle over two halves of the table, and a COMMIT in the middle that
        swaps the half whose reads are permitted
      - A header is checked against the old table after one on the new, a
-       permitted read's AR is off its stage-budget cycle, or the first
-       decision under the new table comes more than 8 cycles after the access
+       burst has no header on the old table, no commit splits the headers of
+       one flit across the two tables, a permitted read's AR is off its
+       stage-budget cycle, or the first decision under the new table comes
+       more than 8 cycles after the access
    * - ``stats_traffic`` (701)
      - A random table and identities with every outcome on every port,
        counter reads during traffic, and an ordered SLVERR or DECERR read held
@@ -226,7 +248,8 @@ specification follow in `Top-level measurements`_.
    * - ``reset_stats`` (704)
      - Reset in mid-traffic, and counter reads back to back from the first
        cycle after it
-     - A counter is not 0 after the reset
+     - A port has nothing outstanding at the reset, or a counter is not 0
+       after it
    * - ``log_flood`` (601)
      - Port 0 violates on every request at a flit per cycle while ports 1 to
        3 carry the throughput mix, then all four ports flood
@@ -234,8 +257,11 @@ specification follow in `Top-level measurements`_.
        eight records
    * - ``log_full_timer`` (602)
      - A full log with the coalescing timer running and a record dropped in
-       its last cycle
-     - TIMER and DROP do not rise together, or ``irq`` stays low
+       its last cycle, then one free entry and two records in the timer's
+       last cycle, so that the log fills and drops in that cycle
+     - TIMER and DROP do not rise together, ``irq`` stays low, LOG_COUNT is
+       not 2,047 in the timer's last cycle and 2,048 after it, the drops do
+       not grow by one, or TIMER is set again with no entry added
    * - ``log_first_error`` (603)
      - First errors on lane 1 behind a permitted lane 0, on two ports in one
        cycle, among eight records in one cycle and after a LOG_CLEAR during
@@ -255,8 +281,17 @@ specification follow in `Top-level measurements`_.
    * - ``log_reset`` (606)
      - Reset in a flood with records in flight, reads from the first cycle
        after it, then a new flood
-     - A logger register is not 0 after the reset, or the new flood is not
-       captured as a first error
+     - The log is empty or no request is outstanding at the reset, a logger
+       register is not 0 after it, or the new flood is not captured as a first
+       error
+   * - ``write_behind_data`` (43)
+     - At zero load, a permitted one-line write in slot 3 behind three denied
+       writes of one to three lines (three lines each in the first of 12
+       rounds), every data flit back to back
+     - The write's data flit is not behind the others, AWVALID is not after
+       its last data flit, or more than its one AW and W beat reach AXI. The
+       cycles from the flit to AWVALID are printed and not judged, because
+       the interface specification gives no bound for this case.
 
 Top-level measurements
 ======================

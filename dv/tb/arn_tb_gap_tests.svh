@@ -10,6 +10,8 @@
   localparam int unsigned MinHeldOffBeats = 40;
   localparam bit [SRC_W-1:0] TwinSource = 12'h040;
   localparam bit [SRC_W-1:0] ProbeSource = 12'h020;
+  localparam int unsigned BehindDataRounds = 12;
+  localparam int unsigned SwapRounds = 64;
 
   task run_gap_test(string test_name, output bit found);
     found = 1'b1;
@@ -19,6 +21,8 @@
       "wdb_full_toggle_random": wdb_full_toggle(1'b0);
       "commit_twins": commit_twins();
       "reset_first_cycle": reset_first_cycle();
+      "write_behind_data": write_behind_data();
+      "commit_priority_swap": commit_priority_swap();
       default: found = 1'b0;
     endcase
   endtask
@@ -596,4 +600,132 @@
     // Traffic runs normally afterwards
     open_table();
     run_traffic(300, all_ports);
+  endtask
+
+  // A permitted one-line write in slot 3 behind three denied writes of one to three lines, with
+  // every data flit back to back. Its AW must wait for its own data flit, which comes after the
+  // denied writes' flits, so no latency bound applies and the figure is only printed.
+  task write_behind_data();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request requests[$];
+    arn_tb_request req;
+    int unsigned lines;
+    int unsigned ahead;
+    int unsigned aw_before;
+    int unsigned w_before;
+    int unsigned figure;
+    regions.push_back(env.make_region(64'h100, 64'h13F, 1, 1, 1));
+    env.program_regions(regions);
+    env.commit();
+    env.memories[0].latency_min = 4;
+    env.memories[0].latency_mean = 0;
+    env.wait_cycles(20);
+
+    for (int round = 0; round < BehindDataRounds; round++) begin
+      // Queue the denied writes, three lines each in the first round
+      requests.delete();
+      ahead = 0;
+      for (int s = 0; s < 3; s++) begin
+        lines = (round == 0) ? 3 : random_range(1, 3);
+        ahead += lines;
+        requests.push_back(source.build(OP_WRITE, 64'h200040 + (round * 4 + s) * 64'h200,
+                                        64 + (lines - 1) * 96));
+        requests[$].expected_reason = RSN_NO_MATCH;
+        check(requests[$].hdr.dcount == lines, $sformatf("denied write spans %0d lines, not %0d",
+                                                         requests[$].hdr.dcount, lines));
+      end
+      req = source.build(OP_WRITE, 64'h100000 + round * 64'h1000, 64);
+      req.expected_reason = RSN_NONE;
+      requests.push_back(req);
+      aw_before = env.memories[0].aw_count;
+      w_before = env.memories[0].w_count;
+      source.send(requests);
+      env.drain();
+
+      // Check the AW against the write's own data flit, and that only its beat left
+      figure = req.axi_valid_cycle - req.header_cycle;
+      $display("[%0d] round %0d: write in slot %0d behind %0d data flits, last data flit at +%0d, AWVALID at +%0d",
+               env.now(), round, req.slot, ahead, req.data_done_cycle - req.header_cycle, figure);
+      check(req.slot == 3 && req.data_done_cycle - req.header_cycle >= ahead + 1, $sformatf(
+            "round %0d: write in slot %0d with its data flit at +%0d, behind %0d others", round,
+            req.slot, req.data_done_cycle - req.header_cycle, ahead));
+      check(req.axi_valid_cycle > req.data_done_cycle, $sformatf(
+            "round %0d: AWVALID at %0d, not after the last data flit at %0d", round,
+            req.axi_valid_cycle, req.data_done_cycle));
+      check(env.memories[0].aw_count - aw_before == 1 && env.memories[0].w_count - w_before == 1,
+            $sformatf("round %0d: %0d AW and %0d W beats for one permitted one-line write", round,
+                      env.memories[0].aw_count - aw_before, env.memories[0].w_count - w_before));
+    end
+  endtask
+
+  // Two tables that both deny a write to page 0x100, built so that a decision taking the hit and
+  // grant bits of one table and the priorities (or the priorities and grants) of the other
+  // permits it. Region 2 covers only page 0x101 in table A.
+  function void swap_table(bit second, output region_t regions[$]);
+    regions.delete();
+    if (!second) begin
+      regions.push_back(env.make_region(64'h100, 64'h100, 1, 1, 1, 1));
+      regions.push_back(env.make_region(64'h100, 64'h100, 1, 0, 0, 3));
+      regions.push_back(env.make_region(64'h101, 64'h101, 1, 1, 1, 5));
+    end else begin
+      regions.push_back(env.make_region(64'h100, 64'h100, 1, 0, 0, 3));
+      regions.push_back(env.make_region(64'h100, 64'h100, 1, 1, 1, 1));
+      regions.push_back(env.make_region(64'h100, 64'h100, 1, 0, 0, 0));
+    end
+  endfunction
+
+  // COMMIT in each cycle around the compare cycle of a lone write, in both directions
+  task commit_priority_swap();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request req;
+    bit covered[2][int];
+    bit second_active = 1'b0;
+    bit direction;
+    int offset;
+    int unsigned slot;
+    int unsigned denied = 0;
+    swap_table(1'b0, regions);
+    env.program_regions(regions);
+    env.commit();
+
+    for (int round = 0; round < SwapRounds; round++) begin
+      // Load the other table and commit it at a chosen distance from the write
+      direction = second_active;
+      swap_table(!second_active, regions);
+      env.program_regions(regions);
+      slot = ((round / 16) % 2 == 1) ? 3 : 0;
+      req = source.build(OP_WRITE, 64'h100000 + round * 64'h40, 64);
+      req.timing_slack = 0;
+      req.expected_reason = RSN_PERMISSION;
+      fork
+        begin
+          env.wait_cycles((round / 2) % 8);
+          source.send('{req}, 0, 0, slot);
+        end
+        begin
+          env.wait_cycles(4);
+          env.commit();
+        end
+      join
+      second_active = !second_active;
+      while (req.compare_cycle == 0) env.wait_cycles(1);
+      offset = int'(env.apb.last_access_cycle) - int'(req.compare_cycle);
+      covered[direction][offset] = 1'b1;
+      env.drain();
+      if (req.responded && req.response.status == ST_FAULT && req.response.reason == RSN_PERMISSION)
+        denied++;
+      $display("[%0d] round %0d: table %s to %s, slot %0d, commit access %0d cycles after the compare cycle, status %0d reason %0d",
+               env.now(), round, direction ? "B" : "A", direction ? "A" : "B", slot, offset,
+               req.response.status, req.response.reason);
+    end
+
+    // Check every offset in both directions and every write denied
+    for (int d = -3; d <= 3; d++)
+      for (int t = 0; t < 2; t++)
+        check(covered[t].exists(d), $sformatf("offset %0d from table %s not covered", d,
+                                              t ? "B" : "A"));
+    check(denied == SwapRounds, $sformatf("%0d of %0d writes denied with PERMISSION", denied,
+                                          SwapRounds));
   endtask

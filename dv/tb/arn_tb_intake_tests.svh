@@ -171,6 +171,7 @@
     int decision_lag;
     int axi_lag;
     int worst_lag = 0;
+    int unsigned split_flits = 0;
 
     read_split_table(upper_open, regions);
     env.program_regions(regions);
@@ -233,6 +234,10 @@
         report_error($sformatf("round %0d: no header of the burst used the new table", round));
         continue;
       end
+      check(first_new > 0, $sformatf("round %0d: no header of the burst used the old table",
+                                     round));
+      if (first_new > 0 && reads[first_new].header_cycle == reads[first_new-1].header_cycle)
+        split_flits++;
 
       // Decision cycle from the stage budget, ARVALID as seen
       pair_delay = (reads[first_new].ordinal < 2) ? 0 : 1;
@@ -250,6 +255,10 @@
     end
     $display("commit latency: first decision under the new table at most %0d cycles after the COMMIT access (target %0d)",
              worst_lag, CommitLatencyTarget);
+
+    // Check that some commit split the headers of one flit across the two tables
+    $display("commit latency: %0d of %0d commits split a header flit", split_flits, CommitRounds);
+    check(split_flits != 0, "no commit split the headers of one flit across the two tables");
   endtask
 
   // Four 64-byte headers in every header flit, each a read or a write at random, a flit offered

@@ -488,7 +488,10 @@
   // A full log and the coalescing timer expiring in the same cycle
   task log_full_timer();
     arn_tb_request first;
+    arn_tb_request filler;
     arn_tb_request last;
+    longint unsigned drops_before;
+    longint unsigned drops_after;
     longint unsigned boundary;
     longint unsigned expiry;
     bit [31:0] value;
@@ -551,6 +554,57 @@
       check(env.cfg.cb.irq, $sformatf("round %0d: irq low after TIMER and DROP", round));
       settle();
     end
+
+    // Fill the last free entry in the timer's last cycle, with one more record dropped
+    log_write(REG_LOG_POP, 32'h1);
+    log_write(REG_LOG_POP, 32'h1);
+    log_write(REG_IRQ_STATUS, 32'h7);
+    log_read(REG_IRQ_STATUS, value);
+    check(value[2:0] == 0, $sformatf("filling round: IRQ_STATUS 0x%0h after clearing", value));
+    read_drop_total(drops_before);
+    meets = env.log_model.full_timer_meets;
+    first = violation(env.sources[0], malformed_kind());
+    send_in_cycle(0, '{first}, env.now() + 4);
+    wait_record(first, boundary);
+    expiry = boundary + LOG_ADD_DELAY + FullTimerCycles;
+    filler = violation(env.sources[0], malformed_kind());
+    last = violation(env.sources[0], malformed_kind());
+    send_in_cycle(0, '{filler, last}, expiry - LOG_ADD_DELAY - ZeroLoadBoundary);
+    env.wait_cycles(LOG_ADD_DELAY + 2);
+    check(env.log_model.last_timer_start == boundary + LOG_ADD_DELAY, $sformatf(
+          "filling round: model started the timer in cycle %0d, expected %0d",
+          env.log_model.last_timer_start, boundary + LOG_ADD_DELAY));
+    $display("[%0d] filling round: one entry free, timer due in cycle %0d with two records",
+             env.now(), expiry);
+
+    // Read LOG_COUNT in the timer's last cycle and the status just after it
+    log_read_at(REG_LOG_COUNT, expiry, value);
+    check(value == LOG_DEPTH - 1, $sformatf(
+          "filling round: LOG_COUNT %0d in the timer's last cycle, expected %0d", value,
+          LOG_DEPTH - 1));
+    log_read_at(REG_IRQ_STATUS, expiry + 3, value);
+    check(value[2:1] == 2'b11, $sformatf(
+          "filling round: IRQ_STATUS 0x%0h after the timer's last cycle %0d, expected TIMER and DROP",
+          value, expiry));
+    log_read(REG_LOG_COUNT, value);
+    check(value == LOG_DEPTH, $sformatf(
+          "filling round: LOG_COUNT %0d after the timer, expected %0d", value, LOG_DEPTH));
+    read_drop_total(drops_after);
+    check(drops_after == drops_before + 1, $sformatf(
+          "filling round: %0d drops counted in the timer's last cycle, expected 1",
+          drops_after - drops_before));
+    expect_record(filler, expiry - LOG_ADD_DELAY);
+    expect_record(last, expiry - LOG_ADD_DELAY);
+    check(env.log_model.full_timer_meets == meets + 1, $sformatf(
+          "filling round: the log did not fill and drop in the timer's last cycle %0d", expiry));
+
+    // The entry added as the timer expired counts as reported, so the timer stays stopped
+    log_write(REG_IRQ_STATUS, 32'h7);
+    env.wait_cycles(FullTimerCycles + 10);
+    log_read(REG_IRQ_STATUS, value);
+    check(value[1] == 1'b0, $sformatf(
+          "filling round: IRQ_STATUS 0x%0h, TIMER set again with no entry added after it", value));
+    settle();
 
     // Clear both with TIMER still enabled
     log_write(REG_IRQ_ENABLE, 32'h2);
@@ -1103,6 +1157,9 @@
     $display("[%0d] resetting with %0d records seen, %0d logged, %0d dropped", env.now(),
              env.log_model.records_seen, env.log_model.entries_added,
              env.log_model.records_dropped);
+    check(env.log_model.entries.size() != 0 && env.sb.total_outstanding() != 0, $sformatf(
+          "%0d log entries and %0d requests outstanding at the reset, expected both nonzero",
+          env.log_model.entries.size(), env.sb.total_outstanding()));
     env.reset_dut(4);
 
     // Read in the first cycle after reset

@@ -186,6 +186,16 @@
       end
     end
     measure_throughput(order_regions);
+
+    // Check that the one key of the writes needed more than one response every two cycles
+    foreach (env.sources[p]) begin
+      $display("port %0d: %.3f requests per cycle on its one key", p,
+               real'(env.sources[p].measured_headers) / ThroughputCycles);
+      if (writes_only)
+        check(real'(env.sources[p].measured_headers) / ThroughputCycles > 0.5, $sformatf(
+              "port %0d: %.3f requests per cycle on its one key, not above 0.5", p,
+              real'(env.sources[p].measured_headers) / ThroughputCycles));
+    end
   endtask
 
   // Source and stream drawn from all 2**18 keys

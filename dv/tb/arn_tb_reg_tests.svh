@@ -436,6 +436,8 @@
 
     // Stop the generators and reset with everything in flight
     foreach (env.sources[p]) env.sources[p].stop_traffic = 1'b1;
+    foreach (env.sources[p])
+      check(env.sb.outstanding[p] != 0, $sformatf("port %0d: nothing outstanding at the reset", p));
     env.reset_dut(5);
     foreach (env.sources[p]) env.sources[p].stop_traffic = 1'b0;
 

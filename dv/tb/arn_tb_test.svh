@@ -225,6 +225,13 @@ class arn_tb_test;
     region_t regions[$];
     arn_tb_flit_source source = env.sources[0];
     arn_tb_request req;
+    int unsigned sent = 0;
+    int unsigned matched = 0;
+    arn_tb_request all_sent[$];
+
+    // Region 0 would deny everything if a disabled region could win a tie
+    regions.push_back(env.make_region(64'h200, 64'h20F, 0, 0, 0, 4));
+    regions[0].enable = 1'b0;
     regions.push_back(env.make_region(64'h200, 64'h20F, 1, 1, 1, 0));
     regions.push_back(env.make_region(64'h204, 64'h20B, 1, 0, 0, 4));
     regions.push_back(env.make_region(64'h208, 64'h20F, 1, 1, 1, 4));
@@ -232,40 +239,71 @@ class arn_tb_test;
     env.program_regions(regions);
     env.commit();
 
-    // Region 1 wins the overlap with region 2 (pages 0x208-0x20B) and refuses writes
+    // Region 1 wins pages 0x200-0x203 over the disabled region 0
+    for (int i = 0; i < 16; i++) begin
+      req = source.build(i % 2 ? OP_WRITE : OP_READ, 64'h200000 + i * 64'h300, 64);
+      req.expected_reason = RSN_NONE;
+      source.send('{req});
+      all_sent.push_back(req);
+    end
+
+    // Region 2 wins the overlap with region 3 (pages 0x208-0x20B) and refuses writes
     for (int i = 0; i < 40; i++) begin
       req = source.build(OP_WRITE, 64'h208000 + i * 64'h100 + ($urandom % 64), 64);
       req.expected_reason = RSN_PERMISSION;
       source.send('{req});
+      all_sent.push_back(req);
       req = source.build(OP_READ, 64'h208000 + i * 64'h100 + 64'h80 + ($urandom % 64), 64);
       req.expected_reason = RSN_NONE;
       source.send('{req});
+      all_sent.push_back(req);
     end
 
-    // Region 1 still wins where regions 1, 2 and 3 hit (pages 0x208-0x209)
+    // Region 2 still wins where regions 2, 3 and 4 hit (pages 0x208-0x209)
     for (int i = 0; i < 20; i++) begin
       req = source.build(OP_READ, 64'h208000 + i * 64'h100, 32);
       req.expected_reason = RSN_NONE;
       source.send('{req});
+      all_sent.push_back(req);
       req = source.build(OP_ATOMIC_SWAP, 64'h209000 + i * 64'h80, 8);
       req.expected_reason = RSN_PERMISSION;
       source.send('{req});
+      all_sent.push_back(req);
     end
 
-    // Region 1 wins by index over region 3 on pages 0x206-0x207
+    // Region 2 wins by index over region 4 on pages 0x206-0x207
     for (int i = 0; i < 20; i++) begin
       req = source.build(OP_READ, 64'h206000 + i * 64'h80, 16);
       req.expected_reason = RSN_NONE;
       source.send('{req});
+      all_sent.push_back(req);
     end
     env.drain();
+
+    // Count the answers that carried the expected reason
+    foreach (all_sent[i]) begin
+      sent++;
+      if (all_sent[i].responded && all_sent[i].response.reason == all_sent[i].expected_reason)
+        matched++;
+    end
+    $display("overlap_equal_priority: %0d of %0d requests answered with the expected reason",
+             matched, sent);
+    check(sent == 156 && matched == sent, $sformatf(
+          "%0d of %0d overlap requests answered with the expected reason", matched, sent));
   endtask
 
   // Writes across a page boundary
+  function bit crosses_page(arn_tb_request req);
+    return (req.hdr.addr + req.hdr.length - 1) / PAGE_BYTES != req.hdr.addr / PAGE_BYTES;
+  endfunction
+
   task straddle_write();
     region_t regions[$];
     arn_tb_flit_source source = env.sources[0];
     arn_tb_request req;
+    arn_tb_request straddles[$];
+    int unsigned permitted = 0;
+    int unsigned denied = 0;
     regions.push_back(env.make_region(64'h300, 64'h301, 1, 1, 1));
     regions.push_back(env.make_region(64'h310, 64'h310, 1, 1, 1, 2));
     regions.push_back(env.make_region(64'h311, 64'h311, 1, 1, 1, 2));
@@ -278,25 +316,36 @@ class arn_tb_test;
       req = source.build(OP_WRITE, 64'h301000 - 1 - i * 16, 32 + i * 14);
       req.expected_reason = RSN_NONE;
       source.send('{req});
+      straddles.push_back(req);
     end
     req = source.build(OP_WRITE, 64'h301000 - 129, 256);
     req.expected_reason = RSN_NONE;
     source.send('{req});
+    straddles.push_back(req);
     req = source.build(OP_WRITE, 64'h301000 - 1, 256);
     req.expected_reason = RSN_NONE;
     source.send('{req});
+    straddles.push_back(req);
 
     // The winner covers only the first page
     for (int i = 0; i < 8; i++) begin
       req = source.build(OP_WRITE, 64'h311000 - 64 + i, 128);
       req.expected_reason = RSN_STRADDLE;
       source.send('{req});
+      straddles.push_back(req);
     end
+
+    // The winner covers only the second page
+    req = source.build(OP_WRITE, 64'h310000 - 64, 128);
+    req.expected_reason = RSN_STRADDLE;
+    source.send('{req});
+    straddles.push_back(req);
 
     // Nothing covers the second page
     req = source.build(OP_WRITE, 64'h321000 - 100, 200);
     req.expected_reason = RSN_STRADDLE;
     source.send('{req});
+    straddles.push_back(req);
 
     // Read everything back through the straddles
     env.drain();
@@ -304,11 +353,31 @@ class arn_tb_test;
       req = source.build(OP_READ, 64'h301000 - 200 + i * 8, 256);
       req.expected_reason = RSN_NONE;
       source.send('{req});
+      straddles.push_back(req);
     end
     req = source.build(OP_READ, 64'h311000 - 64, 128);
     req.expected_reason = RSN_STRADDLE;
     source.send('{req});
+    straddles.push_back(req);
     env.drain();
+
+    // Every request crossed a page, and each permitted one took two bursts
+    foreach (straddles[i]) begin
+      check(crosses_page(straddles[i]), $sformatf("%s does not cross a page",
+                                                  straddles[i].describe()));
+      if (straddles[i].responded && straddles[i].response.status == ST_OK) begin
+        permitted++;
+        check(straddles[i].bursts_issued == 2, $sformatf("%s took %0d bursts, expected 2",
+                                                         straddles[i].describe(),
+                                                         straddles[i].bursts_issued));
+      end else if (straddles[i].responded && straddles[i].response.reason == RSN_STRADDLE) begin
+        denied++;
+      end
+    end
+    $display("straddle_write: %0d straddles permitted in two bursts, %0d denied with STRADDLE",
+             permitted, denied);
+    check(permitted == 26 && denied == 11, $sformatf(
+          "%0d straddles permitted and %0d denied, expected 26 and 11", permitted, denied));
   endtask
 
   // A denied header between two permitted ones of one ordered stream
@@ -318,6 +387,8 @@ class arn_tb_test;
     arn_tb_request first;
     arn_tb_request denied;
     arn_tb_request last;
+    int unsigned held = 0;
+    int unsigned slow_delay = 200;
     regions.push_back(env.make_region(64'h100, 64'h10F, 1, 0, 0));
     regions.push_back(env.make_region(64'h110, 64'h11F, 1, 1, 1));
     env.program_regions(regions);
@@ -325,7 +396,7 @@ class arn_tb_test;
 
     for (int i = 0; i < 20; i++) begin
       first = source.build(OP_READ, 64'h100000 + i * 64'h400, 200, 12'h010, 3);
-      env.memories[0].extra_latency[first.hdr.addr] = 200;
+      env.memories[0].extra_latency[first.hdr.addr] = slow_delay;
       first.expected_reason = RSN_NONE;
       if (i % 2 == 0) denied = source.build(OP_WRITE, 64'h101000 + i * 64'h200, 130, 12'h010, 3);
       else denied = source.build(OP_READ, 64'h200000 + i * 64'h200, 130, 12'h010, 3);
@@ -337,7 +408,17 @@ class arn_tb_test;
       check(first.response_cycle <= denied.response_cycle &&
             denied.response_cycle <= last.response_cycle,
             $sformatf("round %0d: responses left out of order", i));
+
+      // Check that one flit carried all three and the slow read held the denied one back
+      check(first.header_cycle == denied.header_cycle && denied.header_cycle == last.header_cycle,
+            $sformatf("round %0d: headers taken at %0d, %0d and %0d, not in one flit", i,
+                      first.header_cycle, denied.header_cycle, last.header_cycle));
+      check(first.response_cycle >= first.header_cycle + slow_delay, $sformatf(
+            "round %0d: slow read answered %0d cycles after the flit, before its fabric delay",
+            i, first.response_cycle - first.header_cycle));
+      held++;
     end
+    $display("denied_between: %0d denied headers held behind a slow read of their stream", held);
   endtask
 
   // Every tag of port 0 in flight across a commit
@@ -380,6 +461,14 @@ class arn_tb_test;
     at_commit = env.sb.outstanding[0];
     env.commit();
     access = env.apb.last_access_cycle;
+
+    // Check that every tag was still in use at the access cycle
+    check(at_commit == env.num_tags && env.memories[0].ar_count == env.num_tags, $sformatf(
+          "%0d requests outstanding and %0d AR before the commit, expected %0d", at_commit,
+          env.memories[0].ar_count, env.num_tags));
+    foreach (old_reads[i])
+      check(!old_reads[i].responded || old_reads[i].response_cycle > access, $sformatf(
+            "%s answered before the COMMIT access at %0d", old_reads[i].describe(), access));
 
     // Watch irq, which follows COMMIT_DONE by one cycle once the COMMIT has cleared it
     fork
@@ -601,8 +690,14 @@ class arn_tb_test;
     end
     env.wait_cycles(1000);
     check(env.memories[0].aw_count == 0, "AW handshake while AWREADY was held low");
-    $display("[%0d] releasing AW, %0d reads issued, %0d outstanding", env.now(),
-             env.memories[0].ar_count, env.sb.outstanding[0]);
+    $display("[%0d] releasing AW, %0d reads issued, %0d outstanding, %0d read lines held",
+             env.now(), env.memories[0].ar_count, env.sb.outstanding[0], env.sb.lines_held[0]);
+
+    // Check that the reads ran out of read lines while the atomic kept its own
+    check(env.memories[0].ar_count < 600 && env.sb.lines_held[0] + 2 >= NUM_READ_LINES &&
+              env.sb.lines_held[0] < NUM_READ_LINES, $sformatf(
+          "%0d reads issued holding %0d of %0d read lines while AW was held",
+          env.memories[0].ar_count, env.sb.lines_held[0], NUM_READ_LINES));
     env.memories[0].hold_aw = 1'b0;
     env.drain();
   endtask
@@ -752,6 +847,9 @@ class arn_tb_test;
     region_t regions[$];
     arn_tb_flit_source source = env.sources[0];
     arn_tb_request requests[$];
+    arn_tb_request first_batch[$];
+    int unsigned drained_reads = 0;
+    bit done;
     regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1));
     env.program_regions(regions);
     env.commit();
@@ -767,6 +865,7 @@ class arn_tb_test;
     read_and_expect_clear("accepted COMMIT with old reads in flight");
 
     // A second commit while the first drains, with reads of the middle epoch in flight
+    first_batch = requests;
     requests.delete();
     for (int i = 0; i < 64; i++) requests.push_back(source.build(OP_READ, 64'h140000 + i * 64'h80, 64));
     env.memories[0].latency_min = 3000;
@@ -775,7 +874,22 @@ class arn_tb_test;
     env.commit();
     env.memories[0].latency_min = 2;
     read_and_expect_clear("middle epoch still in flight");
-    poll_commit_done(requests);
+
+    // Poll while the middle epoch is out, counting reads after the first epoch drained. A read
+    // counts only when a middle read is still out once it completes, because the last one can
+    // leave during the access.
+    while (any_pending(requests)) begin
+      env.read_commit_done(done);
+      if (!any_pending(first_batch) && any_pending(requests)) begin
+        drained_reads++;
+        check(!done, $sformatf("COMMIT_DONE set at cycle %0d with the middle epoch in flight",
+                               env.apb.last_access_cycle));
+      end
+      env.wait_cycles(20);
+    end
+    $display("[%0d] COMMIT_DONE read %0d times between the drain of the first epoch and the middle one",
+             env.now(), drained_reads);
+    check(drained_reads != 0, "no COMMIT_DONE read fell after the first epoch drained");
     env.drain();
     env.wait_commit_done("commit_done_overlap");
 
@@ -825,6 +939,8 @@ class arn_tb_test;
 
     // Stop the generators, then drop everything in flight
     foreach (env.sources[p]) env.sources[p].stop_traffic = 1'b1;
+    foreach (env.sources[p])
+      check(env.sb.outstanding[p] != 0, $sformatf("port %0d: nothing outstanding at the reset", p));
     env.reset_dut(6);
     foreach (env.sources[p]) env.sources[p].stop_traffic = 1'b0;
     first = env.sources[0].build(OP_READ, 64'h100000, 64);
@@ -1124,6 +1240,13 @@ class arn_tb_test;
       $display("[%0d] round %0d: reads answered from %0d, ninth key at %0d, tenth key at %0d",
                env.now(), round, first_response(reads), ninth.response_cycle,
                tenth.response_cycle);
+
+      // Check that the new keys of the full set never waited for a held read
+      if (!denied)
+        check(ninth.response_cycle < first_response(reads) &&
+                  tenth.response_cycle < first_response(reads), $sformatf(
+              "round %0d: permitted reads of new keys of a full set answered at %0d and %0d, after a held read at %0d",
+              round, ninth.response_cycle, tenth.response_cycle, first_response(reads)));
       foreach (followers[i])
         check(followers[i].responded, $sformatf("%s not answered", followers[i].describe()));
     end
