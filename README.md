@@ -112,7 +112,7 @@ The list starts with open work, up to the line on the run time of the test comma
 - When the order-list set of a key and all 32 overflow entries hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port's decisions until an entry frees. Faults on idle keys of such a set are then answered one at a time three or four cycles apart, so a third queued fault can take more than 14 cycles. This is a stall and not a hang, because an entry frees as soon as the last answer of one of those keys leaves.
 - A pair that waits for an order-list entry looks up only every second cycle, because its sets are read again before each lookup, so such a stall lasts up to one cycle longer.
 - When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, as the specification's stop conditions state (`wdb_full_faults`).
-- A permitted write whose data flits follow those of other headers in its flit has AW valid no earlier than the cycle after its last data flit, later than 10 cycles behind three three-line writes, because AW waits for the write's own data. The latency target is measured only on reads behind denied writes (`latency`).
+- A permitted write whose data flits follow those of other headers in its flit has AW valid no earlier than the cycle after its last data flit, later than 10 cycles behind three three-line writes, because AW waits for the write's own data. The latency target is measured only on reads behind denied writes (`latency`). Behind three denied three-line writes, AW is valid 14 cycles after the header flit and 4 after the write's data flit (`make test` (`write_behind_data`)), which checks only that AW follows the data, because the specification gives no bound.
 - The merger and bridge proofs are bounded (10 to 16 cycles), not unbounded, at 8 tags with order-list sets of one way and bridge queues of two, because deeper or larger runs did not finish within minutes. The port proofs see only the first requests to reach AXI and the first response flits, with header slots 0 and 1, at most six requests per trace and addresses in 16 pages. The verification guide lists what each proof leaves out.
 - The fault-path progress bound is proved on the merger alone, from its allocation to its response header flit at zero load. The stages before the merger are covered by the port response proof within its depth and by the top-level latency tests, not by an unbounded proof.
 - The merger proof of the fault bound with every cycle counted (`merger.fault`) has the link always ready and no data flits, and stops at depth 15 because step 16 did not finish within 10 minutes. It takes a tag's done no earlier than 3 cycles after its allocation, the smallest gap the specification allows, which `arn_merger_inputs_checker` asserts in the top-level tests. Under link backpressure and with data flits the bound is proved only in idle link cycles (`merger.fault_idle`).
