@@ -111,7 +111,7 @@ The list starts with open work, up to the line on the run time of the test comma
 - When the order-list set of a key and all 32 overflow entries hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port's decisions until an entry frees. Faults on idle keys of such a set are then answered one at a time three or four cycles apart, so a third queued fault can take more than 14 cycles. This is a stall and not a hang, because an entry frees as soon as the last answer of one of those keys leaves.
 - A pair that waits in the merger's lookup stage, for an order-list entry or behind a set mark, looks up only every second cycle, because the rows it read miss the decisions of its failed lookup and its sets must be read again. Such a stall lasts up to one cycle longer than the wait.
 - When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, because the data flit at the head of the receive buffer holds back the header flits behind it (`wdb_full_faults`).
-- A permitted write whose data flits follow those of other headers in its flit has AW valid no earlier than the cycle after its last data flit, later than 10 cycles behind three three-line writes, because AW waits for the write's own data. The latency target is measured only on reads behind denied writes (`latency`).
+- A permitted write whose data flits follow those of other headers in its flit has AW valid no earlier than the cycle after its last data flit, later than 10 cycles behind three three-line writes, because AW waits for the write's own data. The latency target is measured only on reads behind denied writes (`latency`). Behind three denied three-line writes, AW is valid 14 cycles after the header flit and 4 after the write's data flit (`make test` (`write_behind_data`)), which checks only that AW follows the data, because the specification gives no bound.
 - The merger proofs and the bridge burst order proof are bounded (10 to 16 cycles), not unbounded, at 8 tags with order-list sets of one way and bridge queues of two, because deeper or larger runs did not finish within minutes. The bridge permit and drop proofs hold without a bound by k-induction, but only with queues of two. The port proofs see only the first requests to reach AXI and the first response flits, with header slots 0 and 1, at most six requests per trace and addresses in 16 pages. The verification guide lists what each proof leaves out.
 - From the header flit on, the fault-path bound is checked on a whole port only by the port response proof, within its depth of 15 and for malformed requests and permitted ones. It leaves out well-formed denied requests, because telling them apart needs the access decision that only the deny proof carries. For those the bound rests on the merger proofs below and the top-level latency tests.
 - The merger proof of the fault bound with every cycle counted (`merger.fault`) has the link always ready and no data flits, and stops at depth 15 because step 16 did not finish within 10 minutes. It takes a tag's done no earlier than 3 cycles after its allocation, the smallest gap the specification allows, which `arn_merger_inputs_checker` asserts in the top-level tests. Under link backpressure and with data flits the bound is proved only in idle link cycles (`merger.fault_idle`).
