@@ -45,8 +45,9 @@ specification follow in `Top-level measurements`_.
      - A random table of 16 overlapping regions over 64 pages, restricted
        port identities, four sources, three partitions, eight streams, 15%
        unordered, malformed headers, 4% fabric errors, response backpressure
-       and three commits of a changed table, 1,500 requests per port
-     -
+       and three commits of a changed table at a quarter, half and three
+       quarters of the traffic, 1,500 requests per port
+     - Fewer than three changed tables are committed
    * - ``stress`` (21, 22)
      - Eight sources on 64 streams, 10% unordered and 10% malformed, a
        300-cycle mean fabric latency with EXOKAY and errors, responses taken
@@ -196,11 +197,13 @@ specification follow in `Top-level measurements`_.
        the next request
      - A cycle of the race window is not reached
    * - ``order_full_churn`` (818)
-     - A set and the overflow table filled with slow reads, then phases of 40
-       flits below, at and above the bound of 40 live keys
-     - Too few stalls or full-table faults, a stalled port takes its next
-       request late after an entry frees, or an idle-key fault of the set
-       misses its bound
+     - A set and the overflow table filled with slow reads, then 3,000 flits
+       in phases of 40 below, at and above the bound of 40 live keys, and
+       up to 1,200 more flits in phases above the bound until 20 stalls are
+       seen
+     - Fewer than 20 stalls or too few full-table faults, a stalled port
+       takes its next request late after an entry frees, or an idle-key
+       fault of the set misses its bound
    * - ``commit_latency`` (33)
      - Flits of two reads in every cycle or of four reads in every second
        cycle over two halves of the table, and a COMMIT in the middle that

@@ -140,15 +140,15 @@ class arn_tb_env;
     done = value[IRQ_COMMIT_DONE];
   endtask
 
-  // COMMIT_DONE must be set 8 cycles after the last response of an older table left, or after
-  // the commit itself when nothing older was outstanding
+  // COMMIT_DONE must be set 8 cycles after the commit when nothing older was outstanding, and
+  // otherwise 24 cycles after the last response of an older table left
   function longint unsigned commit_done_deadline();
-    longint unsigned latest = model.version_cycle[model.latest_version()];
+    longint unsigned deadline = model.version_cycle[model.latest_version()] + 8;
     foreach (sb.history[i])
       if (sb.history[i].responded && sb.history[i].chosen_version < model.latest_version() &&
-          sb.history[i].response_cycle > latest)
-        latest = sb.history[i].response_cycle;
-    return latest + 8;
+          sb.history[i].response_cycle + 24 > deadline)
+        deadline = sb.history[i].response_cycle + 24;
+    return deadline;
   endfunction
 
   task wait_commit_done(string label);

@@ -736,6 +736,7 @@
   localparam int unsigned IntakeToResponse = 9;
   localparam int unsigned QueuedFaultSpacing = 4;
   localparam int unsigned ChurnMinStalls = 20;
+  localparam int unsigned ChurnExtraFlits = 1200;
   localparam int unsigned StallDelay = 12;
   localparam int unsigned LongStall = 50;
   localparam int unsigned ReleaseSlack = 10;
@@ -821,6 +822,35 @@
     return count;
   endfunction
 
+  // Runs of requests of port 0 taken late, in request order
+  function int unsigned count_stalls(longint unsigned from_cycle, output int unsigned late,
+                                     output longint unsigned worst);
+    arn_tb_request req;
+    longint unsigned taken;
+    longint unsigned delay;
+    int unsigned runs = 0;
+    bit held = 1'b0;
+    late = 0;
+    worst = 0;
+    foreach (env.sb.history[h]) begin
+      req = env.sb.history[h];
+      if (req.port != 0 || req.header_cycle < from_cycle) continue;
+      if (intake_cycle.exists(req.seq)) taken = intake_cycle[req.seq];
+      else if (req.axi_valid_cycle != 0) taken = req.axi_valid_cycle - 3;
+      else continue;
+      delay = taken - req.header_cycle;
+      if (delay > StallDelay) begin
+        if (!held) runs++;
+        held = 1'b1;
+        late++;
+        if (delay > worst) worst = delay;
+      end else begin
+        held = 1'b0;
+      end
+    end
+    return runs;
+  endfunction
+
   // Requests of port 0 around a late fault, with their set, record, AXI and response cycles
   function void show_context(arn_tb_request late);
     arn_tb_request req;
@@ -870,7 +900,6 @@
     int unsigned link_data[longint unsigned];
     int unsigned link_busy[];
     int unsigned busy;
-    bit held = 1'b0;
     longint unsigned stall_worst = 0;
     longint unsigned delay;
     longint unsigned flit_latency;
@@ -879,6 +908,7 @@
     longint unsigned frees[$];
     bit fault_clean[$];
     int unsigned stall_phases = 0;
+    int unsigned extra_phases = 0;
     longint unsigned worst_flit = 0;
     longint unsigned worst_release = 0;
     int unsigned target;
@@ -920,9 +950,17 @@
     // is sent only while fewer than 40 keys of the set are outstanding, so it always finds an
     // entry and the table is full without a stall. Above it, new permitted keys stall the port
     // until an entry frees. A phase at or below the bound starts once no stalled key is left.
+    // The stalls that a phase above the bound gives vary with the random holds, so further
+    // phases above the bound follow until enough stalls are seen.
     target = ChurnFill;
-    for (int f = 0; f < ChurnFlits; f++) begin
-      if (f % 40 == 0) begin
+    for (int f = 0; f < ChurnFlits + ChurnExtraFlits; f++) begin
+      if (f % 40 == 0 && f >= ChurnFlits) begin
+        if (count_stalls(fill[0].header_cycle, held_requests, stall_worst) >= ChurnMinStalls)
+          break;
+        extra_phases++;
+        stall_phases++;
+        target = ChurnFill + random_range(1, 3);
+      end else if (f % 40 == 0) begin
         pick = $urandom % 100;
         target = (pick < 15) ? ChurnFill - 1 : (pick < 60) ? ChurnFill :
             ChurnFill + random_range(1, 3);
@@ -1000,24 +1038,9 @@
 
     // The port stalled while requests were taken late: a denied one at its violation record,
     // a permitted one three cycles before its AXI request. Count each run of late requests.
-    foreach (env.sb.history[h]) begin
-      req = env.sb.history[h];
-      if (req.port != 0 || req.header_cycle < fill[0].header_cycle) continue;
-      if (intake_cycle.exists(req.seq)) taken = intake_cycle[req.seq];
-      else if (req.axi_valid_cycle != 0) taken = req.axi_valid_cycle - 3;
-      else continue;
-      delay = taken - req.header_cycle;
-      if (delay > StallDelay) begin
-        if (!held) stalls++;
-        held = 1'b1;
-        held_requests++;
-        if (delay > stall_worst) stall_worst = delay;
-      end else begin
-        held = 1'b0;
-      end
-    end
-    $display("%0d stalls: %0d requests taken more than %0d cycles after their flit, worst %0d cycles",
-             stalls, held_requests, StallDelay, stall_worst);
+    stalls = count_stalls(fill[0].header_cycle, held_requests, stall_worst);
+    $display("%0d stalls: %0d requests taken more than %0d cycles after their flit, worst %0d cycles, %0d phases above the bound after the first %0d flits",
+             stalls, held_requests, StallDelay, stall_worst, extra_phases, ChurnFlits);
     check(stalls >= ChurnMinStalls, $sformatf("only %0d stalls on a full table", stalls));
 
     // An entry of the set frees when a request leaves before the port has taken the next

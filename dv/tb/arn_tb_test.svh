@@ -179,21 +179,33 @@ class arn_tb_test;
       env.memories[p].latency_mean = 60;
     end
 
-    // Churn the table while traffic runs
+    // Churn the table at a quarter, half and three quarters of the traffic. The traffic takes
+    // only a few thousand cycles, so a fixed wait would let it end before the first commit.
     fork
       begin
-        repeat (3) begin
-          env.wait_cycles(4000);
+        for (int quarter = 1; quarter <= 3; quarter++) begin
+          while (sent_total() < quarter * NUM_PORTS * 1500 / 4) env.wait_cycles(10);
           regions[1 + $urandom % 13].perm_write ^= 1'b1;
           regions[1 + $urandom % 13].priority_level = $urandom % 4;
           env.program_regions(regions);
           env.commit();
+          churned++;
           $display("[%0d] committed a changed table", env.now());
         end
       end
     join_none
     run_traffic(1500, all_ports);
+    for (int waited = 0; waited < 2000 && churned < 3; waited++) env.wait_cycles(1);
+    check(churned == 3, $sformatf("%0d of 3 table changes committed during the traffic", churned));
   endtask
+
+  int unsigned churned;
+
+  function int unsigned sent_total();
+    int unsigned total = 0;
+    foreach (env.sources[p]) total += env.sources[p].requests_sent;
+    return total;
+  endfunction
 
   // Many keys, long fabric latency and slow response links, so tags, lines, fault slots and
   // order-list ways run out at small sizes

@@ -281,6 +281,18 @@ module rsp_merger_env
     error($sformatf("no free slot of the other parity for %s", item.describe()));
   endfunction
 
+  // Give an item the wanted slot parity
+  function automatic void steer_parity(alloc_item item, int parity);
+    if (item.index % 2 == parity) begin
+      return;
+    end
+    if (item.fault) begin
+      flip_parity(free_faults, item);
+    end else begin
+      flip_parity(free_tags, item);
+    end
+  endfunction
+
   // Classify an allocation against the handshakes of the two cycles before it
   function automatic void note_allocation(alloc_item item);
     int key;
@@ -1299,17 +1311,22 @@ module rsp_merger_env
     end_test("single key drains at one per cycle");
   endtask
 
-  // Pairs of allocations in both parity orders, written together and read together
+  // Pairs of allocations in both parity orders, written together and read together. The
+  // slots come from shuffled free lists, so the lane 0 slot of every pair is steered to each
+  // parity in turn.
   task automatic test_parity_banks();
     begin_test("context pairs across the parity banks");
     for (int round = 0; round < 16; round++) begin
       alloc_item first;
       alloc_item second;
       longint due;
+      int parity;
+      parity = (round / 2) % 2;
 
       // Send two faults on unrelated keys, eligible at once
       first = make_fault(order_key::any(), round % 2 == 0);
       second = make_fault(order_key::any(), 1'b0);
+      steer_parity(first, parity);
       first.pair_next = 1'b1;
       send_queue.push_back(first);
       send_queue.push_back(second);
@@ -1318,6 +1335,7 @@ module rsp_merger_env
       // Send a tag and a fault slot in one cycle, in either lane order
       first  = make_tag(order_key::any(), 1'b0, cycle + 2, 1'b1);
       second = make_fault(order_key::any(), 1'b0);
+      steer_parity((round % 2 == 0) ? first : second, parity);
       if (round % 2 == 0) begin
         first.pair_next = 1'b1;
         send_queue.push_back(first);
@@ -1333,6 +1351,7 @@ module rsp_merger_env
       due = cycle + 3;
       first = make_tag(order_key::any(), 1'b0, due, 1'b1);
       second = make_tag(order_key::any(), 1'b0, due, 1'b1);
+      steer_parity(first, parity);
       first.pair_next = 1'b1;
       send_queue.push_back(first);
       send_queue.push_back(second);
