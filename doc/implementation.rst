@@ -370,6 +370,16 @@ Known issues of the README.
      - +83.0 ps
      - +1,032.5 ps
      - +36.1 ps
+   * - ``logger``
+     - 41,384
+     - 12,754
+     - 27.6%
+     - 31,979 of 31,979
+     - 0
+     - +178.1 ps
+     - +79.7 ps
+     - +858.6 ps
+     - +39.5 ps
    * - ``receive``
      - 13,972
      - 5,568
@@ -490,8 +500,30 @@ XOR or XNOR cell lies on the 100 worst BC hold paths, and 10 of the unit's 85
 lie on the 1,678 paths within 50 ps of the worst. The ``matcher_small``
 figures have not been timed again.
 
-``logger`` has no routed result after two completed attempts. Its best
-figures are given in the section Known issues of the README.
+``logger`` meets every layout condition at 25% utilization with a 5 um halo,
+on its third completed run, which took 63 minutes, 36 of them in detailed
+routing. Clock tree synthesis placed 5,536 hold buffers for the 40 ps margin
+and global routing 12 more, and the cell count after layout also includes the
+cells that the larger die needs. Detailed routing peaked at 22.8 GB of memory, so nothing of size can
+run beside it on a machine with 24 GB. Its figures come from each corner timed
+alone. The flow's run with both corners gave the same WC figures and
++882.9 ps setup and +38.8 ps hold at BC.
+
+The worst setup path of ``logger`` at WC starts at the row register of one
+log bank's register file wrapper (``read_row_held``), which selects the macro
+row of the word being read. It runs through that select, buffered twice for
+its 19 loads, and four gates of the row and bank multiplexers to the
+``log_oldest`` output. After routing, the clock reaches that register
+376.4 ps after the edge, and the path takes 1,111.9 ps from its clock pin,
+against an output delay of 416.6 ps that is measured from the ideal edge. The
+slack is +178.1 ps (+72.2 ps after clock tree synthesis, where the clock was
+estimated at 504.7 ps). The unit's own register-to-register paths have
++1,035.5 ps or more. The path is left as it is, because the launch latency is
+charged to it only at the unit boundary. In the block, ``log_oldest`` feeds
+the register read multiplexer of ``arn_regs`` on the same clock tree, and
+``make synth-shared``, which holds both, times that path within its worst
+slack of +845.3 ps. At ``make synth-logger`` timing no logger path is below
+the 300 ps wire allowance, so the RTL was not changed.
 
 Gate-level netlist
 ==================
