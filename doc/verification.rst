@@ -514,6 +514,8 @@ a later run of each task alone (``sby -f dv/formal/bridge.sby <task>`` at
 ``nice -n 19``), one at a time beside a layout on all cores, not from ``make
 formal``. At depth 1 the two induction proofs took 5 s of CPU time each and
 ``reach`` 19 s. At depth 5 each induction proof took about 10 s of CPU time.
+In the ``make formal`` step of a ``.ci/run`` on eight idle cores,
+``bridge.permit`` and ``bridge.drop`` took 4 s each and ``bridge.reach`` 14 s.
 
 The port proofs are bounded and close nothing by induction. The first AR or AW
 can appear in step 9 and the first response in step 12, so the deny proof

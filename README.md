@@ -87,7 +87,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 | Line coverage of the shipped RTL | 90% | 99.1% (2,068 of 2,086 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.1% (647 of 666 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 212 of 212 bins hit | `make coverage` |
-| Proofs at 8 regions and 8 tags | every proof passes | 19 proofs pass: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound (every cycle counted at zero load, and idle link cycles counted under backpressure) on the merger bounded at 10 to 16 cycles, no denied request or its data on AXI on the bridge by k-induction and its burst order bounded at 10, and the four port proofs bounded at 10 to 15. The two bridge proofs by k-induction were run alone with `sby`, not yet in `make formal` | `make formal` |
+| Proofs at 8 regions and 8 tags | every proof passes | 19 proofs pass: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound (every cycle counted at zero load, and idle link cycles counted under backpressure) on the merger bounded at 10 to 16 cycles, no denied request or its data on AXI on the bridge by k-induction and its burst order bounded at 10, and the four port proofs bounded at 10 to 15. | `make formal` |
 | Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed, with the same latency as the default build | `make top-macros` |
 | Control outputs of the proof-size netlist after reset from X | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
 | Top-level test `smoke` on the proof-size netlist | the run passes | Passed, 5,590 checks, 300 of 300 requests answered (280 OK, 20 FAULT), 291 AXI transfers checked | `make gate-smoke` |
