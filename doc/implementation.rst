@@ -388,18 +388,18 @@ Known issues of the README.
      - 0
      - +463.6 ps
      - +96.1 ps
-     - +1,059.5 ps
-     - +29.1 ps
+     - +1,018.0 ps
+     - +32.4 ps
    * - ``matcher_small``
-     - 22,587
-     - 2,603
-     - 22.4%
-     - 23,540 of 23,540
+     - 23,258
+     - 2,652
+     - 22.8%
+     - 24,211 of 24,211
      - 0
-     - +734.9 ps
-     - +36.6 ps
-     - +1,214.8 ps
-     - +7.6 ps
+     - +743.7 ps
+     - +71.6 ps
+     - +1,214.2 ps
+     - +33.3 ps
    * - ``table_small``
      - 32,283
      - 4,345
@@ -453,10 +453,15 @@ register file's clock arrived 174.7 ps after the edge through a leaf net with
 51 ps of routed wire, against the macro's hold time of 50 ps, where the global
 route had estimated +1.6 ps.
 
-``matcher_small`` meets every layout condition. It ran in 51 minutes, 31 of
-them in detailed routing, on eight cores shared with other jobs, without a
-hold margin. Its worst hold path at BC runs from a decision register to the
-output register of the same bit.
+``matcher_small`` meets every layout condition with the 40 ps hold margin and
+each corner timed alone. The run took 15 minutes, 8 of them in detailed
+routing, on eight cores with nothing else running, and detailed routing peaked
+at 11.1 GB. Clock tree synthesis placed 647 hold buffers and global routing 24
+more. The flow's run with both corners gave the same WC figures and
++1,214.6 ps setup and +34.7 ps hold at BC. An earlier run without the margin
+had met every condition too, with +7.6 ps hold at BC from the run with both
+corners, on a path from a decision register to the output register of the
+same bit.
 
 ``table_small`` meets every layout condition on its first run, which took
 58 minutes, 40 of them in detailed routing, on eight cores shared with unit
@@ -481,8 +486,9 @@ run beside it on a machine with 24 GB. An earlier run at 40% with a 2 um halo
 met every condition after clock tree synthesis but overflowed in global
 routing across the whole die and was stopped there.
 
-The BC figures of ``receive`` and ``matcher_small`` in the table were taken
-from the flow's run with both corners, before each corner was timed alone. That run misses two effects.
+The BC figures of ``receive`` in the table come from its routed result timed
+again with each corner alone, after the layout had been signed off with the
+flow's run with both corners. That run misses two effects.
 The fast RVT library of the platform (``asap7sc7p5t_SIMPLE_RVT_FF_nldm_250407``)
 gives the XOR2, XNOR2 and HAxp5 cells an unconditional non-unate arc from
 each input beside the conditional arcs, and the slow library has only the
@@ -497,8 +503,7 @@ its 4,172 endpoints changes by between -6.8 and +14.2 ps, so the run with both
 corners was optimistic at 1,043 of them. The extra arcs alone lower the hold
 slack of 4 endpoints, which have 80 to 110 ps of slack, by up to 5.1 ps. No
 XOR or XNOR cell lies on the 100 worst BC hold paths, and 10 of the unit's 85
-lie on the 1,678 paths within 50 ps of the worst. The ``matcher_small``
-figures have not been timed again.
+lie on the 1,678 paths within 50 ps of the worst.
 
 ``logger`` meets every layout condition at 25% utilization with a 5 um halo,
 on its third completed run, which took 63 minutes, 36 of them in detailed

@@ -83,7 +83,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 | Worst setup slack of the response merger, as above | 300 ps or more | +441.1 ps | `make synth-merger` |
 | Worst setup slack of the shared units, as above | 300 ps or more | +845.3 ps (earlier RTL) | `make synth-shared` |
 | Worst setup slack of one port, as above | 300 ps or more | +310.6 ps (earlier RTL) | `make synth-port` |
-| Layout of every unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | All seven units meet every condition, with worst slacks over the seven of +178.1 ps setup and +36.6 ps hold at WC and +858.6 ps setup and +7.6 ps hold at BC (each unit in the implementation guide). The `matcher_small` figures come from an earlier flow setting (see the known issues) | `make pnr-merger_small`, `make pnr-logger`, `make pnr-receive`, `make pnr-matcher_small`, `make pnr-table_small`, `make pnr-tracker_small`, `make pnr-bridge` |
+| Layout of every unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | All seven units meet every condition, each laid out with the 40 ps hold margin and timed at each corner alone by one signoff script, with worst slacks over the seven of +178.1 ps setup and +71.6 ps hold at WC and +858.6 ps setup and +32.4 ps hold at BC (each unit in the implementation guide) | `make pnr-merger_small`, `make pnr-logger`, `make pnr-receive`, `make pnr-matcher_small`, `make pnr-table_small`, `make pnr-tracker_small`, `make pnr-bridge` |
 | Line coverage of the shipped RTL | 90% | 99.1% (2,068 of 2,086 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.1% (647 of 666 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 212 of 212 bins hit | `make coverage` |
@@ -97,7 +97,6 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 
 The list starts with open work, up to the line on the run time of the test command. Each line after that is a limit of the block or of its verification as built, with the reason it stands.
 
-- `matcher_small` was laid out without the 40 ps hold margin that `syn/config.mk` now sets, which `receive` needed after it missed hold at BC by 11.1 ps in its first run, and before the signoff timed each corner alone. Its BC figures come from the flow's run with both corners, which drops the BC-only arcs of the XOR, XNOR and half-adder cells and times BC with the WC net loads. Timed again at BC alone, `receive` moved from +29.1 to +32.4 ps hold and from +1,059.5 to +1,018.0 ps setup, and its endpoints by -6.8 to +14.2 ps. `matcher_small` has not been laid out again.
 - The response merger's pick ranks allocation events ahead of successors, so that the third and fourth header of a flit meet the stage budget. That change has not been synthesized at full size, so the merger and port slacks above are from the RTL before it. At the proof size, Yosys without ABC gives the pick the same gate depth before and after the change.
 - `make synth-port` and `make synth-shared` have not been run since the range matcher's group order change, which also changed the region table, so their figures are from the RTL before it. A run of `make synth-port` on the current RTL was stopped before it wrote a netlist, to free the machine for other runs.
 - The figures of `make top-macros`, `make gate-netlist`, `make gate-xcheck` and `make gate-smoke` were measured before the last merger, range matcher and bridge changes and have not been repeated, because of their run times.
