@@ -88,7 +88,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 | Branch coverage of the shipped RTL | 90% | 97.1% (647 of 666 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 212 of 212 bins hit | `make coverage` |
 | Proofs at 8 regions and 8 tags | every proof passes | 19 proofs pass: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound (every cycle counted at zero load, and idle link cycles counted under backpressure) on the merger bounded at 10 to 16 cycles, no denied request or its data on AXI on the bridge by k-induction and its burst order bounded at 10, and the four port proofs bounded at 10 to 15. | `make formal` |
-| Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed, with the same latency as the default build | `make top-macros` |
+| Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed (5,116, 72,051 and 311 checks), with the same latency as the default build (8, 9 and 11 cycles) | `make top-macros` |
 | Control outputs of the proof-size netlist after reset from X | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
 | Top-level test `smoke` on the proof-size netlist | the run passes | Passed, 5,590 checks, 300 of 300 requests answered (280 OK, 20 FAULT), 291 AXI transfers checked | `make gate-smoke` |
 | Run time of the test command | 30 minutes on eight cores, within 75 minutes on two | 19 min 9 s on eight cores with nothing else running, every step passed (74 tests, 19 proofs, 39 mutants killed or proved equivalent and 1 waived). Not timed on two cores since the mutant step's CPU time was cut | `.ci/run` |
@@ -99,7 +99,7 @@ The list starts with open work, up to the line on the run time of the test comma
 
 - The response merger's pick ranks allocation events ahead of successors, so that the third and fourth header of a flit meet the stage budget. That change has not been synthesized at full size, so the merger and port slacks above are from the RTL before it. At the proof size, Yosys without ABC gives the pick the same gate depth before and after the change.
 - `make synth-port` and `make synth-shared` have not been run since the range matcher's group order change, which also changed the region table, so their figures are from the RTL before it. A run of `make synth-port` on the current RTL was stopped before it wrote a netlist, to free the machine for other runs.
-- The figures of `make top-macros`, `make gate-netlist`, `make gate-xcheck` and `make gate-smoke` were measured before the last merger, range matcher and bridge changes and have not been repeated, because of their run times.
+- The figures of `make gate-netlist`, `make gate-xcheck` and `make gate-smoke` were measured before the last merger, range matcher and bridge changes and have not been repeated, because of their build time and memory.
 - The `rsp_merger` unit testbench draws its keys at random and then requires two scenarios that the draw does not guarantee: a new key after new-key pairs of its set in the two cycles before (full-rate test) and an allocation held on a full set (random test). Built without coverage, the full-size bench misses the first on seeds 2032 and 2097 and the second on seed 2092 (`+verilator+seed`) of 104 seeds tried. A run three times as long still missed them on seeds 2097 and 2092, so it was not kept. `make test` runs seed 1, which reaches both.
 - The test command has not been timed on two idle cores, so its 75-minute limit there is not shown. Its last two-core run, pinned to two cores that a layout also used and before the mutant step's CPU time was cut by about 23 CPU-minutes, took 93 minutes of run time: lint, tests, elaboration and coverage 51, the proofs 10 and the mutants 32. The top-level testbench build (about 23 CPU-minutes, much of it in four large functions that Verilator makes of the range matcher's region compare) and the long top-level runs are most of what remains.
 - The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the three handshakes that cross a unit boundary without a register are timed only in two parts, because the block is laid out unit by unit.
