@@ -223,8 +223,8 @@ reset reaches the step at which each deliberate test bug below fails, and such
 a fault gives a failing trace instead of an undecided induction.
 
 - Every queue bank holds at most one record with its pointers at zero, and the
-  banks fill in turn from the read bank (``arn_formal_bridge_queue``, once for
-  each queue).
+  banks fill in turn from the read bank (``arn_formal_bridge_queue``, bound
+  into every ``arn_bridge_queue``).
 - A pending second burst belongs to the record at the head of its queue and
   has the ID on AR or AW.
 - The queued records and the bursts on AR and AW carry different tags, and

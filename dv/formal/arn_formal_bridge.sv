@@ -274,69 +274,6 @@ module arn_formal_bridge
   logic ar_read_bank;
   logic aw_read_bank;
 
-  // Hold every queue to its shape
-  arn_formal_bridge_queue ar_shape (
-      .rst_n(rst_n),
-      .count({bridge.ar_queue.gen_bank[1].fifo.count, bridge.ar_queue.gen_bank[0].fifo.count}),
-      .read_ptr({
-        bridge.ar_queue.gen_bank[1].fifo.read_ptr, bridge.ar_queue.gen_bank[0].fifo.read_ptr
-      }),
-      .write_ptr({
-        bridge.ar_queue.gen_bank[1].fifo.write_ptr, bridge.ar_queue.gen_bank[0].fifo.write_ptr
-      }),
-      .read_bank(bridge.ar_queue.read_bank),
-      .write_bank(bridge.ar_queue.write_bank)
-  );
-
-  arn_formal_bridge_queue aw_shape (
-      .rst_n(rst_n),
-      .count({bridge.aw_queue.gen_bank[1].fifo.count, bridge.aw_queue.gen_bank[0].fifo.count}),
-      .read_ptr({
-        bridge.aw_queue.gen_bank[1].fifo.read_ptr, bridge.aw_queue.gen_bank[0].fifo.read_ptr
-      }),
-      .write_ptr({
-        bridge.aw_queue.gen_bank[1].fifo.write_ptr, bridge.aw_queue.gen_bank[0].fifo.write_ptr
-      }),
-      .read_bank(bridge.aw_queue.read_bank),
-      .write_bank(bridge.aw_queue.write_bank)
-  );
-
-  arn_formal_bridge_queue disposition_shape (
-      .rst_n(rst_n),
-      .count({
-        bridge.write_data.disposition_queue.gen_bank[1].fifo.count,
-        bridge.write_data.disposition_queue.gen_bank[0].fifo.count
-      }),
-      .read_ptr({
-        bridge.write_data.disposition_queue.gen_bank[1].fifo.read_ptr,
-        bridge.write_data.disposition_queue.gen_bank[0].fifo.read_ptr
-      }),
-      .write_ptr({
-        bridge.write_data.disposition_queue.gen_bank[1].fifo.write_ptr,
-        bridge.write_data.disposition_queue.gen_bank[0].fifo.write_ptr
-      }),
-      .read_bank(bridge.write_data.disposition_queue.read_bank),
-      .write_bank(bridge.write_data.disposition_queue.write_bank)
-  );
-
-  arn_formal_bridge_queue pending_shape (
-      .rst_n(rst_n),
-      .count({
-        bridge.write_data.pending_queue.gen_bank[1].fifo.count,
-        bridge.write_data.pending_queue.gen_bank[0].fifo.count
-      }),
-      .read_ptr({
-        bridge.write_data.pending_queue.gen_bank[1].fifo.read_ptr,
-        bridge.write_data.pending_queue.gen_bank[0].fifo.read_ptr
-      }),
-      .write_ptr({
-        bridge.write_data.pending_queue.gen_bank[1].fifo.write_ptr,
-        bridge.write_data.pending_queue.gen_bank[0].fifo.write_ptr
-      }),
-      .read_bank(bridge.write_data.pending_queue.read_bank),
-      .write_bank(bridge.write_data.pending_queue.write_bank)
-  );
-
   // Read the queued records, dispositions from the head
   assign ar_entry[0] = bridge.ar_queue.gen_bank[0].fifo.entry[0];
   assign ar_entry[1] = bridge.ar_queue.gen_bank[1].fifo.entry[0];

@@ -20,3 +20,13 @@ module arn_formal_bridge_queue (
   end
 
 endmodule
+
+// Hold every bridge queue to its shape
+bind arn_bridge_queue arn_formal_bridge_queue queue_shape (
+    .rst_n(rst_n),
+    .count(bank_count),
+    .read_ptr({gen_bank[1].fifo.read_ptr, gen_bank[0].fifo.read_ptr}),
+    .write_ptr({gen_bank[1].fifo.write_ptr, gen_bank[0].fifo.write_ptr}),
+    .read_bank(read_bank),
+    .write_bank(write_bank)
+);
