@@ -9,14 +9,17 @@ Arnsberg-FW (top module ``arn_firewall``) is an ingress security firewall for
 four ports of a load-store scale-up link. Each port takes 128-byte request
 flits from its link layer, checks every request header against the port's
 source and partition identity and a shared table of 128 address regions, and
-passes permitted requests to its own AXI5 manager. Denied and malformed
+passes permitted requests to its own AXI5 manager. A port can translate the
+addresses of its requests through a shared table of 64 windows before the
+region check, and the AXI5 manager then carries the translated address. Denied
+and malformed
 requests never reach AXI. They are answered inside the block with a POISON or
 FAULT response and recorded in a shared violation log. Fabric responses and
 local responses leave on the port's response link, in request order on every
 ordered stream.
 
-Software configures the regions and the port identities through an APB4
-slave. It writes a shadow bank and then commits it. The committed table
+Software configures the regions, the windows and the port identities through
+an APB4 slave. It writes a shadow bank and then commits it. The committed table
 governs new requests at once, while requests checked under older tables
 drain.
 
@@ -28,14 +31,14 @@ except for the shared region table, violation log and registers.
 ::
 
              +----------------------- arn_firewall, one pipeline per port ------------------------+
-  rx_flit -->| receive --> header unpack --> identity and --> request --> AXI5 bridge             |--> AR, AW, W
-  credits <--| buffer      and malformed     region check     tracking                            |<-- R, B
+  rx_flit -->| receive --> header unpack --> address --> identity and --> request --> AXI5 bridge |--> AR, AW, W
+  credits <--| buffer      and malformed     translation  region check     tracking               |<-- R, B
              |    |                                |                           |                  |
              |    +----------------- write data ------------------------------>+                  |
              |                                     |                           |                  |
   tx_flit <--| response merger <--- POISON, FAULT -+ <-- fabric responses -----+                  |
              |                                                                                    |
-             | shared: region table (shadow, active, epoch), violation log, registers,            |
+             | shared: region and window table (shadow, active, epoch), violation log, registers, |
              |         statistics, interrupt                                                      |<-> APB4, irq
              +------------------------------------------------------------------------------------+
 
@@ -43,8 +46,8 @@ Parameters
 ==========
 
 The sizes below are parameters of ``arn_firewall``. ``NumPorts`` is fixed at
-4. The formal proofs run at 8 regions and 8 tags, so every size must also work
-at small values.
+4. The formal proofs run at 8 regions, 4 windows and 8 tags, so every size must
+also work at small values.
 
 .. list-table::
    :header-rows: 1
@@ -56,6 +59,9 @@ at small values.
    * - ``NumRegions``
      - 128
      - Regions in each bank of the region table
+   * - ``NumWindows``
+     - 64
+     - Translation windows in each bank of the region table (2 to 64)
    * - ``NumTags``
      - 1024
      - Permitted requests outstanding per port, and the AXI ID space
@@ -184,8 +190,9 @@ Yosys elaboration of ``arn_port_syn`` with ``ARN_ASAP7_MACROS`` defined
 banked by parity it used 323, and before the order-list keys and tails moved
 out of flops it used 257.
 
-The shared violation log, 8 banks of 256 x 128 bits, takes 32 more register
-files of 128x64, so the block uses 1,188.
+The shared violation log, 8 banks of 256 x 192 bits, takes 48 more register
+files of 128x64 (each bank three 64-bit words wide), so the block uses 1,204.
+The windows and regions of both banks are flops.
 
 The slot successor and the order-list keys and tails are written by two lanes
 and read by two ports in every cycle, and the two writes of one cycle can fall
@@ -831,20 +838,70 @@ Access decision
 ===============
 
 Every well-formed header is checked against the active bank of the region
-table, which holds ``NumRegions`` regions and one identity per port. Both
-lanes of every port in one cycle use the same bank.
+table, which holds ``NumWindows`` translation windows, ``NumRegions`` regions,
+one identity per port and one translation enable per port. Every request reads
+its windows, identity and regions from one table, and both lanes of every port
+in one cycle use the same table (see `Table commit and epochs`_).
+
+Address translation
+-------------------
+
+A port whose translation enable is set translates the address of every
+request before the region check. The regions, the AXI5 manager and the
+``xlat_page`` of the log entry then see the translated address. The response,
+the ordering of responses and the ``addr`` of the log entry see the request as
+received. A port whose translation enable is clear passes every address
+unchanged and never denies a request for translation. After reset every
+translation enable is clear.
+
+A window has an enable, a partition, a size of 2\ :sup:`k` pages and two
+page numbers, ``in_base`` and ``out_base`` (40 bits each, address bits
+[51:12]). ``size`` holds *k*, 0 to 40, and a value from 41 to 63 acts as 40.
+The page bits of both bases below *k* are ignored, so a window is always
+naturally aligned and holds the pages whose bits [39:k] equal those of
+``in_base``.
+
+Window *w* hits a request when all of these hold:
+
+* the window is enabled,
+* the request's ``partition`` equals the window's partition,
+* bits [39:k] of the request's start page equal those of ``in_base``,
+* the request does not straddle a page, or its start page is not the last
+  page of the window (bits [k-1:0] not all ones). With *k* = 0 every page is
+  the last, so a straddling request never hits a window of one page.
+
+The lowest-indexed hitting window translates the request, whatever the other
+windows hold, so of two overlapping windows of one partition the lower index
+always wins. Translation replaces page bits [39:k] of the address with those
+of ``out_base`` and keeps bits [k-1:0] of the page and the 12-bit byte offset.
+There is no addition, so the translated address never leaves the 52-bit
+address space. The byte offset, the length and the line count are unchanged,
+so a request straddles a page after translation exactly when it did before,
+its second page is the page after its translated start page, and a READ or
+WRITE is split at the same line (see `Reads and writes`_).
+
+A well-formed request on a port with translation enabled that no window hits
+is denied with TRANSLATE. That includes a straddling request whose two pages
+lie in two different windows, whether or not their ``out_base`` values are
+adjacent. Malformed headers are checked on the address as received and are
+not translated. An atomic never straddles a page (see `Request geometry`_).
+
+The region match below uses the translated start page and, for a straddling
+request, the page after it.
 
 Identity check
 --------------
 
 The header passes the identity check of its port when ``source_low <= source
 <= source_high`` of the port's identity and bit ``partition`` of the port's
-256-bit partition mask is set.
+256-bit partition mask is set. The check uses the request as received and
+does not depend on translation.
 
 Region match
 ------------
 
-Region *r* hits the request when all of these hold:
+Region *r* hits the request when all of these hold, with the pages of the
+request taken after translation:
 
 * the region is enabled,
 * at least one page of the request lies in [``base_page``, ``limit_page``]
@@ -887,14 +944,18 @@ first failing reason in the table.
      - ``partition`` bit clear in the port's mask
      - none
    * - 3
+     - TRANSLATE
+     - translation is enabled on the port and no window hits
+     - none
+   * - 4
      - NO_MATCH
      - no region hits
      - none
-   * - 4
+   * - 5
      - STRADDLE
      - the winner does not cover every page of the request
      - the winner
-   * - 5
+   * - 6
      - PERMISSION
      - the winner does not grant the operation
      - the winner
@@ -1023,6 +1084,12 @@ Status and reason codes
    * - 11
      - DECERR
      - FABRIC_ERROR
+   * - 12
+     - TRANSLATE
+     - POISON, FAULT
+
+Reason codes follow no precedence. TRANSLATE was given the next free code, so
+the codes 1 to 11 keep their meaning.
 
 Response data
 -------------
@@ -1188,10 +1255,13 @@ order between AR and AW is free.
 Reads and writes
 ----------------
 
+The address on AXI is the translated address when translation is enabled on
+the port, and the header address otherwise. Below, ``addr`` is that address.
+
 A READ or WRITE that straddles a page is split into two bursts with the same
-ID. The first burst has the header address and the lines up to the end of the
-first page, and the second has the base address of the next page and the
-remaining lines. The first burst is issued before the second.
+ID. The first burst has ``addr`` and the lines up to the end of the first
+page, and the second has the base address of the next page and the remaining
+lines. The first burst is issued before the second.
 
 .. list-table::
    :header-rows: 1
@@ -1255,7 +1325,8 @@ An atomic is one AW transfer and one W beat.
      - log2 ``length``
      - one R beat (RLAST) and one B
 
-Here ``ooo`` is the ``amo`` field. AWADDR is the header ``addr``, AWLEN is 0,
+Here ``ooo`` is the ``amo`` field. AWADDR is ``addr`` as given under `Reads
+and writes`_, so translated on a port with translation enabled. AWLEN is 0,
 and cache, QoS and protection follow the read and write rules. AWBURST is INCR,
 except for an ATOMIC_COMPARE whose ``addr`` is a multiple of ``length``/2 but
 not of ``length``. AXI5 makes that AtomicCompare a WRAP burst, so that its one
@@ -1301,27 +1372,40 @@ from deadlock`_).
 Table commit and epochs
 =======================
 
-Software writes regions and port identities into the shadow bank, then writes
-COMMIT with bit 0 set. A COMMIT that is accepted copies the whole shadow bank
-(regions and port identities) into the active bank at the end of the APB
-access cycle and advances the 2-bit epoch by one, modulo 4. A request whose
-compare cycle falls in the access cycle or earlier is checked against the old
-table and counted under the old epoch. A request compared in any later cycle
-uses the new table and epoch. Every decision, and both lanes of every port in
-one cycle, use exactly one table. At zero load the compare cycle is the
-handshake cycle of the header flit plus 2 for the first two headers of the
-flit and plus 3 for the third and fourth, counting only slots that are not
-NOP (see `Latency and throughput`_). Under load a header can wait
-before its compare cycle, so one accepted before the access cycle may see
-either table. Compare cycles follow request order on each port, so once a
-header of a port has been checked against the new table, every later header
-of that port is too. Every header accepted on ``rx_flit`` in or after the
-access cycle is checked against the new table. A COMMIT is accepted also while
-an earlier commit is still draining.
+Software writes regions, windows, port identities and translation enables
+into the shadow bank, then writes COMMIT with bit 0 set. A COMMIT that is
+accepted loads the shadow bank into the active bank in two parts and advances
+the 2-bit epoch by one, modulo 4:
+
+* The windows, the translation enables and the epoch are loaded at the end of
+  the APB access cycle (the clock edge that ends it).
+* The regions and the port identities are loaded at the next clock edge,
+  because a request reads them one cycle after its windows.
+
+APB transfers are at least two cycles apart, so the shadow bank cannot change
+between the two loads. Every request reads one table: its windows and
+translation enable in its translation cycle, and its identity and regions in
+the cycle after it, both from the same commit. A request whose translation
+cycle falls in the access cycle or earlier is translated and checked against
+the old table and counted under the old epoch. A request whose translation
+cycle is later uses the new table and epoch. Both lanes of every port in one
+cycle use the same table. At zero load the translation cycle is the handshake
+cycle of the header flit plus 2 for the first two headers of the flit and
+plus 3 for the third and fourth, counting only slots that are not NOP (see
+`Latency and throughput`_). Under load a header can wait before its
+translation cycle, so one accepted before the access cycle may see either
+table. Translation cycles follow request order on each port, so once a header
+of a port has used the new table, every later header of that port does too.
+Every header accepted on ``rx_flit`` in or after the access cycle is checked
+against the new table. A COMMIT is accepted also while an earlier commit is
+still draining. A commit that sets or clears a port's translation enable
+applies to the port's requests in the same way, so every request of the port
+is either translated under the new table or passed unchanged under the old
+one.
 
 Each port counts its outstanding requests per epoch. A header (permitted,
-denied or malformed) is counted in its compare cycle under the epoch it was
-compared with, and uncounted once its response header has left on
+denied or malformed) is counted in its translation cycle under the epoch of
+the table it read, and uncounted once its response header has left on
 ``tx_flit``. A response flit can carry four headers while a port uncounts two
 per cycle, so the uncount can follow the header by up to 16 cycles.
 
@@ -1366,7 +1450,8 @@ register returns to its reset value, both banks of the region table return to
 the values below, the epoch and all counts become 0, and the
 violation log is emptied.
 
-After reset every region of both banks is disabled and every port identity is
+After reset every region and every window of both banks is disabled, every
+translation enable is clear, and every port identity is
 permissive (``source_low`` 0, ``source_high`` 0xFFF, every partition bit set),
 so every well-formed request is denied with NO_MATCH until software commits a
 table.
@@ -1428,8 +1513,8 @@ Control and status
    * - 0x0004
      - PARAMS
      - RO
-     - 0x00040080
-     - [15:0] ``NumRegions``, [19:16] ports (4)
+     - 0x04040080
+     - [15:0] ``NumRegions``, [19:16] ports (4), [27:20] ``NumWindows``
    * - 0x0010
      - IRQ_STATUS
      - W1C
@@ -1459,8 +1544,10 @@ stays set. Events of several bits in one cycle set every one of them.
 Port identities (shadow)
 ------------------------
 
-Port *p* (0 to 3) has its identity at 0x0400 + 0x40 * *p*. Offsets 0x04 to
-0x1C are reserved.
+Port *p* (0 to 3) has its identity at 0x0400 + 0x40 * *p*. Offsets 0x08 to
+0x1C are reserved. The translation enable is committed with the windows, one
+clock edge before the rest of the identity (see `Table commit and
+epochs`_).
 
 .. list-table::
    :header-rows: 1
@@ -1476,6 +1563,11 @@ Port *p* (0 to 3) has its identity at 0x0400 + 0x40 * *p*. Offsets 0x04 to
      - RW
      - 0x0FFF0000
      - [11:0] ``source_low``, [27:16] ``source_high``
+   * - +0x04
+     - TRANSLATE
+     - RW
+     - 0
+     - [0] translation enable of the port
    * - +0x20 + 4 *k*
      - PARTITION_MASK_k
      - RW
@@ -1531,6 +1623,49 @@ Region *r* (0 to ``NumRegions`` - 1) is at 0x1000 + 0x20 * *r*. Offsets
      - [0] enable, [1] ``perm_read``, [2] ``perm_write``, [3]
        ``perm_atomic``, [15:8] ``priority_level``, [23:16] partition
 
+Windows (shadow)
+----------------
+
+Window *w* (0 to ``NumWindows`` - 1) is at 0x0800 + 0x20 * *w*. Offsets
++0x14 to +0x1C are reserved, and addresses of windows at or above
+``NumWindows`` are unmapped. The bases are 40-bit page numbers, and their
+bits below ``size`` are stored and read back but ignored by translation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - IN_BASE_LO
+     - RW
+     - 0
+     - [31:0] ``in_base`` bits [31:0]
+   * - +0x04
+     - IN_BASE_HI
+     - RW
+     - 0
+     - [7:0] ``in_base`` bits [39:32]
+   * - +0x08
+     - OUT_BASE_LO
+     - RW
+     - 0
+     - [31:0] ``out_base`` bits [31:0]
+   * - +0x0C
+     - OUT_BASE_HI
+     - RW
+     - 0
+     - [7:0] ``out_base`` bits [39:32]
+   * - +0x10
+     - ATTR
+     - RW
+     - 0
+     - [0] enable, [13:8] ``size`` (*k*, 0 to 40), [23:16] partition
+
 Shadow registers read back the shadow bank. The active bank cannot be read. A
 COMMIT copies every shadow value written by an earlier completed access. You
 can write the shadow bank at any time, also while PENDING is 1, and the writes
@@ -1577,7 +1712,14 @@ is also captured in the FIRST registers, which keep it until the next clear.
      - LOG_ENTRY0 to 3
      - RO
      - 0
-     - bits [32k+31:32k] of the oldest entry, 0 when the log is empty
+     - bits [32k+31:32k] of the oldest entry (*k* = 0 to 3), 0 when the log
+       is empty
+   * - 0x02A0 + 4 (*k* - 4)
+     - LOG_ENTRY4 and 5
+     - RO
+     - 0
+     - bits [32k+31:32k] of the oldest entry (*k* = 4, 5), 0 when the log is
+       empty
    * - 0x0220
      - FIRST_STATUS
      - RO
@@ -1587,8 +1729,14 @@ is also captured in the FIRST registers, which keep it until the next clear.
      - FIRST_ENTRY0 to 3
      - RO
      - 0
-     - bits [32k+31:32k] of the first-error entry, 0 while FIRST_STATUS.VALID
-       is 0
+     - bits [32k+31:32k] of the first-error entry (*k* = 0 to 3), 0 while
+       FIRST_STATUS.VALID is 0
+   * - 0x02B0 + 4 (*k* - 4)
+     - FIRST_ENTRY4 and 5
+     - RO
+     - 0
+     - bits [32k+31:32k] of the first-error entry (*k* = 4, 5), 0 while
+       FIRST_STATUS.VALID is 0
    * - 0x0240
      - COAL_THRESHOLD
      - RW
@@ -1604,12 +1752,17 @@ is also captured in the FIRST registers, which keep it until the next clear.
      - RO
      - 0
      - [31:0] violations of reason *n* (1 to 9) dropped, saturating
+   * - 0x0284
+     - DROP_COUNT_TRANSLATE
+     - RO
+     - 0
+     - [31:0] violations of reason TRANSLATE (12) dropped, saturating
 
 Log timing
 ~~~~~~~~~~
 
 A port places its violation records at its boundary in the cycle after the
-decision (cycle 6 for the first pair of a header flit at zero load). The
+decision (cycle 7 for the first pair of a header flit at zero load). The
 rules below count from that cycle, called *t* for a record, and from the
 cycle of an APB access phase, called *c*. A read whose setup phase is in cycle
 *k* returns the register value held in cycle *k*, and a write takes effect at
@@ -1690,7 +1843,8 @@ compare them with your model once the port is idle.
      - permitted requests
    * - 2
      - DENIED
-     - requests denied by the access decision (SOURCE to PERMISSION)
+     - requests denied by the access decision (SOURCE, PARTITION,
+       TRANSLATE, NO_MATCH, STRADDLE or PERMISSION)
    * - 3
      - MALFORMED
      - malformed headers
@@ -1727,8 +1881,9 @@ MALFORMED once the port is idle.
 Violation log entry
 ===================
 
-A log entry is 128 bits (``log_entry_t``) and is read as four 32-bit words,
-word *k* holding bits [32k+31:32k].
+A log entry is 192 bits (``log_entry_t``) and is read as six 32-bit words,
+word *k* holding bits [32k+31:32k]. Bits [127:0] hold the fields of release
+1.0 at the same places, and the translation fields are in words 4 and 5.
 
 .. list-table::
    :header-rows: 1
@@ -1749,7 +1904,7 @@ word *k* holding bits [32k+31:32k].
    * - [21:18]
      - ``reason``
      - 4
-     - Reason code 1 to 9
+     - Reason code 1 to 9 or 12
    * - [28:22]
      - ``region``
      - 7
@@ -1765,7 +1920,7 @@ word *k* holding bits [32k+31:32k].
    * - [90:39]
      - ``addr``
      - 52
-     - Byte address
+     - Byte address as received
    * - [94:91]
      - ``opcode``
      - 4
@@ -1786,6 +1941,31 @@ word *k* holding bits [32k+31:32k].
      - reserved
      - 11
      - Zero
+   * - [167:128]
+     - ``xlat_page``
+     - 40
+     - Start page that the regions judged (see below)
+   * - [173:168]
+     - ``window``
+     - 6
+     - Index of the translating window, 0 when ``window_hit`` is 0
+   * - [174]
+     - ``window_hit``
+     - 1
+     - 1 when a window translated the request
+   * - [191:175]
+     - reserved
+     - 17
+     - Zero
+
+On a port with translation enabled, ``window_hit`` is 1 and ``xlat_page`` is
+the translated start page when a window hits, whatever the reason of the
+entry, so the entry shows the address that the regions judged even after a
+later commit has moved the window. When no window hits (a TRANSLATE entry, or
+a SOURCE or PARTITION entry whose request no window hits) ``window_hit``,
+``window`` and ``xlat_page`` are 0. On a port with translation disabled,
+``window_hit`` and ``window`` are 0 and ``xlat_page`` is the received start
+page (``addr`` bits [51:12]). In a malformed entry all three are 0.
 
 Latency and throughput
 ======================
@@ -1838,7 +2018,9 @@ With many data flits ahead of it, for example behind three three-line writes,
 that is later than the stage budget below.
 
 The stage budget below applies to the first pair of slots (0 and 1) of a
-header flit. The second pair (2 and 3) runs one cycle behind.
+header flit. The second pair (2 and 3) runs one cycle behind. The translation
+stage is always present, also on a port with translation disabled, so the
+latency never depends on configuration.
 
 .. list-table::
    :header-rows: 1
@@ -1851,40 +2033,44 @@ header flit. The second pair (2 and 3) runs one cycle behind.
        when the buffer is empty
    * - 1
      - Unpack all four slots, malformed checks, geometry. The first pair is
-       registered for the compare, the second pair in the unpacker's own
+       registered for the translation, the second pair in the unpacker's own
        register
    * - 2
-     - Identity check and region compare, hit, cover and grant registered,
-       epoch counted
+     - Window compare, lowest-index select, translated start page, window hit
+       and index registered, epoch taken and counted
    * - 3
+     - Identity check and region compare on the translated pages, hit, cover
+       and grant registered
+   * - 4
      - Priority resolution within each group of 16 regions (of the 128),
        group winner and its level registered
-   * - 4
+   * - 5
      - Priority resolution across the groups, decision and reason
        registered
-   * - 5
+   * - 6
      - Tracker intake, tag, lines or fault slot taken, violation record
        registered at the port boundary
-   * - 6
-     - Order-list set read with the lane of each way, AR or AW queue write
    * - 7
+     - Order-list set read with the lane of each way, AR or AW queue write
+   * - 8
      - Order-list lookup and append, context write, head and successor bits
        registered for the slot state, AR or AW output register
 
 Empty slots are skipped, so the cycles above apply to the first pair of
 headers of a flit, counting only slots that are not NOP. The second pair
-follows one cycle behind. AR or AW is valid at cycle 8 for the first two
-headers and at cycle 9 for the third and fourth, so a lone request is at
-cycle 8 in any slot. A fault with nothing earlier pending on its key is
-eligible at cycle 8 and its response header flit is valid by cycle 11 when it
-is one of the first two headers of its flit. As the third or fourth header it
-is eligible at cycle 9 and valid by cycle 12.
+follows one cycle behind. AR or AW is valid at cycle 9 for the first two
+headers and at cycle 10 for the third and fourth, so a lone request is at
+cycle 9 in any slot. The 10-cycle target has no cycle left for a further
+stage. A fault with nothing earlier pending on its key is eligible at cycle 9
+and its response header flit is valid by cycle 12 when it is one of the first
+two headers of its flit. As the third or fourth header it is eligible at
+cycle 10 and valid by cycle 13.
 
-In cycle 3 a region wins its group when every other hit of the group is
+In cycle 4 a region wins its group when every other hit of the group is
 behind it in a pairwise order, in which the higher ``priority_level`` is
 ahead and the lower index on equal levels. The region table registers this
 order and the levels from the active bank in every cycle, so both are those
-of the compare cycle's table. In cycle 4 the group winners are compared by
+of the compare cycle's table. In cycle 5 the group winners are compared by
 level in every pair, the lower group ahead on equal levels.
 
 Intake rate
@@ -2022,8 +2208,8 @@ argument above.
 A complete response does not wait on an idle link. Once a request is the
 oldest one outstanding on its port, every data flit it declares has been
 accepted and, for a permitted request, every R beat and B response it expects
-has arrived, the port leaves ``tx_valid`` low in at most 11 cycles with
-``tx_ready`` high before it hands over that response header flit. The 11
+has arrived, the port leaves ``tx_valid`` low in at most 12 cycles with
+``tx_ready`` high before it hands over that response header flit. The 12
 cycles are the zero-load path of a lone fault from its header flit handshake
 to ``tx_valid`` (see `Latency and throughput`_), which is the longest that a
 complete response can still spend in the pipeline. Cycles in which another

@@ -1,6 +1,7 @@
 rtl/arn_pkg.sv
 rtl/arn_flit_if.sv
 rtl/arn_req_if.sv
+rtl/arn_xlat_if.sv
 rtl/arn_dec_if.sv
 rtl/arn_table_if.sv
 rtl/arn_epoch_if.sv
@@ -20,6 +21,7 @@ rtl/arn_fifo.sv
 rtl/arn_flit_rx.sv
 rtl/arn_hdr_unpack.sv
 rtl/arn_src_check.sv
+rtl/arn_addr_translate.sv
 rtl/arn_range_matcher.sv
 rtl/arn_region_table.sv
 rtl/arn_regs.sv

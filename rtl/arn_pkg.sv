@@ -5,6 +5,7 @@ package arn_pkg;
   // Block sizes
   localparam int unsigned NUM_PORTS = 4;
   localparam int unsigned NUM_REGIONS = 128;
+  localparam int unsigned NUM_WINDOWS = 64;
   localparam int unsigned NUM_TAGS = 1024;
   localparam int unsigned NUM_FAULT_SLOTS = 1024;
   localparam int unsigned NUM_READ_LINES = 1024;
@@ -17,7 +18,7 @@ package arn_pkg;
   localparam int unsigned LOG_DEPTH = 2048;
   localparam int unsigned LOG_BANKS = 8;
   localparam int unsigned LOG_COUNT_W = $clog2(LOG_DEPTH) + 1;
-  localparam int unsigned LOG_ENTRY_W = 128;
+  localparam int unsigned LOG_ENTRY_W = 192;
   localparam int unsigned COAL_TIMER_W = 16;
   localparam int unsigned DROP_COUNT_W = 32;
   localparam int unsigned STAT_W = 32;
@@ -54,6 +55,8 @@ package arn_pkg;
   localparam int unsigned EPOCH_W = 2;
   localparam int unsigned NUM_EPOCHS = 1 << EPOCH_W;
   localparam int unsigned REGION_IDX_W = 7;
+  localparam int unsigned WINDOW_IDX_W = 6;
+  localparam int unsigned WINDOW_SIZE_W = 6;
 
   // AXI5 manager
   localparam int unsigned AXI_DATA_W = FLIT_W;
@@ -113,7 +116,8 @@ package arn_pkg;
     ST_FABRIC_ERROR = 2'd3
   } status_e;
 
-  // Reasons, in decision precedence from OPCODE to PERMISSION
+  // Reasons. TRANSLATE was added after the response codes, so the order of the codes is not
+  // the decision precedence.
   typedef enum logic [3:0] {
     RSN_NONE       = 4'd0,
     RSN_OPCODE     = 4'd1,
@@ -126,10 +130,13 @@ package arn_pkg;
     RSN_STRADDLE   = 4'd8,
     RSN_PERMISSION = 4'd9,
     RSN_SLVERR     = 4'd10,
-    RSN_DECERR     = 4'd11
+    RSN_DECERR     = 4'd11,
+    RSN_TRANSLATE  = 4'd12
   } reason_e;
 
-  localparam int unsigned NUM_VIOL_REASONS = 9;
+  // Drop counters, one per violation reason, TRANSLATE after PERMISSION
+  localparam int unsigned NUM_VIOL_REASONS = 10;
+  localparam int unsigned DROP_INDEX_W = $clog2(NUM_VIOL_REASONS);
 
   // AXI response codes
   typedef enum logic [AXI_RESP_W-1:0] {
@@ -190,9 +197,19 @@ package arn_pkg;
     logic [1:0] lines;
   } req_t;
 
+  // Translation result of one request. The request beside it already carries the translated
+  // address and start page, and this keeps the page as received.
+  typedef struct packed {
+    logic [PAGE_W-1:0] received_page;
+    logic enabled;
+    logic window_hit;
+    logic [WINDOW_IDX_W-1:0] window;
+  } xlat_t;
+
   // Decision out of the range matcher
   typedef struct packed {
     req_t req;
+    xlat_t xlat;
     logic permit;
     reason_e reason;
     logic region_hit;
@@ -214,6 +231,15 @@ package arn_pkg;
     logic [PAGE_W-1:0] limit_page;
   } region_t;
 
+  // Translation window, as written in the shadow bank
+  typedef struct packed {
+    logic enable;
+    logic [PART_W-1:0] partition;
+    logic [WINDOW_SIZE_W-1:0] size;
+    logic [PAGE_W-1:0] in_base;
+    logic [PAGE_W-1:0] out_base;
+  } window_t;
+
   // Port identity settings
   typedef struct packed {
     logic [SRC_W-1:0] source_low;
@@ -223,6 +249,9 @@ package arn_pkg;
 
   // Violation record as a port reports it
   typedef struct packed {
+    logic window_hit;
+    logic [WINDOW_IDX_W-1:0] window;
+    logic [PAGE_W-1:0] xlat_page;
     logic [SRC_W-1:0] source;
     logic [PART_W-1:0] partition;
     opcode_e opcode;
@@ -235,11 +264,24 @@ package arn_pkg;
     logic [RTAG_W-1:0] rtag;
   } viol_t;
 
-  // Violation log entry
+  // Violation log entry, the release 1.0 fields in the low 128 bits
   typedef struct packed {
-    logic [10:0] reserved;
+    logic [16:0] reserved_high;
+    logic window_hit;
+    logic [WINDOW_IDX_W-1:0] window;
+    logic [PAGE_W-1:0] xlat_page;
+    logic [10:0] reserved_low;
     logic [1:0] port;
-    viol_t viol;
+    logic [SRC_W-1:0] source;
+    logic [PART_W-1:0] partition;
+    opcode_e opcode;
+    logic [ADDR_W-1:0] addr;
+    logic [LEN_W-1:0] length;
+    logic region_hit;
+    logic [REGION_IDX_W-1:0] region;
+    reason_e reason;
+    logic [STREAM_W-1:0] stream;
+    logic [RTAG_W-1:0] rtag;
   } log_entry_t;
 
   // Per-port statistics counters, in register order
@@ -275,6 +317,35 @@ package arn_pkg;
 
   function automatic logic returns_data(opcode_e opcode);
     return opcode inside {OP_READ, OP_ATOMIC_LOAD, OP_ATOMIC_SWAP, OP_ATOMIC_COMPARE};
+  endfunction
+
+  // Drop counter of a violation reason, OPCODE to PERMISSION first
+  function automatic logic [DROP_INDEX_W-1:0] drop_index(reason_e reason);
+    if (reason == RSN_TRANSLATE) begin
+      return DROP_INDEX_W'(NUM_VIOL_REASONS - 1);
+    end
+    return DROP_INDEX_W'(reason - 1'b1);
+  endfunction
+
+  // Log entry of a port's violation record
+  function automatic log_entry_t log_entry(logic [1:0] port, viol_t record);
+    log_entry_t entry;
+    entry = '0;
+    entry.window_hit = record.window_hit;
+    entry.window = record.window;
+    entry.xlat_page = record.xlat_page;
+    entry.port = port;
+    entry.source = record.source;
+    entry.partition = record.partition;
+    entry.opcode = record.opcode;
+    entry.addr = record.addr;
+    entry.length = record.length;
+    entry.region_hit = record.region_hit;
+    entry.region = record.region;
+    entry.reason = record.reason;
+    entry.stream = record.stream;
+    entry.rtag = record.rtag;
+    return entry;
   endfunction
 
   // Resolve groups of the range matcher
