@@ -51,6 +51,8 @@ module arn_viol_logger
   logic [LOG_BANKS-1:0][Records-1:0] place_select;
   logic [LOG_BANKS-1:0][BankAddrW-1:0] place_addr;
   log_entry_t [LOG_BANKS-1:0] place_data;
+  logic [Records-1:0] place_drop_counted;
+  logic [Records-1:0][DROP_INDEX_W-1:0] place_drop_counter;
   record_count_t [NUM_VIOL_REASONS-1:0] place_reason_drops;
 
   // Bank write
@@ -139,12 +141,15 @@ module arn_viol_logger
     end
   end
 
-  // Form the entries, with the region cleared when none was hit
+  // Form the entries, clearing the index of a region or window that was not hit
   always_comb begin
     for (int index = 0; index < Records; index++) begin
-      intake_entry[index] = '{reserved: '0, port: PortW'(index / 2), viol: intake_record[index]};
+      intake_entry[index] = log_entry(PortW'(index / 2), intake_record[index]);
       if (!intake_record[index].region_hit) begin
-        intake_entry[index].viol.region = '0;
+        intake_entry[index].region = '0;
+      end
+      if (!intake_record[index].window_hit) begin
+        intake_entry[index].window = '0;
       end
     end
   end
@@ -175,13 +180,24 @@ module arn_viol_logger
     end
   end
 
+  // Find the counter of each dropped record. Only violation codes are counted, because
+  // drop_index would put SLVERR on the TRANSLATE counter.
+  always_comb begin
+    for (int index = 0; index < Records; index++) begin
+      place_drop_counted[index] = place_drop[index]
+          && (place_entry[index].reason inside {[RSN_OPCODE : RSN_PERMISSION], RSN_TRANSLATE});
+      place_drop_counter[index] = drop_index(place_entry[index].reason);
+    end
+  end
+
   // Count the drops of each reason
   always_comb begin
     place_reason_drops = '0;
-    for (int reason = 0; reason < NUM_VIOL_REASONS; reason++) begin
+    for (int counter = 0; counter < NUM_VIOL_REASONS; counter++) begin
       for (int index = 0; index < Records; index++) begin
-        if (place_drop[index] && (int'(place_entry[index].viol.reason) == reason + 1)) begin
-          place_reason_drops[reason] = place_reason_drops[reason] + 1'b1;
+        if (place_drop_counted[index] && (place_drop_counter[index] == DROP_INDEX_W'(counter)))
+        begin
+          place_reason_drops[counter] = place_reason_drops[counter] + 1'b1;
         end
       end
     end

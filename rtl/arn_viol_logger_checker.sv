@@ -4,6 +4,7 @@ module arn_viol_logger_checker
   import arn_pkg::*;
 #(
     parameter int unsigned Records = 2 * NUM_PORTS,
+    parameter int unsigned DropCountW = DROP_COUNT_W,
     localparam int unsigned RecordCountW = $clog2(Records + 1),
     localparam int unsigned BankSelectW = $clog2(LOG_BANKS),
     localparam int unsigned EntryIndexW = $clog2(LOG_DEPTH),
@@ -40,6 +41,8 @@ module arn_viol_logger_checker
 
   typedef logic [RecordCountW-1:0] record_count_t;
 
+  localparam logic [DROP_COUNT_W-1:0] DropMax = DROP_COUNT_W'((64'd1 << DropCountW) - 1);
+
   logic settled;
   logic [Records-1:0] expected_fit;
   record_count_t expected_fitted;
@@ -57,6 +60,15 @@ module arn_viol_logger_checker
   logic [2:0] drop_delay;
   logic write_mismatch;
   logic [Records-1:0] select_count_bad;
+  logic [Records-1:0] reason_bad;
+
+  // Drops of each counter as they should reach it, three cycles later
+  record_count_t [NUM_VIOL_REASONS-1:0] expected_drops;
+  record_count_t [NUM_VIOL_REASONS-1:0] drops_delay1;
+  record_count_t [NUM_VIOL_REASONS-1:0] drops_delay2;
+  record_count_t [NUM_VIOL_REASONS-1:0] drops_delay3;
+  logic [NUM_VIOL_REASONS-1:0][DROP_COUNT_W:0] drop_sum;
+  logic [NUM_VIOL_REASONS-1:0][DROP_COUNT_W-1:0] drop_next;
 
   // Fit and compact the records independently
   always_comb begin
@@ -66,18 +78,30 @@ module arn_viol_logger_checker
     expected_fitted = '0;
     expected_entry = '0;
     expected_drop = 1'b0;
+    expected_drops = '0;
     for (int index = 0; index < Records; index++) begin
       if (intake_valid[index]) begin
         if (LOG_COUNT_W'(ahead) < free_count) begin
           expected_fit[index] = 1'b1;
-          expected_entry[expected_fitted].port = 2'(index / 2);
-          expected_entry[expected_fitted].viol = intake_record[index];
+          expected_entry[expected_fitted] = log_entry(2'(index / 2), intake_record[index]);
           if (!intake_record[index].region_hit) begin
-            expected_entry[expected_fitted].viol.region = '0;
+            expected_entry[expected_fitted].region = '0;
+          end
+          if (!intake_record[index].window_hit) begin
+            expected_entry[expected_fitted].window = '0;
           end
           expected_fitted = expected_fitted + 1'b1;
         end else begin
           expected_drop = 1'b1;
+          if (intake_record[index].reason == RSN_TRANSLATE) begin
+            expected_drops[NUM_VIOL_REASONS-1] = expected_drops[NUM_VIOL_REASONS-1] + 1'b1;
+          end else begin
+            for (int counter = 0; counter < NUM_VIOL_REASONS - 1; counter++) begin
+              if (int'(intake_record[index].reason) == counter + 1) begin
+                expected_drops[counter] = expected_drops[counter] + 1'b1;
+              end
+            end
+          end
         end
         ahead = ahead + 1'b1;
       end
@@ -93,6 +117,9 @@ module arn_viol_logger_checker
       written_delay1 <= '0;
       next_entry <= '0;
       drop_delay <= '0;
+      drops_delay1 <= '0;
+      drops_delay2 <= '0;
+      drops_delay3 <= '0;
     end else begin
       settled <= 1'b1;
       fitted_delay1 <= clear_log ? '0 : expected_fitted;
@@ -100,6 +127,9 @@ module arn_viol_logger_checker
       written_delay1 <= clear_log ? '0 : written;
       next_entry <= clear_log ? '0 : next_entry + EntryIndexW'(written);
       drop_delay <= {drop_delay[1:0], expected_drop};
+      drops_delay1 <= clear_drops ? '0 : expected_drops;
+      drops_delay2 <= clear_drops ? '0 : drops_delay1;
+      drops_delay3 <= clear_drops ? '0 : drops_delay2;
     end
   end
 
@@ -142,6 +172,27 @@ module arn_viol_logger_checker
       select_count_bad[index] = (takers != record_count_t'(place_fit[index]));
     end
   end
+
+  // Flag records without a violation reason
+  always_comb begin
+    for (int index = 0; index < Records; index++) begin
+      reason_bad[index] = intake_valid[index] && !(intake_record[index].reason
+          inside {[RSN_OPCODE : RSN_PERMISSION], RSN_TRANSLATE});
+    end
+  end
+
+  // Add the due drops to each counter, saturating
+  always_comb begin
+    for (int counter = 0; counter < NUM_VIOL_REASONS; counter++) begin
+      drop_sum[counter] = {1'b0, drop_count[counter]} + (DROP_COUNT_W + 1)'(drops_delay3[counter]);
+      drop_next[counter] = (drop_sum[counter] > {1'b0, DropMax}) ? DropMax
+                                                                 : DROP_COUNT_W'(drop_sum[counter]);
+    end
+  end
+
+  // Records
+  assert property (@(posedge clk) disable iff (!rst_n) reason_bad == '0)
+  else $error("arn_viol_logger: record with reason code outside 1 to 9 and 12");
 
   // Fit decision
   assert property (@(posedge clk) disable iff (!rst_n) intake_fit == expected_fit)
@@ -186,11 +237,16 @@ module arn_viol_logger_checker
   for (genvar reason = 0; reason < NUM_VIOL_REASONS; reason++) begin : g_reason
     assert property (@(posedge clk) disable iff (!rst_n)
         settled && !$past(clear_drops) |-> drop_count[reason] >= $past(drop_count[reason]))
-    else $error("arn_viol_logger: drop counter %0d decreased", reason + 1);
+    else $error("arn_viol_logger: drop counter %0d decreased", reason);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         settled && $past(clear_drops) |-> drop_count[reason] == '0)
-    else $error("arn_viol_logger: drop counter %0d not cleared", reason + 1);
+    else $error("arn_viol_logger: drop counter %0d not cleared", reason);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settled && !$past(clear_drops) |-> drop_count[reason] == $past(drop_next[reason]))
+    else $error("arn_viol_logger: drop counter %0d is %0d, expected %0d", reason,
+                drop_count[reason], $past(drop_next[reason]));
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> drop_event == drop_delay[2])
@@ -206,7 +262,8 @@ module arn_viol_logger_checker
 endmodule
 
 bind arn_viol_logger arn_viol_logger_checker #(
-    .Records(Records)
+    .Records(Records),
+    .DropCountW(DropCountW)
 ) checker_inst (
     .clk(clk),
     .rst_n(rst_n),
