@@ -7,6 +7,9 @@ module tb_viol_logger;
   localparam int unsigned MaxPrinted = 30;
   localparam int unsigned AccessSpacing = 2;
   localparam int unsigned NarrowDropW = 5;
+  localparam int unsigned NarrowDropMax = (1 << NarrowDropW) - 1;
+  localparam int unsigned TranslatePercent = 15;
+  localparam int unsigned StrayPercent = 10;
 
   logic clk;
   logic rst_n;
@@ -32,6 +35,10 @@ module tb_viol_logger;
   longint unsigned last_access;
   bit [LOG_COUNT_W-1:0] next_threshold;
   bit [COAL_TIMER_W-1:0] next_timer;
+
+  // Records and drops of the directed drop phase, counted from the stimulus alone
+  int unsigned directed_sent;
+  longint unsigned directed_drops[NUM_VIOL_REASONS];
 
   // Clock
   initial begin
@@ -102,19 +109,32 @@ module tb_viol_logger;
     end
   endfunction
 
+  // Compare an entry in three parts, so that a failure names its fields
+  function automatic void compare_entry(string name, log_entry_t expected, log_entry_t seen);
+    check(seen[127:0] === expected[127:0], $sformatf(
+          "%s entry bits [127:0] 0x%032h, expected 0x%032h", name, seen[127:0],
+          expected[127:0]));
+    check(seen.xlat_page === expected.xlat_page && seen.window === expected.window
+          && seen.window_hit === expected.window_hit, $sformatf(
+          "%s entry xlat_page 0x%010h, window %0d, window_hit %0d, expected 0x%010h, %0d, %0d",
+          name, seen.xlat_page, seen.window, seen.window_hit, expected.xlat_page,
+          expected.window, expected.window_hit));
+    check(seen.reserved_high === expected.reserved_high, $sformatf(
+          "%s entry bits [191:175] 0x%05h, expected 0x%05h", name, seen.reserved_high,
+          expected.reserved_high));
+  endfunction
+
   // Compare every output with the model, field by field
   function automatic void compare(log_outputs_t expected, log_outputs_t seen);
     check(seen.count === expected.count, $sformatf("count %0d, expected %0d", seen.count,
                                                     expected.count));
-    check(seen.oldest === expected.oldest, $sformatf(
-          "oldest entry 0x%032h, expected 0x%032h", seen.oldest, expected.oldest));
+    compare_entry("oldest", expected.oldest, seen.oldest);
     check(seen.first_valid === expected.first_valid, $sformatf(
           "first_valid %0d, expected %0d", seen.first_valid, expected.first_valid));
-    check(seen.first === expected.first, $sformatf("first entry 0x%032h, expected 0x%032h",
-                                                    seen.first, expected.first));
+    compare_entry("first", expected.first, seen.first);
     for (int r = 0; r < NUM_VIOL_REASONS; r++)
       check(seen.drop_count[r] === expected.drop_count[r], $sformatf(
-            "drop count of reason %0d is %0d, expected %0d", r + 1, seen.drop_count[r],
+            "drop counter %0d is %0d, expected %0d", r, seen.drop_count[r],
             expected.drop_count[r]));
     check(seen.threshold_event === expected.threshold_event, $sformatf(
           "threshold_event %0d, expected %0d", seen.threshold_event, expected.threshold_event));
@@ -132,25 +152,55 @@ module tb_viol_logger;
     compare(narrow_model.step(drive), observed(narrow_bus));
   endfunction
 
-  function automatic viol_t random_record(int unsigned reason);
+  // Draw a violation reason, TRANSLATE at its own rate
+  function automatic reason_e random_reason();
+    if (($urandom % 100) < TranslatePercent) return RSN_TRANSLATE;
+    return reason_e'(1 + $urandom % (NUM_VIOL_REASONS - 1));
+  endfunction
+
+  function automatic viol_t random_record(reason_e reason);
     viol_t record;
+    bit malformed = reason inside {[RSN_OPCODE : RSN_DCOUNT]};
+    bit translating = reason == RSN_TRANSLATE || ($urandom % 2) == 0;
     record.source = SRC_W'($urandom);
     record.partition = PART_W'($urandom);
     record.opcode = opcode_e'($urandom % 16);
     record.addr = {20'($urandom), 32'($urandom)};
     record.length = LEN_W'($urandom);
-    record.region_hit = reason >= RSN_STRADDLE;
+    record.region_hit = reason inside {RSN_STRADDLE, RSN_PERMISSION};
     record.region = record.region_hit ? REGION_IDX_W'($urandom) : '0;
-    record.reason = reason_e'(reason);
+    record.reason = reason;
     record.stream = STREAM_W'($urandom);
     record.rtag = RTAG_W'($urandom);
+
+    // Fill the translation fields as a translating or a plain port would
+    record.window_hit = 1'b0;
+    record.window = '0;
+    record.xlat_page = '0;
+    if (!malformed && !translating) begin
+      record.xlat_page = record.addr[ADDR_W-1:PAGE_OFFSET_W];
+    end else if (!malformed && reason != RSN_TRANSLATE) begin
+      record.window_hit = !(reason inside {RSN_SOURCE, RSN_PARTITION}) || ($urandom % 2) == 0;
+      if (record.window_hit) begin
+        record.window = WINDOW_IDX_W'($urandom);
+        record.xlat_page = {8'($urandom), 32'($urandom)};
+      end
+    end
+
+    // Leave stray index bits beside a clear hit bit now and then
+    if (!record.region_hit && ($urandom % 100) < StrayPercent) begin
+      record.region = REGION_IDX_W'($urandom);
+    end
+    if (!record.window_hit && ($urandom % 100) < StrayPercent) begin
+      record.window = WINDOW_IDX_W'($urandom);
+    end
     return record;
   endfunction
 
   // Records and register accesses of one cycle
   function automatic log_inputs_t next_inputs();
     log_inputs_t in = '0;
-    int unsigned reason = 1 + $urandom % NUM_VIOL_REASONS;
+    reason_e reason = random_reason();
     bit one_reason = ($urandom % 100) < one_reason_percent;
     bit full_batch = ($urandom % 100) < full_batch_percent;
     bit access_free = cycle >= last_access + AccessSpacing;
@@ -159,7 +209,7 @@ module tb_viol_logger;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int l = 0; l < 2; l++) begin
         in.valid[p][l] = full_batch || ($urandom % 100) < record_percent;
-        in.record[p][l] = random_record(one_reason ? reason : 1 + $urandom % NUM_VIOL_REASONS);
+        in.record[p][l] = random_record(one_reason ? reason : random_reason());
       end
     end
 
@@ -321,11 +371,130 @@ module tb_viol_logger;
     for (int p = 0; p < NUM_PORTS; p++)
       for (int l = 0; l < 2; l++) begin
         drive.valid[p][l] = lanes[2*p+l];
-        drive.record[p][l] = random_record(1 + $urandom % NUM_VIOL_REASONS);
+        drive.record[p][l] = random_record(random_reason());
       end
     #3;
     check_cycle();
     cycle++;
+  endtask
+
+  // One cycle of directed records, lanes in log order and RSN_NONE for an empty lane
+  task automatic record_reasons(reason_e reasons[NumLanes]);
+    @(posedge clk);
+    #1;
+    drive = '0;
+    drive.threshold = next_threshold;
+    drive.timer = next_timer;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int l = 0; l < 2; l++) begin
+        reason_e reason = reasons[2*p+l];
+        if (reason == RSN_NONE) continue;
+        drive.valid[p][l] = 1'b1;
+        drive.record[p][l] = random_record(reason);
+        if (directed_sent >= LOG_DEPTH) begin
+          directed_drops[(reason == RSN_TRANSLATE) ? NUM_VIOL_REASONS - 1 : reason - 1]++;
+        end
+        directed_sent++;
+      end
+    end
+    #3;
+    check_cycle();
+    cycle++;
+  endtask
+
+  // Compare every drop counter with the stimulus count, the narrow ones saturating
+  task automatic check_directed_drops(string label);
+    longint unsigned narrow;
+    checking = label;
+    for (int r = 0; r < NUM_VIOL_REASONS; r++) begin
+      narrow = (directed_drops[r] > NarrowDropMax) ? NarrowDropMax : directed_drops[r];
+      check(log_bus.drop_count[r] == DROP_COUNT_W'(directed_drops[r]), $sformatf(
+            "drop counter %0d is %0d, %0d records of its reason sent to the full log", r,
+            log_bus.drop_count[r], directed_drops[r]));
+      check(narrow_bus.drop_count[r] == DROP_COUNT_W'(narrow), $sformatf(
+            "narrow drop counter %0d is %0d, expected %0d", r, narrow_bus.drop_count[r],
+            narrow));
+    end
+    $display("[%0d] %s: TRANSLATE counter %0d (narrow %0d), %0d checks passed, %0d failed",
+             cycle, label, log_bus.drop_count[NUM_VIOL_REASONS-1],
+             narrow_bus.drop_count[NUM_VIOL_REASONS-1], passed, failed);
+  endtask
+
+  // Fill the log with mixed reasons, then count the drops of full cycles against the stimulus
+  task automatic translate_drops();
+    reason_e all_translate[NumLanes] = '{default: RSN_TRANSLATE};
+    reason_e mixed[NumLanes] = '{
+        RSN_TRANSLATE,
+        RSN_OPCODE,
+        RSN_TRANSLATE,
+        RSN_PERMISSION,
+        RSN_TRANSLATE,
+        RSN_SOURCE,
+        RSN_TRANSLATE,
+        RSN_TRANSLATE
+    };
+    reason_e filling[NumLanes] = '{
+        RSN_OPCODE,
+        RSN_TRANSLATE,
+        RSN_TRANSLATE,
+        RSN_ALIGN,
+        RSN_TRANSLATE,
+        RSN_TRANSLATE,
+        RSN_TRANSLATE,
+        RSN_PERMISSION
+    };
+    reason_e lanes[NumLanes];
+
+    // Turn coalescing off, let the pipeline empty, then clear the log and the counters
+    settings(0, 0, 0, 0, 0);
+    next_threshold = '0;
+    next_timer = '0;
+    idle(30);
+    force_access(1'b0, 1'b1, 1'b1);
+    directed_sent = 0;
+    foreach (directed_drops[r]) directed_drops[r] = 0;
+
+    // Fill to 2,043 entries, so that the next batch keeps five of its eight records
+    lanes = '{default: RSN_NONE};
+    lanes[0] = RSN_TRANSLATE;
+    lanes[2] = RSN_SOURCE;
+    lanes[5] = RSN_TRANSLATE;
+    record_reasons(lanes);
+    repeat (255) begin
+      foreach (lanes[i]) lanes[i] = random_reason();
+      record_reasons(lanes);
+    end
+    record_reasons(filling);
+    idle(5);
+    checking = "fill";
+    check(log_bus.count == LOG_COUNT_W'(LOG_DEPTH), $sformatf(
+          "log holds %0d entries after the fill", log_bus.count));
+    check_directed_drops("batch that fills the log");
+
+    // Send eight TRANSLATE records in one cycle, then eight of mixed reasons
+    record_reasons(all_translate);
+    idle(5);
+    check_directed_drops("eight TRANSLATE records in one cycle");
+    record_reasons(mixed);
+    idle(5);
+    check_directed_drops("five TRANSLATE records among eight in one cycle");
+
+    // Run back-to-back cycles until the narrow TRANSLATE counter saturates
+    repeat (40) begin
+      foreach (lanes[i]) begin
+        if ($urandom % 100 < 20) lanes[i] = RSN_NONE;
+        else if ($urandom % 2 == 0) lanes[i] = RSN_TRANSLATE;
+        else lanes[i] = random_reason();
+      end
+      record_reasons(lanes);
+    end
+    idle(5);
+    check_directed_drops("back-to-back cycles of mixed reasons");
+    check(directed_drops[NUM_VIOL_REASONS-1] > NarrowDropMax,
+          "too few TRANSLATE drops to saturate the narrow counter");
+    record_reasons(all_translate);
+    idle(5);
+    check_directed_drops("eight TRANSLATE records on the saturated narrow counter");
   endtask
 
   // Sequence of phases
@@ -353,6 +522,8 @@ module tb_viol_logger;
     settings(6, 25, 0, 0, 20);
     phase("sparse records with pops", 3000);
     directed_first_error();
+    translate_drops();
+    pop_until_empty();
 
     // Fill the log in the middle of batches and keep it full
     threshold_choices = '{0, 2000, 2047, 2048, 2049, 3000, 4095};
@@ -406,7 +577,11 @@ module tb_viol_logger;
     // Every listed case must have been reached
     foreach (model.seen[name]) begin
       $display("%6d  %s", model.seen[name], name);
-      if (name inside {"drop counter saturated", "drop counter held at its maximum"}) continue;
+      if (name inside {"drop counter saturated", "drop counter held at its maximum",
+                       "TRANSLATE drop counter saturated",
+                       "TRANSLATE drop counter held at its maximum"}) begin
+        continue;
+      end
       check(model.seen[name] != 0, $sformatf("case not reached: %s", name));
     end
     foreach (narrow_model.seen[name]) begin

@@ -5,6 +5,32 @@ package viol_logger_model_pkg;
 
   localparam int unsigned NumLanes = NUM_PORTS * 2;
   localparam int unsigned AddLatency = 3;
+  localparam int unsigned TranslateCounter = NUM_VIOL_REASONS - 1;
+
+  // Drop counter of a reason code, TRANSLATE after the nine codes below it
+  function automatic int unsigned counter_of(reason_e reason);
+    return (reason == RSN_TRANSLATE) ? TranslateCounter : int'(reason) - 1;
+  endfunction
+
+  // Place each field at its bit range, without relying on the struct layout
+  function automatic log_entry_t entry_of(int unsigned port, viol_t record);
+    logic [LOG_ENTRY_W-1:0] bits = '0;
+    bits[11:0] = record.rtag;
+    bits[17:12] = record.stream;
+    bits[21:18] = record.reason;
+    bits[28:22] = record.region_hit ? record.region : '0;
+    bits[29] = record.region_hit;
+    bits[38:30] = record.length;
+    bits[90:39] = record.addr;
+    bits[94:91] = record.opcode;
+    bits[102:95] = record.partition;
+    bits[114:103] = record.source;
+    bits[116:115] = 2'(port);
+    bits[167:128] = record.xlat_page;
+    bits[173:168] = record.window_hit ? record.window : '0;
+    bits[174] = record.window_hit;
+    return log_entry_t'(bits);
+  endfunction
 
   typedef struct packed {
     logic [NUM_PORTS-1:0][1:0] valid;
@@ -95,6 +121,14 @@ package viol_logger_model_pkg;
              batches[0].cycle + AddLatency == cycle && batches[0].dropped;
     endfunction
 
+    // Note the kind of an entry leaving the log or captured as the first error
+    function void note_entry(string where, log_entry_t entry);
+      note({"TRANSLATE entry ", where}, entry.reason == RSN_TRANSLATE);
+      note({"entry with a window hit ", where}, entry.window_hit);
+      note({"entry with a received start page ", where}, !entry.window_hit
+           && entry.xlat_page != '0);
+    endfunction
+
     function log_outputs_t state_outputs();
       log_outputs_t out = '0;
       out.count = LOG_COUNT_W'(entries.size());
@@ -108,23 +142,19 @@ package viol_logger_model_pkg;
     // Fit the records of this cycle in port and lane order
     function log_batch take_records(log_inputs_t in, int unsigned held);
       log_batch batch = new();
-      log_entry_t entry;
       int unsigned reserved = held + in_flight();
-      int unsigned reason_index;
       batch.cycle = cycle;
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int l = 0; l < 2; l++) begin
           if (!in.valid[p][l]) continue;
           batch.records++;
-          entry = '0;
-          entry.port = 2'(p);
-          entry.viol = in.record[p][l];
+          note("stray window index in a record", !in.record[p][l].window_hit
+               && in.record[p][l].window != '0);
           if (reserved < LOG_DEPTH) begin
-            batch.fitted.push_back(entry);
+            batch.fitted.push_back(entry_of(p, in.record[p][l]));
             reserved++;
           end else begin
-            reason_index = int'(in.record[p][l].reason) - 1;
-            batch.drops[reason_index]++;
+            batch.drops[counter_of(in.record[p][l].reason)]++;
             batch.dropped = 1'b1;
           end
         end
@@ -142,6 +172,7 @@ package viol_logger_model_pkg;
       int unsigned after;
       bit popped;
       bit any_eight;
+      int unsigned other_drops;
 
       // Records at the boundary now
       batch = take_records(in, held);
@@ -181,6 +212,13 @@ package viol_logger_model_pkg;
       foreach (batch.drops[r]) if (batch.drops[r] == NumLanes) any_eight = 1'b1;
       note("log fills in the middle of a batch", batch.fitted.size() != 0 && batch.dropped);
       note("eight drops of one reason in a cycle", any_eight);
+      other_drops = 0;
+      foreach (batch.drops[r]) if (r != TranslateCounter) other_drops += batch.drops[r];
+      note("eight TRANSLATE drops in a cycle", batch.drops[TranslateCounter] == NumLanes);
+      note("TRANSLATE and other drops in one cycle of eight records", batch.records == NumLanes
+           && batch.drops[TranslateCounter] != 0 && other_drops != 0);
+      note("log fills in the middle of a batch with TRANSLATE drops", batch.fitted.size() != 0
+           && batch.drops[TranslateCounter] != 0);
       note("pop on an empty log", in.pop && held == 0);
       note("pop on an empty log with records in flight", in.pop && held == 0 && in_flight() != 0);
       note("pop in the cycle of a dropped batch", in.pop && batch.dropped);
@@ -211,6 +249,11 @@ package viol_logger_model_pkg;
           note("drop counter saturated", drop_count[r] > drop_max);
           note("drop counter held at its maximum", drop_count[r] - due.drops[r] == drop_max
                && due.drops[r] != 0);
+          if (r == TranslateCounter) begin
+            note("TRANSLATE drop counter saturated", drop_count[r] > drop_max);
+            note("TRANSLATE drop counter held at its maximum", drop_count[r] - due.drops[r]
+                 == drop_max && due.drops[r] != 0);
+          end
           if (drop_count[r] > drop_max) drop_count[r] = drop_max;
         end
       end
@@ -224,10 +267,11 @@ package viol_logger_model_pkg;
         foreach (batches[i]) batches[i].discarded = 1'b1;
         batch.discarded = 1'b1;
       end else begin
-        if (popped) void'(entries.pop_front());
+        if (popped) note_entry("popped", entries.pop_front());
         if (adds.size() != 0 && !first_valid) begin
           first_valid = 1'b1;
           first = adds[0];
+          note_entry("as the first error", first);
           note("first error from a cycle of two or more records", due.records >= 2);
           note("first error from a cycle of eight records", due.records == NumLanes);
           note("first error after a clear that discarded records", clear_raced);
