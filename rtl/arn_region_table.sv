@@ -4,6 +4,7 @@ module arn_region_table
   import arn_pkg::*;
 #(
     parameter int unsigned NumRegions = NUM_REGIONS,
+    parameter int unsigned NumWindows = NUM_WINDOWS,
     parameter int unsigned NumPorts   = NUM_PORTS
 ) (
     input logic clk,
@@ -18,6 +19,7 @@ module arn_region_table
 );
 
   localparam int unsigned RegionSelW = (NumRegions > 1) ? $clog2(NumRegions) : 1;
+  localparam int unsigned WindowSelW = (NumWindows > 1) ? $clog2(NumWindows) : 1;
   localparam int unsigned PortSelW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
 
   // Register map
@@ -25,10 +27,13 @@ module arn_region_table
   localparam logic [APB_ADDR_W-1:0] TableStatusAddr = 16'h0104;
   localparam logic [APB_ADDR_W-1:0] IdentBase = 16'h0400;
   localparam int unsigned IdentStrideW = 6;
+  localparam logic [APB_ADDR_W-1:0] WindowBase = 16'h0800;
+  localparam int unsigned WindowStrideW = 5;
   localparam logic [APB_ADDR_W-1:0] RegionBase = 16'h1000;
   localparam int unsigned RegionStrideW = 5;
   localparam int unsigned WordOffsetW = 2;
   localparam int unsigned RegionWordW = RegionStrideW - WordOffsetW;
+  localparam int unsigned WindowWordW = WindowStrideW - WordOffsetW;
   localparam int unsigned IdentWordW = IdentStrideW - WordOffsetW;
   localparam int unsigned MaskWords = NUM_PARTITIONS / APB_DATA_W;
   localparam int unsigned MaskSelW = $clog2(MaskWords);
@@ -48,8 +53,18 @@ module arn_region_table
     REGION_ATTR     = 3'd5
   } region_word_e;
 
+  // Words of one window
+  typedef enum logic [WindowWordW-1:0] {
+    WINDOW_IN_BASE_LO  = 3'd0,
+    WINDOW_IN_BASE_HI  = 3'd1,
+    WINDOW_OUT_BASE_LO = 3'd2,
+    WINDOW_OUT_BASE_HI = 3'd3,
+    WINDOW_ATTR        = 3'd4
+  } window_word_e;
+
   // Words of one port identity, the partition mask words in the upper half
   localparam logic [IdentWordW-1:0] IdentSourceWord = 4'd0;
+  localparam logic [IdentWordW-1:0] IdentTranslateWord = 4'd1;
   localparam logic [IdentWordW-1:0] IdentMaskWord = 4'(MaskWords);
 
   // Fields inside the register words
@@ -60,7 +75,9 @@ module arn_region_table
   localparam int unsigned WriteBit = 2;
   localparam int unsigned AtomicBit = 3;
   localparam int unsigned PriorityLsb = 8;
+  localparam int unsigned SizeLsb = 8;
   localparam int unsigned PartitionLsb = 16;
+  localparam int unsigned TranslateBit = 0;
   localparam int unsigned PageHighW = PAGE_W - APB_DATA_W;
 
   typedef struct packed {
@@ -74,19 +91,29 @@ module arn_region_table
 
   region_t [NumRegions-1:0] shadow_region;
   region_t [NumRegions-1:0] active_region;
+  window_t [NumWindows-1:0] shadow_window;
+  window_t [NumWindows-1:0] active_window;
+  logic [NumWindows-1:0][PAGE_W-1:0] active_keep;
   ident_t [NumPorts-1:0] shadow_ident;
   ident_t [NumPorts-1:0] active_ident;
+  logic [NumPorts-1:0] shadow_translate;
+  logic [NumPorts-1:0] active_translate;
   logic [EPOCH_W-1:0] epoch;
   logic [EPOCH_W-1:0] next_epoch;
+  logic [EPOCH_W-1:0] region_epoch;
+  logic region_load;
   logic pending;
   logic [SettleW-1:0] settle;
   logic [NumGroups-1:0][GroupPairs-1:0] group_order;
 
   logic [APB_ADDR_W-1:0] word_addr;
-  logic region_window;
+  logic region_block;
   logic [RegionSelW-1:0] region_sel;
   logic [RegionWordW-1:0] region_word_sel;
-  logic ident_window;
+  logic window_block;
+  logic [WindowSelW-1:0] window_sel;
+  logic [WindowWordW-1:0] window_word_sel;
+  logic ident_block;
   logic [PortSelW-1:0] port_sel;
   logic [IdentWordW-1:0] ident_word_sel;
   logic commit_request;
@@ -95,6 +122,7 @@ module arn_region_table
   logic [APB_DATA_W-1:0] read_value;
   logic [APB_DATA_W-1:0] write_word;
   logic region_write;
+  logic window_write;
 
   function automatic logic [APB_DATA_W-1:0] apply_strobe(
       logic [APB_DATA_W-1:0] current, logic [APB_DATA_W-1:0] data, logic [APB_STRB_W-1:0] strobe);
@@ -137,13 +165,37 @@ module arn_region_table
     return value;
   endfunction
 
-  function automatic logic [APB_DATA_W-1:0] ident_word(ident_t ident, logic [IdentWordW-1:0] word);
+  function automatic logic [APB_DATA_W-1:0] window_word(window_t window,
+                                                        logic [WindowWordW-1:0] word);
+    logic [APB_DATA_W-1:0] value;
+    value = '0;
+    case (word)
+      WINDOW_IN_BASE_LO: value = window.in_base[APB_DATA_W-1:0];
+      WINDOW_IN_BASE_HI: value[PageHighW-1:0] = window.in_base[PAGE_W-1:APB_DATA_W];
+      WINDOW_OUT_BASE_LO: value = window.out_base[APB_DATA_W-1:0];
+      WINDOW_OUT_BASE_HI: value[PageHighW-1:0] = window.out_base[PAGE_W-1:APB_DATA_W];
+      WINDOW_ATTR: begin
+        value[EnableBit] = window.enable;
+        value[SizeLsb+:WINDOW_SIZE_W] = window.size;
+        value[PartitionLsb+:PART_W] = window.partition;
+      end
+      default: ;
+    endcase
+    return value;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] ident_word(ident_t ident, logic translate,
+                                                       logic [IdentWordW-1:0] word);
+    logic [APB_DATA_W-1:0] value;
+    value = '0;
     if (word == IdentSourceWord) begin
-      return source_word(ident.source_low, ident.source_high);
+      value = source_word(ident.source_low, ident.source_high);
+    end else if (word == IdentTranslateWord) begin
+      value[TranslateBit] = translate;
     end else if (word >= IdentMaskWord) begin
-      return ident.partition_mask[APB_DATA_W*word[MaskSelW-1:0]+:APB_DATA_W];
+      value = ident.partition_mask[APB_DATA_W*word[MaskSelW-1:0]+:APB_DATA_W];
     end
-    return '0;
+    return value;
   endfunction
 
   function automatic ident_t ident_update(ident_t ident, logic [IdentWordW-1:0] word,
@@ -159,14 +211,27 @@ module arn_region_table
     return updated;
   endfunction
 
-  // Decode the address windows
+  // Sizes from 41 to 63 keep every page bit, as 40 does
+  function automatic logic [PAGE_W-1:0] keep_mask(logic [WINDOW_SIZE_W-1:0] size);
+    logic [PAGE_W-1:0] mask;
+    for (int i = 0; i < PAGE_W; i++) begin
+      mask[i] = WINDOW_SIZE_W'(i) < size;
+    end
+    return mask;
+  endfunction
+
+  // Decode the address blocks
   always_comb begin
     word_addr = {cfg.addr[APB_ADDR_W-1:WordOffsetW], WordOffsetW'(0)};
-    region_window = (cfg.addr >= RegionBase)
+    region_block = (cfg.addr >= RegionBase)
         && (cfg.addr < RegionBase + APB_ADDR_W'(NumRegions << RegionStrideW));
     region_sel = RegionSelW'((cfg.addr - RegionBase) >> RegionStrideW);
     region_word_sel = cfg.addr[WordOffsetW+:RegionWordW];
-    ident_window = (cfg.addr >= IdentBase)
+    window_block = (cfg.addr >= WindowBase)
+        && (cfg.addr < WindowBase + APB_ADDR_W'(NumWindows << WindowStrideW));
+    window_sel = WindowSelW'((cfg.addr - WindowBase) >> WindowStrideW);
+    window_word_sel = cfg.addr[WordOffsetW+:WindowWordW];
+    ident_block = (cfg.addr >= IdentBase)
         && (cfg.addr < IdentBase + APB_ADDR_W'(NumPorts << IdentStrideW));
     port_sel = PortSelW'((cfg.addr - IdentBase) >> IdentStrideW);
     ident_word_sel = cfg.addr[WordOffsetW+:IdentWordW];
@@ -174,9 +239,10 @@ module arn_region_table
 
   // Merge the written bytes into the addressed word
   assign write_word   = apply_strobe(read_value, cfg.wdata, cfg.wstrb);
-  assign region_write = cfg.write && region_window;
+  assign region_write = cfg.write && region_block;
+  assign window_write = cfg.write && window_block;
 
-  // Write the shadow bank
+  // Write the shadow regions
   for (genvar r = 0; r < NumRegions; r++) begin : g_shadow_region
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -207,12 +273,41 @@ module arn_region_table
     end
   end
 
+  // Write the shadow windows
+  for (genvar w = 0; w < NumWindows; w++) begin : g_shadow_window
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        shadow_window[w] <= '0;
+      end else if (window_write && window_sel == WindowSelW'(w)) begin
+        case (window_word_sel)
+          WINDOW_IN_BASE_LO: shadow_window[w].in_base[APB_DATA_W-1:0] <= write_word;
+          WINDOW_IN_BASE_HI:
+          shadow_window[w].in_base[PAGE_W-1:APB_DATA_W] <= write_word[PageHighW-1:0];
+          WINDOW_OUT_BASE_LO: shadow_window[w].out_base[APB_DATA_W-1:0] <= write_word;
+          WINDOW_OUT_BASE_HI:
+          shadow_window[w].out_base[PAGE_W-1:APB_DATA_W] <= write_word[PageHighW-1:0];
+          WINDOW_ATTR: begin
+            shadow_window[w].enable <= write_word[EnableBit];
+            shadow_window[w].size <= write_word[SizeLsb+:WINDOW_SIZE_W];
+            shadow_window[w].partition <= write_word[PartitionLsb+:PART_W];
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Write the shadow identities and translation enables
   for (genvar p = 0; p < NumPorts; p++) begin : g_shadow_ident
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         shadow_ident[p] <= IdentReset;
-      end else if (cfg.write && ident_window && port_sel == PortSelW'(p)) begin
+        shadow_translate[p] <= 1'b0;
+      end else if (cfg.write && ident_block && port_sel == PortSelW'(p)) begin
         shadow_ident[p] <= ident_update(shadow_ident[p], ident_word_sel, write_word);
+        if (ident_word_sel == IdentTranslateWord) begin
+          shadow_translate[p] <= write_word[TranslateBit];
+        end
       end
     end
   end
@@ -236,25 +331,68 @@ module arn_region_table
   assign commit_accepted = commit_request && !next_busy;
   assign cfg.error = commit_request && next_busy;
 
-  // Load the active bank
+  // Load the windows, enables and epoch
+
+  // The keep masks are decoded here from the shadow sizes, so that the translation stage
+  // compares straight from flops.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int w = 0; w < NumWindows; w++) begin
+        active_window[w] <= '0;
+        active_keep[w]   <= '0;
+      end
+      active_translate <= '0;
+      epoch <= '0;
+    end else if (commit_accepted) begin
+      active_window <= shadow_window;
+      for (int w = 0; w < NumWindows; w++) begin
+        active_keep[w] <= keep_mask(shadow_window[w].size);
+      end
+      active_translate <= shadow_translate;
+      epoch <= next_epoch;
+    end
+  end
+
+  // Load the regions and identities one edge later
+
+  // A request reads its regions one cycle after its windows. The shadow bank cannot change
+  // in between, because the next APB transfer needs two more cycles to complete.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      region_load <= 1'b0;
+    end else begin
+      region_load <= commit_accepted;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int r = 0; r < NumRegions; r++) begin
         active_region[r] <= '0;
       end
       active_ident <= {NumPorts{IdentReset}};
-      epoch <= '0;
-    end else if (commit_accepted) begin
+    end else if (region_load) begin
       active_region <= shadow_region;
-      active_ident <= shadow_ident;
-      epoch <= next_epoch;
+      active_ident  <= shadow_ident;
+    end
+  end
+
+  // Track the epochs of the later copies
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      region_epoch <= '0;
+      table_out.stage1_epoch <= '0;
+    end else begin
+      region_epoch <= epoch;
+      table_out.stage1_epoch <= region_epoch;
     end
   end
 
   // Track the drain of older epochs
 
-  // The drain check waits two cycles after a commit, because a header compared in the
-  // commit cycle reaches the busy flags through the tracker's counter and busy registers.
+  // A header that reads the old epoch in the access cycle is counted at the end of that
+  // cycle and is in the busy flags one cycle later. The two settle cycles leave one cycle
+  // of margin on that path.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending <= 1'b0;
@@ -297,9 +435,13 @@ module arn_region_table
     end
   end
 
+  assign table_out.window = active_window;
+  assign table_out.window_keep = active_keep;
+  assign table_out.translate_enable = active_translate;
+  assign table_out.epoch = epoch;
   assign table_out.region = active_region;
-  assign table_out.ident  = active_ident;
-  assign table_out.epoch  = epoch;
+  assign table_out.ident = active_ident;
+  assign table_out.region_epoch = region_epoch;
 
   // Read the shadow bank
   always_comb begin
@@ -308,10 +450,12 @@ module arn_region_table
     status_word.epoch = epoch;
     status_word.pending = pending;
     read_value = '0;
-    if (region_window) begin
+    if (region_block) begin
       read_value = region_word(shadow_region[region_sel], region_word_sel);
-    end else if (ident_window) begin
-      read_value = ident_word(shadow_ident[port_sel], ident_word_sel);
+    end else if (window_block) begin
+      read_value = window_word(shadow_window[window_sel], window_word_sel);
+    end else if (ident_block) begin
+      read_value = ident_word(shadow_ident[port_sel], shadow_translate[port_sel], ident_word_sel);
     end else if (word_addr == TableStatusAddr) begin
       read_value = status_word;
     end
