@@ -4,6 +4,7 @@ module arn_regs
   import arn_pkg::*;
 #(
     parameter int unsigned NumRegions = NUM_REGIONS,
+    parameter int unsigned NumWindows = NUM_WINDOWS,
     parameter int unsigned NumPorts   = NUM_PORTS
 ) (
     input logic clk,
@@ -31,8 +32,10 @@ module arn_regs
   localparam logic [APB_ADDR_W-1:0] LogPopAddr = 16'h0204;
   localparam logic [APB_ADDR_W-1:0] LogClearAddr = 16'h0208;
   localparam logic [APB_ADDR_W-1:0] LogEntryAddr = 16'h0210;
+  localparam logic [APB_ADDR_W-1:0] LogEntryHighAddr = 16'h02A0;
   localparam logic [APB_ADDR_W-1:0] FirstStatusAddr = 16'h0220;
   localparam logic [APB_ADDR_W-1:0] FirstEntryAddr = 16'h0230;
+  localparam logic [APB_ADDR_W-1:0] FirstEntryHighAddr = 16'h02B0;
   localparam logic [APB_ADDR_W-1:0] CoalThresholdAddr = 16'h0240;
   localparam logic [APB_ADDR_W-1:0] CoalTimerAddr = 16'h0244;
   localparam logic [APB_ADDR_W-1:0] DropCountAddr = 16'h0260;
@@ -45,6 +48,7 @@ module arn_regs
   // Address windows served by the region table
   localparam logic [7:0] CommitPage = 8'h01;
   localparam logic [7:0] IdentPage = 8'h04;
+  localparam logic [4:0] WindowBlock = 5'b00001;
   localparam logic [3:0] RegionBlock = 4'h1;
 
   // Local registers all sit below 0x0400
@@ -52,6 +56,7 @@ module arn_regs
   localparam int unsigned LocalIndexW = 8;
   localparam int unsigned LocalWords = 1 << LocalIndexW;
   localparam int unsigned EntryWords = LOG_ENTRY_W / APB_DATA_W;
+  localparam int unsigned LowEntryWords = 4;
 
   // Bits of the write-only and status words
   localparam int unsigned PopBit = 0;
@@ -69,13 +74,15 @@ module arn_regs
   } irq_e;
 
   typedef struct packed {
-    logic [11:0] reserved;
+    logic [3:0]  reserved;
+    logic [7:0]  windows;
     logic [3:0]  ports;
     logic [15:0] regions;
   } params_word_t;
 
   localparam params_word_t ParamsValue = '{
       reserved: '0,
+      windows: 8'(NumWindows),
       ports: 4'(NumPorts),
       regions: 16'(NumRegions)
   };
@@ -123,7 +130,7 @@ module arn_regs
   assign read_strobe = apb.psel && !apb.pwrite && !(apb.penable && apb.pready);
   assign write_access = apb.psel && apb.penable && apb.pwrite && apb.pready;
   assign table_window = apb.paddr[15:8] == CommitPage || apb.paddr[15:8] == IdentPage
-      || apb.paddr[15:12] == RegionBlock;
+      || apb.paddr[15:11] == WindowBlock || apb.paddr[15:12] == RegionBlock;
   assign local_window = apb.paddr[APB_ADDR_W-1:WordOffsetW+LocalIndexW] == '0;
 
   // Route the table windows
@@ -152,9 +159,15 @@ module arn_regs
     local_words[local_index(IrqEnableAddr)] = APB_DATA_W'(irq_enable);
 
     local_words[local_index(LogCountAddr)] = APB_DATA_W'(log.count);
-    for (int k = 0; k < EntryWords; k++) begin
+    for (int k = 0; k < LowEntryWords; k++) begin
       local_words[local_index(LogEntryAddr)+k]   = log.oldest[APB_DATA_W*k+:APB_DATA_W];
       local_words[local_index(FirstEntryAddr)+k] = log.first[APB_DATA_W*k+:APB_DATA_W];
+    end
+    for (int k = LowEntryWords; k < EntryWords; k++) begin
+      local_words[local_index(LogEntryHighAddr)+k-LowEntryWords] =
+          log.oldest[APB_DATA_W*k+:APB_DATA_W];
+      local_words[local_index(FirstEntryHighAddr)+k-LowEntryWords] =
+          log.first[APB_DATA_W*k+:APB_DATA_W];
     end
     local_words[local_index(FirstStatusAddr)] = APB_DATA_W'(log.first_valid);
     local_words[local_index(CoalThresholdAddr)] = APB_DATA_W'(coal_threshold);
