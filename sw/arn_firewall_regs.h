@@ -10,8 +10,8 @@
 /* Block sizes */
 #define ARN_NUM_PORTS 4u
 #define ARN_LOG_DEPTH 2048u
-#define ARN_LOG_ENTRY_WORDS 4u
-#define ARN_NUM_VIOL_REASONS 9u
+#define ARN_LOG_ENTRY_WORDS 6u
+#define ARN_NUM_VIOL_REASONS 10u
 #define ARN_NUM_STATS 6u
 #define ARN_PARTITION_MASK_WORDS 8u
 
@@ -24,6 +24,8 @@
 #define ARN_PARAMS_REGIONS_MASK 0x0000FFFFu
 #define ARN_PARAMS_PORTS_SHIFT 16u
 #define ARN_PARAMS_PORTS_MASK 0x000F0000u
+#define ARN_PARAMS_WINDOWS_SHIFT 20u
+#define ARN_PARAMS_WINDOWS_MASK 0x0FF00000u
 
 #define ARN_REG_IRQ_STATUS 0x0010u
 #define ARN_REG_IRQ_ENABLE 0x0014u
@@ -51,6 +53,7 @@
 #define ARN_IDENT_BASE 0x0400u
 #define ARN_IDENT_STRIDE 0x0040u
 #define ARN_REG_SOURCE_RANGE(port) (ARN_IDENT_BASE + ARN_IDENT_STRIDE * (uint32_t)(port))
+#define ARN_REG_TRANSLATE(port) (ARN_IDENT_BASE + ARN_IDENT_STRIDE * (uint32_t)(port) + 0x04u)
 #define ARN_REG_PARTITION_MASK(port, word) \
   (ARN_IDENT_BASE + ARN_IDENT_STRIDE * (uint32_t)(port) + 0x20u + 4u * (uint32_t)(word))
 
@@ -58,6 +61,29 @@
 #define ARN_SOURCE_LOW_MASK 0x00000FFFu
 #define ARN_SOURCE_HIGH_SHIFT 16u
 #define ARN_SOURCE_HIGH_MASK 0x0FFF0000u
+
+#define ARN_TRANSLATE_ENABLE_SHIFT 0u
+#define ARN_TRANSLATE_ENABLE_MASK 0x00000001u
+
+/* Windows (shadow) */
+#define ARN_WINDOW_BASE 0x0800u
+#define ARN_WINDOW_STRIDE 0x0020u
+#define ARN_WINDOW_ADDR(window, offset) \
+  (ARN_WINDOW_BASE + ARN_WINDOW_STRIDE * (uint32_t)(window) + (offset))
+#define ARN_REG_WINDOW_IN_BASE_LO(window) ARN_WINDOW_ADDR(window, 0x00u)
+#define ARN_REG_WINDOW_IN_BASE_HI(window) ARN_WINDOW_ADDR(window, 0x04u)
+#define ARN_REG_WINDOW_OUT_BASE_LO(window) ARN_WINDOW_ADDR(window, 0x08u)
+#define ARN_REG_WINDOW_OUT_BASE_HI(window) ARN_WINDOW_ADDR(window, 0x0Cu)
+#define ARN_REG_WINDOW_ATTR(window) ARN_WINDOW_ADDR(window, 0x10u)
+
+/* The bases use the page masks of the regions. Sizes 41 to 63 act as 40. */
+#define ARN_WINDOW_ATTR_ENABLE_SHIFT 0u
+#define ARN_WINDOW_ATTR_ENABLE_MASK 0x00000001u
+#define ARN_WINDOW_ATTR_SIZE_SHIFT 8u
+#define ARN_WINDOW_ATTR_SIZE_MASK 0x00003F00u
+#define ARN_WINDOW_ATTR_PARTITION_SHIFT 16u
+#define ARN_WINDOW_ATTR_PARTITION_MASK 0x00FF0000u
+#define ARN_WINDOW_SIZE_MAX 40u
 
 /* Regions (shadow) */
 #define ARN_REGION_BASE 0x1000u
@@ -104,13 +130,17 @@
 #define ARN_LOG_CLEAR_DROPS_SHIFT 1u
 #define ARN_LOG_CLEAR_DROPS_MASK 0x00000002u
 
-#define ARN_REG_LOG_ENTRY(word) (0x0210u + 4u * (uint32_t)(word))
+/* Words 0 to 3 of an entry are at 0x0210, words 4 and 5 at 0x02A0. */
+#define ARN_REG_LOG_ENTRY(word) \
+  ((uint32_t)(word) < 4u ? 0x0210u + 4u * (uint32_t)(word) : 0x02A0u + 4u * ((uint32_t)(word) - 4u))
 
 #define ARN_REG_FIRST_STATUS 0x0220u
 #define ARN_FIRST_STATUS_VALID_SHIFT 0u
 #define ARN_FIRST_STATUS_VALID_MASK 0x00000001u
 
-#define ARN_REG_FIRST_ENTRY(word) (0x0230u + 4u * (uint32_t)(word))
+/* Words 0 to 3 of the first-error entry are at 0x0230, words 4 and 5 at 0x02B0. */
+#define ARN_REG_FIRST_ENTRY(word) \
+  ((uint32_t)(word) < 4u ? 0x0230u + 4u * (uint32_t)(word) : 0x02B0u + 4u * ((uint32_t)(word) - 4u))
 
 #define ARN_REG_COAL_THRESHOLD 0x0240u
 #define ARN_COAL_THRESHOLD_SHIFT 0u
@@ -120,8 +150,9 @@
 #define ARN_COAL_TIMER_SHIFT 0u
 #define ARN_COAL_TIMER_MASK 0x0000FFFFu
 
-/* Reason n runs from 1 (OPCODE) to 9 (PERMISSION). */
+/* Reason n runs from 1 (OPCODE) to 9 (PERMISSION). TRANSLATE has its own register. */
 #define ARN_REG_DROP_COUNT(reason) (0x0260u + 4u * ((uint32_t)(reason) - 1u))
+#define ARN_REG_DROP_COUNT_TRANSLATE 0x0284u
 
 /* Statistics */
 #define ARN_STATS_BASE 0x0300u
@@ -153,8 +184,9 @@
 #define ARN_REASON_PERMISSION 9u
 #define ARN_REASON_SLVERR 10u
 #define ARN_REASON_DECERR 11u
+#define ARN_REASON_TRANSLATE 12u
 
-/* Log entry fields, as bit positions in the 128-bit entry (word k holds bits 32k to 32k+31) */
+/* Log entry fields, as bit positions in the 192-bit entry (word k holds bits 32k to 32k+31) */
 #define ARN_ENTRY_RTAG_LSB 0u
 #define ARN_ENTRY_RTAG_WIDTH 12u
 #define ARN_ENTRY_STREAM_LSB 12u
@@ -177,6 +209,22 @@
 #define ARN_ENTRY_SOURCE_WIDTH 12u
 #define ARN_ENTRY_PORT_LSB 115u
 #define ARN_ENTRY_PORT_WIDTH 2u
+#define ARN_ENTRY_XLAT_PAGE_LSB 128u
+#define ARN_ENTRY_XLAT_PAGE_WIDTH 40u
+#define ARN_ENTRY_WINDOW_LSB 168u
+#define ARN_ENTRY_WINDOW_WIDTH 6u
+#define ARN_ENTRY_WINDOW_HIT_LSB 174u
+#define ARN_ENTRY_WINDOW_HIT_WIDTH 1u
+
+/* Translation fields within entry words 4 and 5 */
+#define ARN_ENTRY4_XLAT_PAGE_LO_SHIFT 0u
+#define ARN_ENTRY4_XLAT_PAGE_LO_MASK 0xFFFFFFFFu
+#define ARN_ENTRY5_XLAT_PAGE_HI_SHIFT 0u
+#define ARN_ENTRY5_XLAT_PAGE_HI_MASK 0x000000FFu
+#define ARN_ENTRY5_WINDOW_SHIFT 8u
+#define ARN_ENTRY5_WINDOW_MASK 0x00003F00u
+#define ARN_ENTRY5_WINDOW_HIT_SHIFT 14u
+#define ARN_ENTRY5_WINDOW_HIT_MASK 0x00004000u
 
 /* Extract one field of an entry read as ARN_LOG_ENTRY_WORDS words, for example
  * arn_entry_field(words, ARN_ENTRY_ADDR_LSB, ARN_ENTRY_ADDR_WIDTH). Fields may cross words. */
