@@ -3,8 +3,9 @@
 module arn_shared_syn
   import arn_pkg::*;
 #(
-    parameter int unsigned NumRegions = NUM_REGIONS,
-    localparam int unsigned NumPorts = NUM_PORTS
+    parameter  int unsigned NumRegions = NUM_REGIONS,
+    parameter  int unsigned NumWindows = NUM_WINDOWS,
+    localparam int unsigned NumPorts   = NUM_PORTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +24,9 @@ module arn_shared_syn
     output logic irq,
 
     // Active table towards the ports
+    output window_t [NumWindows-1:0] window,
+    output logic [NumWindows-1:0][PAGE_W-1:0] window_keep,
+    output logic [NumPorts-1:0] translate_enable,
     output region_t [NumRegions-1:0] region,
     output ident_t [NumPorts-1:0] ident,
     output logic [EPOCH_W-1:0] table_epoch,
@@ -38,7 +42,8 @@ module arn_shared_syn
 
   arn_table_if #(
       .NumRegions(NumRegions),
-      .NumPorts(NumPorts)
+      .NumWindows(NumWindows),
+      .NumPorts  (NumPorts)
   ) table_bus ();
   arn_apb_if apb ();
   arn_cfg_if table_cfg ();
@@ -62,6 +67,9 @@ module arn_shared_syn
   assign pslverr = apb.pslverr;
 
   // Table
+  assign window = table_bus.window;
+  assign window_keep = table_bus.window_keep;
+  assign translate_enable = table_bus.translate_enable;
   assign region = table_bus.region;
   assign ident = table_bus.ident;
   assign table_epoch = table_bus.epoch;
@@ -69,13 +77,14 @@ module arn_shared_syn
   assign order_stage1 = table_bus.order_stage1;
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_viol
-    assign viol[port].valid = viol_valid[port];
+    assign viol[port].valid  = viol_valid[port];
     assign viol[port].record = viol_record[port];
   end
 
   arn_regs #(
       .NumRegions(NumRegions),
-      .NumPorts(NumPorts)
+      .NumWindows(NumWindows),
+      .NumPorts  (NumPorts)
   ) regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -90,7 +99,8 @@ module arn_shared_syn
 
   arn_region_table #(
       .NumRegions(NumRegions),
-      .NumPorts(NumPorts)
+      .NumWindows(NumWindows),
+      .NumPorts  (NumPorts)
   ) region_table (
       .clk(clk),
       .rst_n(rst_n),
@@ -104,10 +114,10 @@ module arn_shared_syn
   arn_viol_logger #(
       .NumPorts(NumPorts)
   ) viol_logger (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .viol(viol),
-      .log(log)
+      .viol (viol),
+      .log  (log)
   );
 
   arn_stats #(

@@ -4,6 +4,7 @@ module arn_shared_table_syn
   import arn_pkg::*;
 #(
     parameter  int unsigned NumRegions = NUM_REGIONS,
+    parameter  int unsigned NumWindows = NUM_WINDOWS,
     localparam int unsigned NumPorts   = NUM_PORTS
 ) (
     input logic clk,
@@ -23,6 +24,9 @@ module arn_shared_table_syn
     output logic irq,
 
     // Active table towards the ports
+    output window_t [NumWindows-1:0] window,
+    output logic [NumWindows-1:0][PAGE_W-1:0] window_keep,
+    output logic [NumPorts-1:0] translate_enable,
     output region_t [NumRegions-1:0] region,
     output ident_t [NumPorts-1:0] ident,
     output logic [EPOCH_W-1:0] table_epoch,
@@ -51,6 +55,7 @@ module arn_shared_table_syn
 
   arn_table_if #(
       .NumRegions(NumRegions),
+      .NumWindows(NumWindows),
       .NumPorts  (NumPorts)
   ) table_bus ();
   arn_apb_if apb ();
@@ -74,6 +79,9 @@ module arn_shared_table_syn
   assign pslverr = apb.pslverr;
 
   // Table
+  assign window = table_bus.window;
+  assign window_keep = table_bus.window_keep;
+  assign translate_enable = table_bus.translate_enable;
   assign region = table_bus.region;
   assign ident = table_bus.ident;
   assign table_epoch = table_bus.epoch;
@@ -97,6 +105,7 @@ module arn_shared_table_syn
 
   arn_regs #(
       .NumRegions(NumRegions),
+      .NumWindows(NumWindows),
       .NumPorts  (NumPorts)
   ) regs (
       .clk(clk),
@@ -112,6 +121,7 @@ module arn_shared_table_syn
 
   arn_region_table #(
       .NumRegions(NumRegions),
+      .NumWindows(NumWindows),
       .NumPorts  (NumPorts)
   ) region_table (
       .clk(clk),
