@@ -20,6 +20,7 @@ module arn_region_table_tb;
 
   arn_region_table_env #(
       .NumRegions(8),
+      .NumWindows(4),
       .Seed(5)
   ) small_env (
       .clk(clk),
@@ -30,6 +31,7 @@ module arn_region_table_tb;
 
   arn_region_table_env #(
       .NumRegions(128),
+      .NumWindows(64),
       .Seed(7)
   ) full_env (
       .clk(clk),
