@@ -106,6 +106,19 @@ class arn_tb_apb_driver;
                           region.perm_write, region.perm_read, region.enable});
   endtask
 
+  task write_window(int unsigned index, window_t window);
+    bit [15:0] base = REG_WINDOW_BASE + 16'(index * 32);
+    write(base + 16'h00, window.in_base[31:0]);
+    write(base + 16'h04, {24'b0, window.in_base[39:32]});
+    write(base + 16'h08, window.out_base[31:0]);
+    write(base + 16'h0C, {24'b0, window.out_base[39:32]});
+    write(base + 16'h10, {8'b0, window.partition, 2'b0, window.size, 7'b0, window.enable});
+  endtask
+
+  task write_translate(int unsigned port, bit enable);
+    write(REG_IDENT_BASE + 16'(port * 64) + REG_TRANSLATE_OFFSET, {31'b0, enable});
+  endtask
+
   task write_ident(int unsigned port, ident_t ident);
     bit [15:0] base = REG_IDENT_BASE + 16'(port * 64);
     write(base, {4'b0, ident.source_high, 4'b0, ident.source_low});

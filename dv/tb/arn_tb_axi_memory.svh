@@ -39,8 +39,8 @@ class arn_tb_axi_memory;
   // cycle while a header pair is decided, and sends the two B of a split write back to back
   bit collide;
   int unsigned hold_limit = 48;
-  int unsigned window_first = 3;
-  int unsigned window_last = 5;
+  int unsigned window_first = 4;
+  int unsigned window_last = 6;
   arn_tb_flit_source source;
   bit collision_driven;
   arn_tb_axi_txn last_b_txn;

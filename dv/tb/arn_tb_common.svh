@@ -16,6 +16,8 @@ localparam bit [15:0] REG_IRQ_ENABLE = 16'h0014;
 localparam bit [15:0] REG_COMMIT = 16'h0100;
 localparam bit [15:0] REG_TABLE_STATUS = 16'h0104;
 localparam bit [15:0] REG_IDENT_BASE = 16'h0400;
+localparam bit [15:0] REG_TRANSLATE_OFFSET = 16'h0004;
+localparam bit [15:0] REG_WINDOW_BASE = 16'h0800;
 localparam bit [15:0] REG_REGION_BASE = 16'h1000;
 localparam int unsigned IRQ_COMMIT_DONE = 3;
 

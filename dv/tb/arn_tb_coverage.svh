@@ -27,6 +27,11 @@ typedef enum int unsigned {
   COV_LOG_FULL_TIMER
 } cov_log_e;
 
+typedef enum int unsigned {
+  COV_SPLIT_WINDOWS,
+  COV_COMMIT_TRANSLATION
+} cov_translation_e;
+
 class arn_tb_coverage;
   bit [3:0] irq_enable;
 
@@ -181,6 +186,52 @@ class arn_tb_coverage;
     }
   endgroup
 
+  // Reason codes of checked responses
+  covergroup cg_reason with function sample (int unsigned reason);
+    cp_reason: coverpoint reason {
+      bins none = {RSN_NONE};
+      bins opcode = {RSN_OPCODE};
+      bins length = {RSN_LENGTH};
+      bins align = {RSN_ALIGN};
+      bins dcount = {RSN_DCOUNT};
+      bins source = {RSN_SOURCE};
+      bins partition = {RSN_PARTITION};
+      bins no_match = {RSN_NO_MATCH};
+      bins straddle = {RSN_STRADDLE};
+      bins permission = {RSN_PERMISSION};
+      bins slverr = {RSN_SLVERR};
+      bins decerr = {RSN_DECERR};
+      bins translate = {RSN_TRANSLATE};
+    }
+  endgroup
+
+  // Translating window by index and size, and how many windows hit the same request
+  covergroup cg_window with function sample (int unsigned window, int unsigned size,
+                                             int unsigned hits);
+    cp_window: coverpoint window {
+      bins first = {0};
+      bins middle = {[1 : NUM_WINDOWS - 2]};
+      bins last = {NUM_WINDOWS - 1};
+    }
+    cp_size: coverpoint size {
+      bins one_page = {0};
+      bins between = {[1 : PAGE_W - 1]};
+      bins whole_space = {PAGE_W};
+    }
+    cp_hits: coverpoint hits {
+      bins alone = {1};
+      bins overlapping = {[2 : NUM_WINDOWS]};
+    }
+  endgroup
+
+  // TRANSLATE on a straddle across two windows, and a COMMIT in a translation cycle
+  covergroup cg_translation with function sample (int unsigned event_kind);
+    cp_event: coverpoint event_kind {
+      bins straddle_two_windows = {COV_SPLIT_WINDOWS};
+      bins commit_in_translation = {COV_COMMIT_TRANSLATION};
+    }
+  endgroup
+
   // Resets with and without traffic in flight
   covergroup cg_reset with function sample (bit busy);
     cp_busy: coverpoint busy {
@@ -205,6 +256,9 @@ class arn_tb_coverage;
     cg_axi_resp = new();
     cg_stall = new();
     cg_reset = new();
+    cg_reason = new();
+    cg_window = new();
+    cg_translation = new();
   endfunction
 
   function void reset(bit busy);
@@ -241,6 +295,23 @@ class arn_tb_coverage;
     if (write && addr == REG_IRQ_ENABLE) irq_enable = data[3:0];
     if (!write && addr == REG_IRQ_STATUS)
       for (int b = 0; b < 4; b++) if (data[b]) cg_irq.sample(b, irq && irq_enable[b]);
+  endfunction
+
+  // Sample the translation of a checked response as the reference model decided it
+  function void on_reason(reason_e reason);
+    cg_reason.sample(reason);
+  endfunction
+
+  function void on_window(int unsigned window, int unsigned size, int unsigned hits);
+    cg_window.sample(window, size, hits);
+  endfunction
+
+  function void on_split_windows();
+    cg_translation.sample(COV_SPLIT_WINDOWS);
+  endfunction
+
+  function void on_commit_in_translation();
+    cg_translation.sample(COV_COMMIT_TRANSLATION);
   endfunction
 
   function void on_log(bit full, bit drop, bit timer);

@@ -16,12 +16,13 @@ class arn_tb_env;
 
   int unsigned regions_written;
 
-  function new(int unsigned num_regions, int unsigned num_tags);
+  function new(int unsigned num_regions, int unsigned num_tags,
+               int unsigned num_windows = NUM_WINDOWS);
     this.num_regions = num_regions;
     this.num_tags = num_tags;
     cfg = cfg_vif;
     if (coverage == null) coverage = new();
-    model = new(num_regions, num_tags);
+    model = new(num_regions, num_tags, num_windows);
     sb = new(model, num_tags);
     foreach (sources[p]) begin
       sources[p] = new(p, link_vifs[p], sb);

@@ -675,7 +675,7 @@
     end
   endfunction
 
-  // COMMIT in each cycle around the compare cycle of a lone write, in both directions
+  // COMMIT in each cycle around the translation cycle of a lone write, in both directions
   task commit_priority_swap();
     region_t regions[$];
     arn_tb_flit_source source = env.sources[0];
@@ -710,13 +710,13 @@
         end
       join
       second_active = !second_active;
-      while (req.compare_cycle == 0) env.wait_cycles(1);
-      offset = int'(env.apb.last_access_cycle) - int'(req.compare_cycle);
+      while (req.xlat_cycle == 0) env.wait_cycles(1);
+      offset = int'(env.apb.last_access_cycle) - int'(req.xlat_cycle);
       covered[direction][offset] = 1'b1;
       env.drain();
       if (req.responded && req.response.status == ST_FAULT && req.response.reason == RSN_PERMISSION)
         denied++;
-      $display("[%0d] round %0d: table %s to %s, slot %0d, commit access %0d cycles after the compare cycle, status %0d reason %0d",
+      $display("[%0d] round %0d: table %s to %s, slot %0d, commit access %0d cycles after the translation cycle, status %0d reason %0d",
                env.now(), round, direction ? "B" : "A", direction ? "A" : "B", slot, offset,
                req.response.status, req.response.reason);
     end

@@ -9,10 +9,10 @@
   localparam int unsigned CommitRounds = 8;
   localparam int unsigned CommitBurstFlits = 48;
   localparam int unsigned CommitLatencyTarget = 8;
-  localparam int unsigned FirstPairDecision = 4;
-  localparam int unsigned FirstPairAxiValid = 8;
-  localparam int unsigned FirstPairFaultValid = 11;
-  localparam int unsigned SecondPairFaultValid = 12;
+  localparam int unsigned FirstPairDecision = 5;
+  localparam int unsigned FirstPairAxiValid = 9;
+  localparam int unsigned FirstPairFaultValid = 12;
+  localparam int unsigned SecondPairFaultValid = 13;
   localparam int unsigned FaultLatencyTarget = 14;
   localparam int unsigned RandomMixCycles = 20000;
   localparam real RandomMixRate = 0.98;

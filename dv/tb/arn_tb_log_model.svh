@@ -4,8 +4,10 @@ localparam bit [15:0] REG_LOG_COUNT = 16'h0200;
 localparam bit [15:0] REG_LOG_POP = 16'h0204;
 localparam bit [15:0] REG_LOG_CLEAR = 16'h0208;
 localparam bit [15:0] REG_LOG_ENTRY = 16'h0210;
+localparam bit [15:0] REG_LOG_ENTRY_HIGH = 16'h02A0;
 localparam bit [15:0] REG_FIRST_STATUS = 16'h0220;
 localparam bit [15:0] REG_FIRST_ENTRY = 16'h0230;
+localparam bit [15:0] REG_FIRST_ENTRY_HIGH = 16'h02B0;
 localparam bit [15:0] REG_COAL_THRESHOLD = 16'h0240;
 localparam bit [15:0] REG_COAL_TIMER = 16'h0244;
 localparam bit [15:0] REG_DROP_COUNT = 16'h0260;
@@ -14,6 +16,8 @@ localparam int unsigned IRQ_THRESHOLD = 0;
 localparam int unsigned IRQ_TIMER = 1;
 localparam int unsigned IRQ_DROP = 2;
 
+localparam int unsigned LOG_ENTRY_WORDS = LOG_ENTRY_W / 32;
+localparam int unsigned LOG_LOW_WORDS = 4;
 localparam int unsigned LOG_ADD_DELAY = 3;
 localparam int unsigned LOG_VIEW_DEPTH = 1024;
 
@@ -36,6 +40,18 @@ typedef struct packed {
   bit [COAL_TIMER_W-1:0] timer;
 } log_view_t;
 
+// Address of word k of the oldest or the first-error entry
+function automatic bit [15:0] entry_word_address(bit first_error, int unsigned word);
+  if (word < LOG_LOW_WORDS)
+    return (first_error ? REG_FIRST_ENTRY : REG_LOG_ENTRY) + 16'(4 * word);
+  return (first_error ? REG_FIRST_ENTRY_HIGH : REG_LOG_ENTRY_HIGH) + 16'(4 * (word - LOG_LOW_WORDS));
+endfunction
+
+// Drop counter of a drop index, TRANSLATE last
+function automatic bit [15:0] drop_count_address(int unsigned index);
+  return REG_DROP_COUNT + 16'(4 * index);
+endfunction
+
 // Register write as the model needs it
 typedef struct {
   bit [15:0] addr;
@@ -57,13 +73,18 @@ typedef struct {
 class arn_tb_log_batch;
   longint unsigned cycle;
   log_entry_t entries[$];
-  int unsigned drops[NUM_VIOL_REASONS+1];
+  int unsigned drops[NUM_VIOL_REASONS];
   int unsigned dropped;
   bit keep_drops = 1'b1;
   bit discarded;
   bit has_first;
   log_entry_t first;
 endclass
+
+// Reasons that a violation record may carry
+function automatic bit is_violation(reason_e reason);
+  return reason inside {[RSN_OPCODE : RSN_PERMISSION], RSN_TRANSLATE};
+endfunction
 
 class arn_tb_log_model;
   virtual arn_tb_probe_if probe;
@@ -81,7 +102,7 @@ class arn_tb_log_model;
   bit first_valid;
   log_entry_t first;
   bit capture_armed;
-  bit [DROP_COUNT_W-1:0] drop_count[NUM_VIOL_REASONS+1];
+  bit [DROP_COUNT_W-1:0] drop_count[NUM_VIOL_REASONS];
   bit [2:0] status;
   bit [1:0] commit_done;
   bit [3:0] enable;
@@ -209,19 +230,19 @@ class arn_tb_log_model;
   // Records of one cycle in log order: port, then lane
   function void collect(longint unsigned cycle);
     log_entry_t entry;
+    viol_t record;
     int unsigned count = 0;
     saved.delete();
     for (int p = 0; p < NUM_PORTS; p++)
       for (int lane = 0; lane < 2; lane++) begin
         if (!probe.cb.viol_valid[p][lane]) continue;
-        entry = '0;
-        entry.port = 2'(p);
-        entry.viol = probe.cb.viol_record[p][lane];
+        record = probe.cb.viol_record[p][lane];
+        entry = log_entry(2'(p), record);
         saved.push_back(entry);
         count++;
         records_seen++;
         records_by_port[p]++;
-        if (enabled) match_record(p, entry.viol, cycle);
+        if (enabled) match_record(p, record, cycle);
         if (keep_stamps)
           stamps.push_back('{cycle: cycle, port: p, lane: lane, entry: entry, fitted: 1'b0});
       end
@@ -288,8 +309,8 @@ class arn_tb_log_model;
       if (held + flying + i < LOG_DEPTH) begin
         batch.entries.push_back(saved[i]);
       end else begin
-        reason = saved[i].viol.reason;
-        if (reason >= 1 && reason <= NUM_VIOL_REASONS) batch.drops[reason]++;
+        reason = saved[i].reason;
+        if (is_violation(reason)) batch.drops[drop_index(reason)]++;
         else report_error($sformatf("violation record with reason %0d in cycle %0d", reason, n));
         batch.dropped++;
         records_dropped++;
@@ -315,7 +336,7 @@ class arn_tb_log_model;
     if (done != null) begin
       drop_event = done.dropped != 0;
       if (!clear_drops && done.keep_drops)
-        for (int r = 1; r <= NUM_VIOL_REASONS; r++) add_drops(r, done.drops[r]);
+        foreach (done.drops[i]) add_drops(i, done.drops[i]);
       if (!clear_log && !done.discarded) added = done.entries.size();
     end
 
@@ -398,9 +419,9 @@ class arn_tb_log_model;
     end
   endfunction
 
-  function void add_drops(int unsigned reason, int unsigned count);
-    longint unsigned total = longint'(drop_count[reason]) + count;
-    drop_count[reason] = (total > 32'hFFFF_FFFF) ? 32'hFFFF_FFFF : total[31:0];
+  function void add_drops(int unsigned index, int unsigned count);
+    longint unsigned total = longint'(drop_count[index]) + count;
+    drop_count[index] = (total > 32'hFFFF_FFFF) ? 32'hFFFF_FFFF : total[31:0];
   endfunction
 
   function void mark_fit(longint unsigned cycle, int unsigned fitted);
@@ -417,7 +438,7 @@ class arn_tb_log_model;
     view.oldest = (entries.size() != 0) ? entries[0] : '0;
     view.first_valid = first_valid;
     view.first = first;
-    for (int r = 1; r <= NUM_VIOL_REASONS; r++) view.drop_count[r-1] = drop_count[r];
+    foreach (drop_count[i]) view.drop_count[i] = drop_count[i];
     view.status = status;
     view.commit_done = commit_done;
     view.enable = enable;
@@ -444,6 +465,13 @@ class arn_tb_log_model;
     return 1'b1;
   endfunction
 
+  // Entry word at a word address of the oldest or the first-error entry
+  function bit entry_word(bit [15:0] addr, bit first_error, output int unsigned word);
+    for (word = 0; word < LOG_ENTRY_WORDS; word++)
+      if (addr == entry_word_address(first_error, word)) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Expected value of a logger or interrupt register read with its setup phase in a cycle
   function bit [31:0] register_value(bit [15:0] addr, longint unsigned cycle,
                                      output bit [31:0] known);
@@ -460,19 +488,17 @@ class arn_tb_log_model;
       value[3:0] = view.enable;
     end else if (addr == REG_LOG_COUNT) begin
       value = 32'(view.count);
-    end else if (addr >= REG_LOG_ENTRY && addr < REG_LOG_ENTRY + 16) begin
-      word = (addr - REG_LOG_ENTRY) / 4;
+    end else if (entry_word(addr, 1'b0, word)) begin
       value = view.oldest[word*32+:32];
     end else if (addr == REG_FIRST_STATUS) begin
       value[0] = view.first_valid;
-    end else if (addr >= REG_FIRST_ENTRY && addr < REG_FIRST_ENTRY + 16) begin
-      word = (addr - REG_FIRST_ENTRY) / 4;
+    end else if (entry_word(addr, 1'b1, word)) begin
       value = view.first[word*32+:32];
     end else if (addr == REG_COAL_THRESHOLD) begin
       value = 32'(view.threshold);
     end else if (addr == REG_COAL_TIMER) begin
       value = 32'(view.timer);
-    end else if (addr >= REG_DROP_COUNT && addr <= REG_DROP_COUNT + 4 * (NUM_VIOL_REASONS - 1)) begin
+    end else if (addr >= REG_DROP_COUNT && addr <= drop_count_address(NUM_VIOL_REASONS - 1)) begin
       value = view.drop_count[(addr-REG_DROP_COUNT)/4];
     end
     if (addr[1:0] != 0) value = '0;
@@ -514,8 +540,13 @@ class arn_tb_log_model;
     end
   endfunction
 
+  // The window fields come from the table that judged the request, so an entry keeps them after
+  // a later commit moves the window
   function viol_t expected_viol(arn_tb_request req, decision_t decision);
     viol_t viol = '0;
+    viol.window_hit = decision.window_hit;
+    viol.window = WINDOW_IDX_W'(decision.window);
+    viol.xlat_page = decision.page;
     viol.source = req.hdr.source;
     viol.partition = req.hdr.partition;
     viol.opcode = req.hdr.opcode;
@@ -546,9 +577,18 @@ class arn_tb_log_model;
 
   function string describe_viol(viol_t viol);
     return $sformatf(
-        "reason %0d region %0d hit %0d op %0d len %0d addr 0x%0h src 0x%0h part %0d stream %0d rtag 0x%0h",
+        "reason %0d region %0d hit %0d op %0d len %0d addr 0x%0h src 0x%0h part %0d stream %0d rtag 0x%0h xlat_page 0x%0h window %0d hit %0d",
         viol.reason, viol.region, viol.region_hit, viol.opcode, viol.length, viol.addr,
-        viol.source, viol.partition, viol.stream, viol.rtag);
+        viol.source, viol.partition, viol.stream, viol.rtag, viol.xlat_page, viol.window,
+        viol.window_hit);
+  endfunction
+
+  function string describe_entry(log_entry_t entry);
+    return $sformatf(
+        "port %0d reason %0d region %0d hit %0d op %0d len %0d addr 0x%0h src 0x%0h part %0d stream %0d rtag 0x%0h xlat_page 0x%0h window %0d hit %0d reserved 0x%0h 0x%0h",
+        entry.port, entry.reason, entry.region, entry.region_hit, entry.opcode, entry.length,
+        entry.addr, entry.source, entry.partition, entry.stream, entry.rtag, entry.xlat_page,
+        entry.window, entry.window_hit, entry.reserved_low, entry.reserved_high);
   endfunction
 
   // Match one record to the next violation the reference model predicts for its port
@@ -604,14 +644,14 @@ class arn_tb_log_model;
     foreach (expected[p]) expected[p].delete();
   endfunction
 
-  // Violations per reason the reference model predicts from a point in the history
-  function void predicted_by_reason(int unsigned from, ref longint unsigned counts[NUM_VIOL_REASONS+1]);
+  // Violations per drop index the reference model predicts from a point in the history
+  function void predicted_by_reason(int unsigned from, ref longint unsigned counts[NUM_VIOL_REASONS]);
     decision_t denials[$];
     bit may_permit;
-    foreach (counts[r]) counts[r] = 0;
+    foreach (counts[i]) counts[i] = 0;
     for (int i = from; i < sb.history.size(); i++) begin
       candidate_denials(sb.history[i], denials, may_permit);
-      if (denials.size() != 0 && !may_permit) counts[denials[0].reason]++;
+      if (denials.size() != 0 && !may_permit) counts[drop_index(denials[0].reason)]++;
     end
   endfunction
 endclass

@@ -3,7 +3,7 @@
   localparam int unsigned FloodCycles = 100000;
   localparam int unsigned AllPortFloodCycles = 20000;
   localparam int unsigned FullTimerCycles = 40;
-  localparam int unsigned ZeroLoadBoundary = 6;
+  localparam int unsigned ZeroLoadBoundary = 7;
   localparam bit [PART_W-1:0] BarredPartition = 8'hEE;
   localparam int unsigned KindMalformed = 4;
   localparam int unsigned KindDeniedAtomic = 4;
@@ -11,7 +11,7 @@
 
   region_t log_regions[$];
   bit flood_stop;
-  longint unsigned logged_by_reason[NUM_VIOL_REASONS+1];
+  longint unsigned logged_by_reason[NUM_VIOL_REASONS];
 
   task run_log_test(string test_name, output bit found);
     found = 1'b1;
@@ -78,16 +78,16 @@
 
   task read_oldest(output log_entry_t entry);
     bit [31:0] word;
-    for (int k = 0; k < 4; k++) begin
-      log_read(REG_LOG_ENTRY + 16'(4 * k), word);
+    for (int k = 0; k < LOG_ENTRY_WORDS; k++) begin
+      log_read(entry_word_address(1'b0, k), word);
       entry[k*32+:32] = word;
     end
   endtask
 
   task read_first(output log_entry_t entry);
     bit [31:0] word;
-    for (int k = 0; k < 4; k++) begin
-      log_read(REG_FIRST_ENTRY + 16'(4 * k), word);
+    for (int k = 0; k < LOG_ENTRY_WORDS; k++) begin
+      log_read(entry_word_address(1'b1, k), word);
       entry[k*32+:32] = word;
     end
   endtask
@@ -95,8 +95,8 @@
   task read_drop_total(output longint unsigned total);
     bit [31:0] value;
     total = 0;
-    for (int r = 1; r <= NUM_VIOL_REASONS; r++) begin
-      log_read(REG_DROP_COUNT + 16'(4 * (r - 1)), value);
+    for (int i = 0; i < NUM_VIOL_REASONS; i++) begin
+      log_read(drop_count_address(i), value);
       total += value;
     end
   endtask
@@ -125,10 +125,8 @@
 
   // Expected entry of a request from the reference model
   function log_entry_t reference_entry(arn_tb_request req);
-    log_entry_t entry = '0;
-    entry.port = 2'(req.port);
-    entry.viol = env.log_model.expected_viol(req, env.sb.decision(req, env.model.latest_version()));
-    return entry;
+    return log_entry(2'(req.port), env.log_model.expected_viol(
+                     req, env.sb.decision(req, env.model.latest_version())));
   endfunction
 
   function bit [SRC_W-1:0] tenant_source();
@@ -283,8 +281,8 @@
 
         // Skip records older than the header, because an earlier request can share its tag and source
         if (req.header_cycle == 0 || stamp.cycle < req.header_cycle) continue;
-        if (stamp.entry.port == req.port && stamp.entry.viol.rtag == req.hdr.rtag &&
-            stamp.entry.viol.source == req.hdr.source) begin
+        if (stamp.entry.port == req.port && stamp.entry.rtag == req.hdr.rtag &&
+            stamp.entry.source == req.hdr.source) begin
           boundary = stamp.cycle;
           return;
         end
@@ -318,8 +316,7 @@
     $display("[%0d] %s: popping %0d entries", env.now(), label, count);
     for (int i = 0; i < count; i++) begin
       read_oldest(entry);
-      if (entry.viol.reason >= 1 && entry.viol.reason <= NUM_VIOL_REASONS)
-        logged_by_reason[entry.viol.reason]++;
+      if (is_violation(entry.reason)) logged_by_reason[drop_index(entry.reason)]++;
       log_write(REG_LOG_POP, 32'h1);
       popped++;
       if (popped % 512 == 0) $display("[%0d] %s: %0d entries popped", env.now(), label, popped);
@@ -331,16 +328,18 @@
 
   // Logged plus dropped violations of each reason against the reference model alone
   task check_reasons(string label, int unsigned history_from);
-    longint unsigned predicted[NUM_VIOL_REASONS+1];
+    longint unsigned predicted[NUM_VIOL_REASONS];
     bit [31:0] dropped;
+    int unsigned reason;
     env.log_model.predicted_by_reason(history_from, predicted);
-    for (int r = 1; r <= NUM_VIOL_REASONS; r++) begin
-      log_read(REG_DROP_COUNT + 16'(4 * (r - 1)), dropped);
-      $display("%s: reason %0d: %0d predicted, %0d logged, %0d dropped", label, r, predicted[r],
-               logged_by_reason[r], dropped);
-      check(dropped + logged_by_reason[r] == predicted[r], $sformatf(
+    for (int i = 0; i < NUM_VIOL_REASONS; i++) begin
+      reason = (i == drop_index(RSN_TRANSLATE)) ? RSN_TRANSLATE : i + 1;
+      log_read(drop_count_address(i), dropped);
+      $display("%s: reason %0d: %0d predicted, %0d logged, %0d dropped", label, reason,
+               predicted[i], logged_by_reason[i], dropped);
+      check(dropped + logged_by_reason[i] == predicted[i], $sformatf(
             "%s: reason %0d has %0d logged and %0d dropped, the reference model predicts %0d",
-            label, r, logged_by_reason[r], dropped, predicted[r]));
+            label, reason, logged_by_reason[i], dropped, predicted[i]));
     end
   endtask
 
@@ -684,8 +683,8 @@
     read_first(entry);
     expected = reference_entry(req);
     check(entry == expected, $sformatf("FIRST_ENTRY is %s, expected lane 1 %s",
-                                       env.log_model.describe_viol(entry.viol),
-                                       env.log_model.describe_viol(expected.viol)));
+                                       env.log_model.describe_entry(entry),
+                                       env.log_model.describe_entry(expected)));
 
     // Keep it through later violations
     send_violations(1, 10);
@@ -719,8 +718,8 @@
     read_first(entry);
     expected = reference_entry(req);
     check(entry == expected, $sformatf("FIRST_ENTRY is %s, expected port 2 lane 1 %s",
-                                       env.log_model.describe_viol(entry.viol),
-                                       env.log_model.describe_viol(expected.viol)));
+                                       env.log_model.describe_entry(entry),
+                                       env.log_model.describe_entry(expected)));
 
     // Capture port 0 lane 0 of eight records in one cycle
     $display("[%0d] eight records in one cycle", env.now());
@@ -745,16 +744,16 @@
     read_first(entry);
     expected = reference_entry(sent[0]);
     check(entry == expected, $sformatf("FIRST_ENTRY is %s, expected port 0 lane 0 %s",
-                                       env.log_model.describe_viol(entry.viol),
-                                       env.log_model.describe_viol(expected.viol)));
+                                       env.log_model.describe_entry(entry),
+                                       env.log_model.describe_entry(expected)));
     log_read(REG_LOG_COUNT, value);
     check(value == sent.size(), $sformatf("LOG_COUNT %0d after eight records", value));
     foreach (sent[i]) begin
       read_oldest(entry);
       expected = reference_entry(sent[i]);
       check(entry == expected, $sformatf("entry %0d of the eight is %s, expected %s", i,
-                                         env.log_model.describe_viol(entry.viol),
-                                         env.log_model.describe_viol(expected.viol)));
+                                         env.log_model.describe_entry(entry),
+                                         env.log_model.describe_entry(expected)));
       log_write(REG_LOG_POP, 32'h1);
     end
 
@@ -779,7 +778,7 @@
     read_first(entry);
     check(entry == expected && expected != '0, $sformatf(
           "FIRST_ENTRY after LOG_CLEAR in cycle %0d is %s, expected %s", clear_cycle,
-          env.log_model.describe_viol(entry.viol), env.log_model.describe_viol(expected.viol)));
+          env.log_model.describe_entry(entry), env.log_model.describe_entry(expected)));
     read_oldest(entry);
     check(entry == expected, "oldest entry after LOG_CLEAR differs from the first error");
     env.log_model.final_check();
@@ -1261,9 +1260,10 @@
     check(entry == '0, "FIRST_ENTRY not 0 after reset");
     read_oldest(entry);
     check(entry == '0, "LOG_ENTRY not 0 after reset");
-    for (int r = 1; r <= NUM_VIOL_REASONS; r++) begin
-      log_read(REG_DROP_COUNT + 16'(4 * (r - 1)), value);
-      check(value == 0, $sformatf("DROP_COUNT_%0d is %0d after reset", r, value));
+    for (int i = 0; i < NUM_VIOL_REASONS; i++) begin
+      log_read(drop_count_address(i), value);
+      check(value == 0, $sformatf("drop counter at 0x%04h is %0d after reset",
+                                  drop_count_address(i), value));
     end
     log_read(REG_IRQ_STATUS, value);
     check(value == 0, $sformatf("IRQ_STATUS 0x%0h after reset", value));
@@ -1337,7 +1337,7 @@
     int unsigned high_regions = 0;
     int unsigned high_addresses = 0;
     int unsigned high_permits = 0;
-    int unsigned reasons_seen[NUM_VIOL_REASONS+1];
+    int unsigned reasons_seen[RSN_TRANSLATE+1];
 
     // Log model on, irq compared in every cycle
     env.log_model.sb = env.sb;
@@ -1392,9 +1392,9 @@
     $display("[%0d] wide_fields: popping %0d entries", env.now(), count);
     for (int i = 0; i < count; i++) begin
       read_oldest(entry);
-      if (entry.viol.reason <= NUM_VIOL_REASONS) reasons_seen[entry.viol.reason]++;
-      if (entry.viol.region_hit && entry.viol.region >= 64) high_regions++;
-      if (entry.viol.addr >= (64'h1 << 44)) high_addresses++;
+      if (is_violation(entry.reason)) reasons_seen[entry.reason]++;
+      if (entry.region_hit && entry.region >= 64) high_regions++;
+      if (entry.addr >= (64'h1 << 44)) high_addresses++;
       log_write(REG_LOG_POP, 32'h1);
     end
     log_read(REG_LOG_COUNT, value);

@@ -2,6 +2,7 @@
 
 class arn_tb_model;
   int unsigned num_regions;
+  int unsigned num_windows;
   int unsigned num_tags;
 
   // Tables in force, one per accepted commit since reset
@@ -9,20 +10,22 @@ class arn_tb_model;
   arn_tb_table versions[$];
   longint unsigned version_cycle[$];
 
-  // Memory shadow of each port, by line
+  // Memory shadow of each port, by line of the fabric address
   line_t memory[NUM_PORTS][longint unsigned];
 
   bit [3:0] irq_enable;
 
-  function new(int unsigned num_regions, int unsigned num_tags);
+  function new(int unsigned num_regions, int unsigned num_tags,
+               int unsigned num_windows = NUM_WINDOWS);
     this.num_regions = num_regions;
+    this.num_windows = num_windows;
     this.num_tags = num_tags;
-    shadow = new(num_regions);
+    shadow = new(num_regions, num_windows);
     reset();
   endfunction
 
   function void reset();
-    arn_tb_table initial_table = new(num_regions);
+    arn_tb_table initial_table = new(num_regions, num_windows);
     shadow.reset();
     versions.delete();
     version_cycle.delete();
@@ -40,9 +43,11 @@ class arn_tb_model;
     return version % NUM_EPOCHS;
   endfunction
 
-  // A commit governs compares after its access cycle
-  function int unsigned version_at(longint unsigned compare_cycle);
-    for (int v = versions.size() - 1; v > 0; v--) if (version_cycle[v] < compare_cycle) return v;
+  // A commit governs the requests translated after its access cycle. Their regions and
+  // identities load one edge later than the windows but come from the same commit, so one
+  // version serves the whole decision.
+  function int unsigned version_at(longint unsigned xlat_cycle);
+    for (int v = versions.size() - 1; v > 0; v--) if (version_cycle[v] < xlat_cycle) return v;
     return 0;
   endfunction
 
@@ -121,17 +126,96 @@ class arn_tb_model;
     else req.b_expected = req.bursts.size();
   endfunction
 
+  // Page bits a window keeps, below its size. A size above 40 acts as 40.
+  function bit [PAGE_W-1:0] window_kept(window_t entry);
+    int unsigned size = (entry.size > PAGE_W) ? PAGE_W : entry.size;
+    return (size == PAGE_W) ? '1 : (PAGE_W'(1) << size) - 1'b1;
+  endfunction
+
+  // Whether an enabled window of a partition holds a page
+  function bit window_holds(window_t entry, bit [PART_W-1:0] partition, bit [PAGE_W-1:0] page);
+    bit [PAGE_W-1:0] kept = window_kept(entry);
+    return entry.enable && entry.partition == partition &&
+        (page & ~kept) == (entry.in_base & ~kept);
+  endfunction
+
+  // Whether a window would translate a decoded request, other windows aside. A straddle must not
+  // start on the window's last page.
+  function bit window_hits_request(window_t entry, arn_tb_request req);
+    bit [PAGE_W-1:0] start = PAGE_W'(req.start_page);
+    bit [PAGE_W-1:0] kept = window_kept(entry);
+    return window_holds(entry, req.hdr.partition, start) &&
+        !(req.straddle && (start & kept) == kept);
+  endfunction
+
+  // Window lookup of a decoded request as port would see it in bank. Returns 0 when the port
+  // translates and no window hits. The page is the start page the regions judge: translated on
+  // a hit, as received on a port that does not translate, and 0 on a miss.
+  function bit translate(arn_tb_request req, int unsigned port, arn_tb_table bank,
+                         output bit [PAGE_W-1:0] page, output bit hit, output int unsigned window);
+    bit [PAGE_W-1:0] start = PAGE_W'(req.start_page);
+    bit [PAGE_W-1:0] kept;
+    page = start;
+    hit = 1'b0;
+    window = 0;
+    if (!bank.translate_enable[port]) return 1'b1;
+
+    // Take the lowest hitting window
+    page = '0;
+    for (int w = 0; w < bank.num_windows; w++) begin
+      if (!window_hits_request(bank.windows[w], req)) continue;
+      kept = window_kept(bank.windows[w]);
+      page = (bank.windows[w].out_base & ~kept) | (start & kept);
+      hit = 1'b1;
+      window = w;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Windows that hit the request, for the overlap cover point
+  function int unsigned window_hits(arn_tb_request req, arn_tb_table bank);
+    int unsigned hits = 0;
+    foreach (bank.windows[w]) if (window_hits_request(bank.windows[w], req)) hits++;
+    return hits;
+  endfunction
+
+  // A straddling request that no window hits while its two pages lie in two windows
+  function bit splits_windows(arn_tb_request req, arn_tb_table bank);
+    bit [PAGE_W-1:0] start = PAGE_W'(req.start_page);
+    bit first = 1'b0;
+    bit second = 1'b0;
+    if (!req.straddle || window_hits(req, bank) != 0) return 1'b0;
+    foreach (bank.windows[w]) begin
+      if (window_holds(bank.windows[w], req.hdr.partition, start)) first = 1'b1;
+      if (window_holds(bank.windows[w], req.hdr.partition, start + 1'b1)) second = 1'b1;
+    end
+    return first && second;
+  endfunction
+
   // Access decision against one table version
   function decision_t decide(arn_tb_request req, int unsigned version);
     arn_tb_table table_in_force = versions[version];
     ident_t ident = table_in_force.idents[req.port];
-    decision_t result = '{permit: 1'b0, reason: req.malformed, region_hit: 1'b0, region: 0};
-    longint unsigned last_page = req.last_byte / PAGE_BYTES;
+    decision_t result = '{permit: 1'b0, reason: req.malformed, region_hit: 1'b0, region: 0,
+                          translating: 1'b0, window_hit: 1'b0, window: 0, page: '0};
+    longint unsigned start_page;
+    longint unsigned last_page;
+    bit translated;
     int winner = -1;
     region_t region;
     bit grant;
 
     if (req.malformed != RSN_NONE) return result;
+
+    // Translate first, because the log shows the window of every denial
+    result.translating = table_in_force.translate_enable[req.port];
+    translated = translate(req, req.port, table_in_force, result.page, result.window_hit,
+                           result.window);
+    start_page = result.page;
+    last_page = start_page + req.straddle;
+
+    // Check the identity on the request as received
     if (req.hdr.source < ident.source_low || req.hdr.source > ident.source_high) begin
       result.reason = RSN_SOURCE;
       return result;
@@ -140,12 +224,16 @@ class arn_tb_model;
       result.reason = RSN_PARTITION;
       return result;
     end
+    if (!translated) begin
+      result.reason = RSN_TRANSLATE;
+      return result;
+    end
 
-    // Highest priority hit, lower index on a tie
+    // Highest priority hit on the translated pages, lower index on a tie
     for (int r = 0; r < num_regions; r++) begin
       region = table_in_force.regions[r];
       if (!region.enable) continue;
-      if (region.base_page > last_page || region.limit_page < req.start_page) continue;
+      if (region.base_page > last_page || region.limit_page < start_page) continue;
       if (region.base_page > region.limit_page) continue;
       if (req.hdr.source < region.source_low || req.hdr.source > region.source_high) continue;
       if (req.hdr.partition != region.partition) continue;
@@ -160,7 +248,7 @@ class arn_tb_model;
     region = table_in_force.regions[winner];
     result.region_hit = 1'b1;
     result.region = winner;
-    if (region.base_page > req.start_page || last_page > region.limit_page) begin
+    if (region.base_page > start_page || last_page > region.limit_page) begin
       result.reason = RSN_STRADDLE;
       return result;
     end
@@ -176,6 +264,19 @@ class arn_tb_model;
     result.permit = 1'b1;
     result.reason = RSN_NONE;
     return result;
+  endfunction
+
+  // Fabric address of a burst when the request starts on the given page. Translation keeps the
+  // byte offset, and the second burst starts on the page after.
+  function longint unsigned burst_address(arn_tb_request req, int unsigned burst,
+                                          bit [PAGE_W-1:0] page);
+    return req.bursts[burst].addr - req.start_page * PAGE_BYTES + longint'(page) * PAGE_BYTES;
+  endfunction
+
+  // Fabric line of data flit k of a request issued on its fabric page
+  function longint unsigned fabric_line(arn_tb_request req, int unsigned flit);
+    return (longint'(req.fabric_page) * PAGE_BYTES + req.first_byte % PAGE_BYTES) / LINE_BYTES +
+        flit;
   endfunction
 
   // Response header for a decision, with the fabric status of permitted requests
@@ -218,7 +319,7 @@ class arn_tb_model;
   function bit expected_read(bit [15:0] addr, output bit [31:0] value);
     value = '0;
     if (addr == REG_ID) value = ID_VALUE;
-    else if (addr == REG_PARAMS) value = {12'b0, 4'(NUM_PORTS), 16'(num_regions)};
+    else if (addr == REG_PARAMS) value = {4'b0, 8'(num_windows), 4'(NUM_PORTS), 16'(num_regions)};
     else if (addr == REG_IRQ_ENABLE) value = {28'b0, irq_enable};
     else if (addr == REG_COMMIT) value = '0;
     else if (addr == REG_IRQ_STATUS || addr == REG_TABLE_STATUS) return 1'b0;

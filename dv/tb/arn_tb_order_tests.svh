@@ -636,8 +636,8 @@
   // Tail race: header pairs of one or two keys in bursts, with the gap swept so the last
   // response of a list leaves in every cycle around the append of the next request
   localparam int unsigned RaceBursts = 1500;
-  localparam int unsigned RaceWindowLow = 2;
-  localparam int unsigned RaceWindowHigh = 12;
+  localparam int unsigned RaceWindowLow = 3;
+  localparam int unsigned RaceWindowHigh = 13;
   localparam int unsigned RaceWindowHits = 10;
 
   function arn_tb_request race_request(arn_tb_flit_source source, bit [SRC_W+STREAM_W-1:0] key,
@@ -1168,7 +1168,7 @@
             bound, queued, busy));
 
       // Held back only by the pipeline
-      if (fault_clean[i] && intake_cycle[req.seq] <= req.header_cycle + 6) begin
+      if (fault_clean[i] && intake_cycle[req.seq] <= req.header_cycle + 7) begin
         lone_checked++;
         if (flit_latency > worst_flit) worst_flit = flit_latency;
         busy = link_busy[req.response_cycle - 1] - link_busy[req.header_cycle - 1];

@@ -53,7 +53,9 @@
     // Control and status
     case (addr)
       16'h0000: return '{ACCESS_RO, 32'h4152_4E01, 32'hFFFF_FFFF, "ID"};
-      16'h0004: return '{ACCESS_RO, 32'h0004_0000 | 32'(env.num_regions), 32'h000F_FFFF, "PARAMS"};
+      16'h0004:
+      return '{ACCESS_RO, {4'b0, 8'(env.model.num_windows), 4'(NUM_PORTS), 16'(env.num_regions)},
+               32'h0FFF_FFFF, "PARAMS"};
       16'h0010: return '{ACCESS_W1C, 32'h0, 32'h0000_000F, "IRQ_STATUS"};
       16'h0014: return '{ACCESS_RW, 32'h0, 32'h0000_000F, "IRQ_ENABLE"};
       16'h0100: return '{ACCESS_WO, 32'h0, 32'h0, "COMMIT"};
@@ -73,8 +75,13 @@
       return '{ACCESS_RO, 32'h0, 32'hFFFF_FFFF, $sformatf("LOG_ENTRY%0d", (addr - 16'h0210) / 4)};
     if (addr >= 16'h0230 && addr <= 16'h023C)
       return '{ACCESS_RO, 32'h0, 32'hFFFF_FFFF, $sformatf("FIRST_ENTRY%0d", (addr - 16'h0230) / 4)};
+    if (addr >= 16'h02A0 && addr <= 16'h02A4)
+      return '{ACCESS_RO, 32'h0, 32'hFFFF_FFFF, $sformatf("LOG_ENTRY%0d", (addr - 16'h02A0) / 4 + 4)};
+    if (addr >= 16'h02B0 && addr <= 16'h02B4)
+      return '{ACCESS_RO, 32'h0, 32'hFFFF_FFFF, $sformatf("FIRST_ENTRY%0d", (addr - 16'h02B0) / 4 + 4)};
     if (addr >= 16'h0260 && addr <= 16'h0280)
       return '{ACCESS_RO, 32'h0, 32'hFFFF_FFFF, $sformatf("DROP_COUNT_%0d", (addr - 16'h0260) / 4 + 1)};
+    if (addr == 16'h0284) return '{ACCESS_RO, 32'h0, 32'hFFFF_FFFF, "DROP_COUNT_TRANSLATE"};
 
     // Statistics counters
     if (addr >= 16'h0300 && addr < 16'h0380) begin
@@ -91,9 +98,25 @@
       offset = (addr - 16'h0400) % 64;
       if (offset == 0)
         return '{ACCESS_RW, 32'h0FFF_0000, 32'h0FFF_0FFF, $sformatf("port %0d SOURCE_RANGE", index)};
+      if (offset == 4)
+        return '{ACCESS_RW, 32'h0, 32'h0000_0001, $sformatf("port %0d TRANSLATE", index)};
       if (offset >= 32)
         return '{ACCESS_RW, 32'hFFFF_FFFF, 32'hFFFF_FFFF, $sformatf("port %0d PARTITION_MASK_%0d", index, (offset - 32) / 4)};
       return info;
+    end
+
+    // Windows
+    if (addr >= 16'h0800 && int'(addr) < 32'h0800 + 32 * env.model.num_windows) begin
+      index = (addr - 16'h0800) / 32;
+      offset = (addr - 16'h0800) % 32;
+      case (offset)
+        0: return '{ACCESS_RW, 32'h0, 32'hFFFF_FFFF, $sformatf("window %0d IN_BASE_LO", index)};
+        4: return '{ACCESS_RW, 32'h0, 32'h0000_00FF, $sformatf("window %0d IN_BASE_HI", index)};
+        8: return '{ACCESS_RW, 32'h0, 32'hFFFF_FFFF, $sformatf("window %0d OUT_BASE_LO", index)};
+        12: return '{ACCESS_RW, 32'h0, 32'h0000_00FF, $sformatf("window %0d OUT_BASE_HI", index)};
+        16: return '{ACCESS_RW, 32'h0, 32'h00FF_3F01, $sformatf("window %0d ATTR", index)};
+        default: return info;
+      endcase
     end
 
     // Regions
@@ -558,9 +581,15 @@
         writes.push_back(write_access(REG_REGION_BASE + 16'(r * 32 + offset), value));
         reads.push_back(read_access(REG_REGION_BASE + 16'(r * 32 + offset)));
       end
+    for (int w = 0; w < env.model.num_windows; w++)
+      for (int offset = 0; offset < 20; offset += 4) begin
+        value = {8'(w), 8'(offset), 16'($urandom)};
+        writes.push_back(write_access(REG_WINDOW_BASE + 16'(w * 32 + offset), value));
+        reads.push_back(read_access(REG_WINDOW_BASE + 16'(w * 32 + offset)));
+      end
     for (int p = 0; p < NUM_PORTS; p++)
       for (int offset = 0; offset < 64; offset += 4) begin
-        if (offset != 0 && offset < 32) continue;
+        if (offset > REG_TRANSLATE_OFFSET && offset < 32) continue;
         writes.push_back(write_access(REG_IDENT_BASE + 16'(p * 64 + offset), $urandom));
         reads.push_back(read_access(REG_IDENT_BASE + 16'(p * 64 + offset)));
       end
@@ -735,6 +764,7 @@
     longint unsigned out_of_reset;
     bit [15:0] rw_registers[$];
     int unsigned walked_regions[$];
+    int unsigned walked_windows[$];
     reg_info_t params;
 
     // Reset values, then writes that must change nothing
@@ -746,8 +776,13 @@
     rw_registers = '{REG_IRQ_ENABLE, RegCoalThreshold, RegCoalTimer};
     for (int p = 0; p < NUM_PORTS; p++) begin
       rw_registers.push_back(REG_IDENT_BASE + 16'(p * 64));
+      rw_registers.push_back(REG_IDENT_BASE + 16'(p * 64) + REG_TRANSLATE_OFFSET);
       for (int k = 0; k < 8; k++) rw_registers.push_back(REG_IDENT_BASE + 16'(p * 64 + 32 + 4 * k));
     end
+    walked_windows = '{0, 1, env.model.num_windows / 2, env.model.num_windows - 1};
+    foreach (walked_windows[i])
+      for (int offset = 0; offset < 20; offset += 4)
+        rw_registers.push_back(REG_WINDOW_BASE + 16'(walked_windows[i] * 32 + offset));
     walked_regions = '{0, 1, env.num_regions / 2, env.num_regions - 1};
     foreach (walked_regions[i])
       for (int offset = 0; offset < 24; offset += 4)

@@ -5,6 +5,10 @@ typedef struct {
   reason_e reason;
   bit region_hit;
   int unsigned region;
+  bit translating;
+  bit window_hit;
+  int unsigned window;
+  bit [PAGE_W-1:0] page;
 } decision_t;
 
 typedef struct {
@@ -39,16 +43,17 @@ class arn_tb_request;
   longint unsigned start_page;
   bit straddle;
 
-  // Decisions by table version
-  longint unsigned compare_cycle;
+  // Decisions by table version, picked by the translation cycle
+  longint unsigned xlat_cycle;
   int unsigned version_low;
   int unsigned version_high;
   bit version_open;
   decision_t decisions[int unsigned];
   bit issue_ruled_out;
 
-  // Fabric side
+  // Fabric side, with the start page the first AR or AW carried
   burst_t bursts[$];
+  bit [PAGE_W-1:0] fabric_page;
   bit [15:0] axi_id;
   int unsigned bursts_issued;
   int unsigned bursts_written;

@@ -148,9 +148,9 @@ class arn_tb_scoreboard;
   function void candidate_versions(arn_tb_request req, ref int unsigned versions[$]);
     int unsigned high = model.latest_version();
     int unsigned observed;
-    req.version_low = model.version_at(req.compare_cycle);
+    req.version_low = model.version_at(req.xlat_cycle);
     if (!req.version_open) begin
-      req.version_high = model.version_at(req.compare_cycle + req.timing_slack);
+      req.version_high = model.version_at(req.xlat_cycle + req.timing_slack);
       if (req.version_high < high) high = req.version_high;
     end
     if (req.responded) begin
@@ -184,11 +184,11 @@ class arn_tb_scoreboard;
   // Header flit accepted
   function void on_request(arn_tb_request req);
     bit [23:0] tag_key = {req.hdr.source, req.hdr.rtag};
-    longint unsigned compare_cycle = req.header_cycle + (req.ordinal < 2 ? 2 : 3);
+    longint unsigned xlat_cycle = req.header_cycle + (req.ordinal < 2 ? 2 : 3);
 
     req.seq = next_seq[req.port]++;
     model.decode(req);
-    req.compare_cycle = compare_cycle;
+    req.xlat_cycle = xlat_cycle;
     req.version_open = req.timing_slack < 0;
     history.push_back(req);
 
@@ -235,6 +235,25 @@ class arn_tb_scoreboard;
     req.data_done_cycle = cycle;
   endfunction
 
+  // Whether an address is the next burst of req on its fabric page. Before the first burst that
+  // page is still open, so every table that may permit the request offers its own.
+  function bit next_burst_at(arn_tb_request req, longint unsigned addr,
+                             output bit [PAGE_W-1:0] page);
+    int unsigned versions[$];
+    decision_t candidate;
+    page = req.fabric_page;
+    if (req.bursts_issued != 0) return model.burst_address(req, req.bursts_issued, page) == addr;
+    candidate_versions(req, versions);
+    foreach (versions[i]) begin
+      candidate = decision(req, versions[i]);
+      if (candidate.permit && model.burst_address(req, 0, candidate.page) == addr) begin
+        page = candidate.page;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Match an AR or AW to the oldest waiting request whose next burst it carries, with the cache,
   // QoS and atomic fields of its header
   function arn_tb_request match_address(int unsigned port, bit is_write, axi_addr_t addr);
@@ -242,14 +261,17 @@ class arn_tb_scoreboard;
     arn_tb_request found;
     arn_tb_request req;
     burst_t burst;
+    bit [PAGE_W-1:0] page;
     waiting = is_write ? aw_wait[port] : ar_wait[port];
     found = null;
     foreach (waiting[i]) begin
       req = waiting[i];
       burst = req.bursts[req.bursts_issued];
-      if (burst.addr == addr.addr && burst.beats == addr.len + 1 && addr.cache == req.hdr.cache &&
-          addr.qos == req.hdr.qos && (!is_write || addr.atop == expected_atop(req))) begin
+      if (burst.beats == addr.len + 1 && addr.cache == req.hdr.cache &&
+          addr.qos == req.hdr.qos && (!is_write || addr.atop == expected_atop(req)) &&
+          next_burst_at(req, addr.addr, page)) begin
         found = req;
+        found.fabric_page = page;
         break;
       end
       if (req.bursts_issued == 0) begin
@@ -503,6 +525,7 @@ class arn_tb_scoreboard;
   function void copy_binding(arn_tb_request from, arn_tb_request to);
     to.bursts_issued = from.bursts_issued;
     to.bursts_written = from.bursts_written;
+    to.fabric_page = from.fabric_page;
     to.axi_id = from.axi_id;
     to.axi_valid_cycle = from.axi_valid_cycle;
     to.r_seen = from.r_seen;
@@ -559,7 +582,7 @@ class arn_tb_scoreboard;
   endfunction
 
   function void apply_atomic(arn_tb_request req);
-    longint unsigned line_index = req.first_byte / LINE_BYTES;
+    longint unsigned line_index = model.fabric_line(req, 0);
     line_t old_line = model.read_line(req.port, line_index);
     model.memory[req.port][line_index] = atomic_result(
         old_line, written_line(req, 0), req.hdr.addr % LINE_BYTES, req.hdr.length, req.hdr.opcode,
@@ -582,7 +605,7 @@ class arn_tb_scoreboard;
       report_error($sformatf("port %0d: extra R beat for %s", port, req.describe()));
       return null;
     end
-    line_index = req.first_byte / LINE_BYTES + req.r_seen;
+    line_index = model.fabric_line(req, req.r_seen);
     expected = model.read_line(port, line_index);
     if (resp inside {AXI_OKAY, AXI_EXOKAY})
       check(data == expected, $sformatf(
@@ -618,8 +641,9 @@ class arn_tb_scoreboard;
         burst = req.bursts[req.b_seen];
         for (int i = 0; i < burst.beats; i++) begin
           line_index = req.first_byte / LINE_BYTES + burst.first_flit + i;
-          model.write_line(port, line_index, written_line(req, burst.first_flit + i), line_strobe(
-                           line_index, req.first_byte, req.last_byte));
+          model.write_line(port, model.fabric_line(req, burst.first_flit + i),
+                           written_line(req, burst.first_flit + i),
+                           line_strobe(line_index, req.first_byte, req.last_byte));
         end
       end else if (req.hdr.opcode == OP_ATOMIC_STORE) begin
         apply_atomic(req);
@@ -737,6 +761,7 @@ class arn_tb_scoreboard;
       candidate = decision(req, versions[i]);
       if (candidate.permit && req.bursts_issued == 0) continue;
       if (!candidate.permit && req.bursts_issued != 0) continue;
+      if (candidate.permit && candidate.page != req.fabric_page) continue;
       expected = model.expected_header(req, candidate);
       if (!have_first) begin
         first_expected = expected;
@@ -750,8 +775,9 @@ class arn_tb_scoreboard;
     end
     if (!have_first) begin
       if (req.bursts_issued != 0)
-        report_error($sformatf("port %0d: %s reached AXI but every candidate table denies it",
-                               port, req.describe()));
+        report_error($sformatf(
+                     "port %0d: %s reached AXI on page 0x%0h, which no candidate table permits",
+                     port, req.describe(), req.fabric_page));
       else
         report_error($sformatf("port %0d: %s answered with status %0d but never reached AXI",
                                port, req.describe(), rsp.status));
@@ -772,7 +798,10 @@ class arn_tb_scoreboard;
             "port %0d: %s has reason %0d, the test expects %0d", port, req.describe(), rsp.reason,
             req.expected_reason));
 
-    if (matched) coverage.on_response(req.slot, req.malformed != RSN_NONE, req.straddle, rsp, req.hdr);
+    if (matched) begin
+      coverage.on_response(req.slot, req.malformed != RSN_NONE, req.straddle, rsp, req.hdr);
+      sample_translation(req, rsp);
+    end
 
     // Data flits
     if (matched) begin
@@ -796,6 +825,29 @@ class arn_tb_scoreboard;
       tag_map[port].delete(req.axi_id);
     if (req.bursts_issued != 0) lines_held[port] -= req.r_expected;
     completed[port].push_back(req);
+  endfunction
+
+  // Translation cover points of a checked response, from the table that decided it
+  function void sample_translation(arn_tb_request req, rsp_hdr_t rsp);
+    decision_t chosen = decision(req, req.chosen_version);
+    arn_tb_table bank = model.versions[req.chosen_version];
+    bit translating = 1'b0;
+    bit commit_met = 1'b0;
+    coverage.on_reason(rsp.reason);
+    if (req.malformed != RSN_NONE) return;
+    if (chosen.window_hit)
+      coverage.on_window(chosen.window, bank.windows[chosen.window].size, model.window_hits(req, bank));
+    if (chosen.reason == RSN_TRANSLATE && model.splits_windows(req, bank))
+      coverage.on_split_windows();
+
+    // Look for a COMMIT whose access falls in the translation cycle on a translating port
+    for (int v = 1; v < model.versions.size(); v++)
+      if (model.version_cycle[v] == req.xlat_cycle) begin
+        commit_met = 1'b1;
+        translating = model.versions[v].translate_enable[req.port] ||
+            model.versions[v-1].translate_enable[req.port];
+      end
+    if (commit_met && translating) coverage.on_commit_in_translation();
   endfunction
 
   // COMMIT_DONE read as set in this access cycle

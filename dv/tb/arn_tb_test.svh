@@ -11,8 +11,9 @@ class arn_tb_test;
   // Cleared by tests that send no request
   bit expect_responses = 1'b1;
 
-  function new(int unsigned num_regions, int unsigned num_tags);
-    env = new(num_regions, num_tags);
+  function new(int unsigned num_regions, int unsigned num_tags,
+               int unsigned num_windows = NUM_WINDOWS);
+    env = new(num_regions, num_tags, num_windows);
   endfunction
 
   task run();
@@ -20,8 +21,8 @@ class arn_tb_test;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     void'($urandom(seed));
-    $display("test %s, seed %0d, %0d regions, %0d tags", name, seed, env.num_regions,
-             env.num_tags);
+    $display("test %s, seed %0d, %0d regions, %0d windows, %0d tags", name, seed, env.num_regions,
+             env.model.num_windows, env.num_tags);
 
     // Watchdog
     fork
@@ -594,8 +595,8 @@ class arn_tb_test;
     $display("[%0d] commits at cycles %0d and %0d", env.now(), first_commit,
              env.apb.last_access_cycle);
     foreach (middle_reads[i])
-      check(middle_reads[i].compare_cycle != 0 &&
-                middle_reads[i].compare_cycle <= env.apb.last_access_cycle,
+      check(middle_reads[i].xlat_cycle != 0 &&
+                middle_reads[i].xlat_cycle <= env.apb.last_access_cycle,
             "a read of the middle epoch was not decided before the second commit");
 
     // Probes from the access cycle on must see table B
@@ -620,7 +621,7 @@ class arn_tb_test;
     env.wait_commit_done("two_commits");
   endtask
 
-  // COMMIT in each cycle around a lone request's compare stage
+  // COMMIT in each cycle around a lone request's translation stage
   task commit_sweep();
     region_t table_read[$];
     region_t table_write[$];
@@ -657,8 +658,8 @@ class arn_tb_test;
         end
       join
       read_table_active = !read_table_active;
-      while (req.compare_cycle == 0) env.wait_cycles(1);
-      offset = int'(env.apb.last_access_cycle) - int'(req.compare_cycle);
+      while (req.xlat_cycle == 0) env.wait_cycles(1);
+      offset = int'(env.apb.last_access_cycle) - int'(req.xlat_cycle);
       covered[offset] = 1'b1;
 
       // Commit-done must wait for the lone request when it used the old table
@@ -668,7 +669,7 @@ class arn_tb_test;
       end
       env.drain();
       env.wait_commit_done($sformatf("commit_sweep round %0d", round));
-      $display("[%0d] round %0d: slot %0d, commit access %0d cycles after the compare cycle, status %0d reason %0d",
+      $display("[%0d] round %0d: slot %0d, commit access %0d cycles after the translation cycle, status %0d reason %0d",
                env.now(), round, slot, offset, req.response.status, req.response.reason);
     end
     for (int d = -3; d <= 3; d++)
@@ -753,7 +754,7 @@ class arn_tb_test;
     lone = source.build(OP_WRITE, 64'h380000, 64, lone_source, lone_stream);
     lone.expected_reason = RSN_NO_MATCH;
     source.send('{lone});
-    while (lone.compare_cycle == 0) env.wait_cycles(1);
+    while (lone.xlat_cycle == 0) env.wait_cycles(1);
     while (!lone.responded && env.now() < lone.header_cycle + 200) env.wait_cycles(1);
     latency = lone.response_valid_cycle - lone.header_cycle;
     $display("fault on an idle stream (source 0x%0h stream %0d) answered %0d cycles after its flit",
@@ -1002,11 +1003,13 @@ class arn_tb_test;
       env.apb.read(REG_IDENT_BASE + 16'(p * 64), value);
       for (int k = 0; k < 8; k++) env.apb.read(REG_IDENT_BASE + 16'(p * 64 + 32 + 4 * k), value);
     end
-    for (int i = 0; i < 200; i++) begin
+    for (int i = 0; i < 250; i++) begin
       bit [15:0] addr;
-      case ($urandom % 3)
+      case ($urandom % 5)
         0: addr = REG_IDENT_BASE + 16'(($urandom % NUM_PORTS) * 64);
         1: addr = REG_IDENT_BASE + 16'(($urandom % NUM_PORTS) * 64 + 32 + 4 * ($urandom % 8));
+        2: addr = REG_IDENT_BASE + 16'(($urandom % NUM_PORTS) * 64) + REG_TRANSLATE_OFFSET;
+        3: addr = REG_WINDOW_BASE + 16'(($urandom % env.model.num_windows) * 32 + 4 * ($urandom % 5));
         default: addr = REG_REGION_BASE + 16'(($urandom % env.num_regions) * 32 + 4 * ($urandom % 6));
       endcase
       env.apb.write(addr, $urandom, 4'($urandom));
@@ -1015,7 +1018,11 @@ class arn_tb_test;
 
     // Unmapped and reserved addresses read 0
     env.apb.read(16'h0008, value);
-    env.apb.read(REG_IDENT_BASE + 16'h0004, value);
+    env.apb.read(REG_IDENT_BASE + 16'h0008, value);
+    env.apb.read(REG_WINDOW_BASE + 16'h0014, value);
+    env.apb.read(REG_WINDOW_BASE + 16'h001C, value);
+    if (env.model.num_windows < NUM_WINDOWS)
+      env.apb.read(REG_WINDOW_BASE + 16'(env.model.num_windows * 32), value);
     env.apb.read(REG_REGION_BASE + 16'h0018, value);
     env.apb.read(REG_REGION_BASE + 16'h001C, value);
     if (env.num_regions * 32 < 16'hF000)

@@ -5,6 +5,7 @@ module arn_tb_top;
   import arn_tb_pkg::*;
 
   parameter int unsigned NumRegions = NUM_REGIONS;
+  parameter int unsigned NumWindows = NUM_WINDOWS;
   parameter int unsigned NumTags = NUM_TAGS;
   parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS;
   parameter int unsigned NumReadLines = NUM_READ_LINES;
@@ -209,6 +210,7 @@ module arn_tb_top;
   // Device under test
   arn_firewall #(
       .NumRegions(NumRegions),
+      .NumWindows(NumWindows),
       .NumTags(NumTags),
       .NumFaultSlots(NumFaultSlots),
       .NumReadLines(NumReadLines),
@@ -302,7 +304,7 @@ module arn_tb_top;
     cfg_vif = cfg;
     probe_vif = probe;
     #0;
-    test = new(NumRegions, NumTags);
+    test = new(NumRegions, NumTags, NumWindows);
     test.run();
   end
 
