@@ -1,3 +1,4 @@
+rtl/arn_addr_translate_checker.sv
 rtl/arn_axi_bridge_checker.sv
 rtl/arn_bridge_inputs_checker.sv
 rtl/arn_bridge_queue_checker.sv
