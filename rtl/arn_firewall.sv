@@ -4,6 +4,7 @@ module arn_firewall
   import arn_pkg::*;
 #(
     parameter int unsigned NumRegions = NUM_REGIONS,
+    parameter int unsigned NumWindows = NUM_WINDOWS,
     parameter int unsigned NumTags = NUM_TAGS,
     parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS,
     parameter int unsigned NumReadLines = NUM_READ_LINES,
@@ -93,7 +94,8 @@ module arn_firewall
 
   arn_table_if #(
       .NumRegions(NumRegions),
-      .NumPorts(NumPorts)
+      .NumWindows(NumWindows),
+      .NumPorts  (NumPorts)
   ) table_bus ();
   arn_apb_if apb ();
   arn_cfg_if table_cfg ();
@@ -121,7 +123,8 @@ module arn_firewall
 
   arn_regs #(
       .NumRegions(NumRegions),
-      .NumPorts(NumPorts)
+      .NumWindows(NumWindows),
+      .NumPorts  (NumPorts)
   ) regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -136,7 +139,8 @@ module arn_firewall
 
   arn_region_table #(
       .NumRegions(NumRegions),
-      .NumPorts(NumPorts)
+      .NumWindows(NumWindows),
+      .NumPorts  (NumPorts)
   ) region_table (
       .clk(clk),
       .rst_n(rst_n),
@@ -224,6 +228,7 @@ module arn_firewall
     arn_port #(
         .PortIndex(port),
         .NumRegions(NumRegions),
+        .NumWindows(NumWindows),
         .NumTags(NumTags),
         .NumFaultSlots(NumFaultSlots),
         .NumReadLines(NumReadLines),

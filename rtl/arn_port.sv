@@ -5,6 +5,7 @@ module arn_port
 #(
     parameter int unsigned PortIndex = 0,
     parameter int unsigned NumRegions = NUM_REGIONS,
+    parameter int unsigned NumWindows = NUM_WINDOWS,
     parameter int unsigned NumTags = NUM_TAGS,
     parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS,
     parameter int unsigned NumReadLines = NUM_READ_LINES,
@@ -37,6 +38,7 @@ module arn_port
   arn_flit_if header_flit ();
   arn_flit_if data_flit ();
   arn_req_if request ();
+  arn_xlat_if translated ();
   arn_dec_if decision ();
   arn_epoch_if epoch ();
   arn_issue_if #(.TagW(TagW)) issue ();
@@ -79,15 +81,26 @@ module arn_port
   );
 
   // Check pipeline
-  arn_range_matcher #(
-      .PortIndex(PortIndex),
-      .NumRegions(NumRegions)
-  ) range_matcher (
+  arn_addr_translate #(
+      .PortIndex (PortIndex),
+      .NumWindows(NumWindows)
+  ) addr_translate (
       .clk(clk),
       .rst_n(rst_n),
       .req_in(request),
       .table_in(table_in),
       .epoch_count(epoch),
+      .req_out(translated)
+  );
+
+  arn_range_matcher #(
+      .PortIndex (PortIndex),
+      .NumRegions(NumRegions)
+  ) range_matcher (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_in(translated),
+      .table_in(table_in),
       .dec_out(decision)
   );
 
@@ -139,8 +152,24 @@ module arn_port
   );
 
   stat_event_t stat_next;
+  logic [1:0][ADDR_W-1:0] received_addr;
+  logic [1:0][PAGE_W-1:0] judged_page;
 
   assign epoch_busy = epoch.busy;
+
+  // Log the address as received, and the judged page only when the regions saw one
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      received_addr[lane] = {
+        decision.dec[lane].xlat.received_page, decision.dec[lane].req.addr[PAGE_OFFSET_W-1:0]
+      };
+      judged_page[lane] = decision.dec[lane].req.start_page;
+      if (decision.dec[lane].req.malformed != RSN_NONE
+          || (decision.dec[lane].xlat.enabled && !decision.dec[lane].xlat.window_hit)) begin
+        judged_page[lane] = '0;
+      end
+    end
+  end
 
   // Register violation records at the port boundary
   always_ff @(posedge clk) begin
@@ -156,10 +185,13 @@ module arn_port
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       viol.record[lane] <= '{
+          window_hit: decision.dec[lane].xlat.window_hit,
+          window: decision.dec[lane].xlat.window,
+          xlat_page: judged_page[lane],
           source: decision.dec[lane].req.source,
           partition: decision.dec[lane].req.partition,
           opcode: decision.dec[lane].req.opcode,
-          addr: decision.dec[lane].req.addr,
+          addr: received_addr[lane],
           length: decision.dec[lane].req.length,
           region_hit: decision.dec[lane].region_hit,
           region: decision.dec[lane].region,

@@ -16,6 +16,10 @@ module arn_port_checker
     input logic clk,
     input logic rst_n,
     input logic [1:0] decision_valid,
+    input dec_t [1:0] decision,
+    input logic [1:0] viol_valid,
+    input viol_t [1:0] viol_record,
+    input stat_event_t stat_event,
     input logic [1:0] alloc_valid,
     input logic [1:0] alloc_fault,
     input logic [1:0][IndexW-1:0] alloc_index,
@@ -280,6 +284,132 @@ module arn_port_checker
     else $error("arn_port: response left before an older one of its source and stream");
   end
 
+  // Violation records as the log entry rules give them
+  logic [1:0] decided_malformed;
+  logic [1:0] record_due;
+  logic [1:0] expect_window_hit;
+  logic [1:0][WINDOW_IDX_W-1:0] expect_window;
+  logic [1:0][PAGE_W-1:0] expect_page;
+  logic [1:0][ADDR_W-1:0] expect_addr;
+  logic [1:0] held_due;
+  logic [1:0] held_window_hit;
+  logic [1:0][WINDOW_IDX_W-1:0] held_window;
+  logic [1:0][PAGE_W-1:0] held_page;
+  logic [1:0][ADDR_W-1:0] held_addr;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      decided_malformed[lane] = decision[lane].reason inside {RSN_OPCODE, RSN_LENGTH, RSN_ALIGN,
+                                                              RSN_DCOUNT};
+      record_due[lane] = decision_valid[lane] && !decision[lane].permit;
+      expect_addr[lane] = {
+        decision[lane].xlat.received_page, decision[lane].req.addr[PAGE_OFFSET_W-1:0]
+      };
+      expect_window_hit[lane] = 1'b0;
+      expect_window[lane] = '0;
+      expect_page[lane] = '0;
+      if (!decided_malformed[lane] && !decision[lane].xlat.enabled) begin
+        expect_page[lane] = decision[lane].xlat.received_page;
+      end else if (!decided_malformed[lane] && decision[lane].xlat.window_hit) begin
+        expect_window_hit[lane] = 1'b1;
+        expect_window[lane] = decision[lane].xlat.window;
+        expect_page[lane] = decision[lane].req.start_page;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_due <= '0;
+    end else begin
+      held_due <= record_due;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_window_hit <= expect_window_hit;
+    held_window <= expect_window;
+    held_page <= expect_page;
+    held_addr <= expect_addr;
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_record
+    assert property (@(posedge clk) disable iff (!rst_n) viol_valid[lane] == held_due[lane])
+    else $error("arn_port: lane %0d record valid differs from the denials", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_due[lane] |-> viol_record[lane].addr == held_addr[lane])
+    else $error("arn_port: lane %0d record address is not the received address", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_due[lane] |-> viol_record[lane].window_hit == held_window_hit[lane]
+        && viol_record[lane].window == held_window[lane]
+        && viol_record[lane].xlat_page == held_page[lane])
+    else
+      $error(
+          "arn_port: lane %0d record window %b/%0d page %h, expected %b/%0d page %h",
+          lane,
+          viol_record[lane].window_hit,
+          viol_record[lane].window,
+          viol_record[lane].xlat_page,
+          held_window_hit[lane],
+          held_window[lane],
+          held_page[lane]
+      );
+  end
+
+  // Decisions counted by reason class
+  logic [1:0] expect_permitted;
+  logic [1:0] expect_denied;
+  logic [1:0] expect_malformed;
+  logic [1:0] held_permitted;
+  logic [1:0] held_denied;
+  logic [1:0] held_malformed;
+
+  always_comb begin
+    expect_permitted = '0;
+    expect_denied = '0;
+    expect_malformed = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (decision_valid[lane]) begin
+        if (decision[lane].reason == RSN_NONE) begin
+          expect_permitted = expect_permitted + 1'b1;
+        end else if (decided_malformed[lane]) begin
+          expect_malformed = expect_malformed + 1'b1;
+        end else if (decision[lane].reason inside {RSN_SOURCE, RSN_PARTITION, RSN_TRANSLATE,
+                                                   RSN_NO_MATCH, RSN_STRADDLE, RSN_PERMISSION}) begin
+          expect_denied = expect_denied + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_permitted <= '0;
+      held_denied <= '0;
+      held_malformed <= '0;
+    end else begin
+      held_permitted <= expect_permitted;
+      held_denied <= expect_denied;
+      held_malformed <= expect_malformed;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_event.permitted == held_permitted && stat_event.denied == held_denied
+      && stat_event.malformed == held_malformed)
+  else
+    $error(
+        "arn_port: decision statistics %0d/%0d/%0d, expected %0d/%0d/%0d by reason",
+        stat_event.permitted,
+        stat_event.denied,
+        stat_event.malformed,
+        held_permitted,
+        held_denied,
+        held_malformed
+    );
+
 endmodule
 
 bind arn_port arn_port_checker #(
@@ -290,6 +420,10 @@ bind arn_port arn_port_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .decision_valid(decision.valid),
+    .decision(decision.dec),
+    .viol_valid(viol.valid),
+    .viol_record(viol.record),
+    .stat_event(stat_event),
     .alloc_valid(alloc.valid),
     .alloc_fault(alloc.fault),
     .alloc_index(alloc.index),

@@ -9,15 +9,14 @@ module arn_range_matcher
     input logic clk,
     input logic rst_n,
 
-    arn_req_if.sink req_in,
+    arn_xlat_if.sink req_in,
     arn_table_if.lookup table_in,
-    arn_epoch_if.compare epoch_count,
     arn_dec_if.source dec_out
 );
 
   localparam int unsigned NumLanes = 2;
 
-  // Resolve each group in cycle 3 and the group winners in cycle 4
+  // Resolve each group in cycle 4 and the group winners in cycle 5
   localparam int unsigned IndexW = resolve_levels(NumRegions);
   localparam int unsigned GroupSize = resolve_group_size(NumRegions);
   localparam int unsigned NumGroups = resolve_groups(NumRegions);
@@ -41,6 +40,7 @@ module arn_range_matcher
   // Request fields carried past the compare stage
   typedef struct packed {
     req_t req;
+    xlat_t xlat;
     reason_e early_reason;
     logic [EPOCH_W-1:0] epoch;
   } carry_t;
@@ -74,19 +74,17 @@ module arn_range_matcher
     $error("arn_range_matcher: NumRegions above the region index range");
   end
 
-  // Count every header under the epoch it is compared with
-  assign epoch_count.count_valid = req_in.valid;
-  assign epoch_count.count_epoch = table_in.epoch;
-
-  // Compare each lane against every region
+  // Compare each lane against every region, on the translated pages
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_compare
-    req_t request;
-    logic straddle_next;
-    logic wants_read;
-    logic wants_write;
-    logic wants_atomic;
+    req_t  request;
+    xlat_t xlat;
+    logic  straddle_next;
+    logic  wants_read;
+    logic  wants_write;
+    logic  wants_atomic;
 
     assign request = req_in.req[lane];
+    assign xlat = req_in.xlat[lane];
     assign wants_read = request.opcode == OP_READ;
     assign wants_write = request.opcode == OP_WRITE;
     assign wants_atomic = is_atomic(request.opcode);
@@ -144,13 +142,16 @@ module arn_range_matcher
     // Settle the reasons that need no region
     always_comb begin
       compare_carry[lane].req   = request;
-      compare_carry[lane].epoch = table_in.epoch;
+      compare_carry[lane].xlat  = xlat;
+      compare_carry[lane].epoch = req_in.epoch;
       if (request.malformed != RSN_NONE) begin
         compare_carry[lane].early_reason = request.malformed;
       end else if (source_fail[lane]) begin
         compare_carry[lane].early_reason = RSN_SOURCE;
       end else if (partition_fail[lane]) begin
         compare_carry[lane].early_reason = RSN_PARTITION;
+      end else if (xlat.enabled && !xlat.window_hit) begin
+        compare_carry[lane].early_reason = RSN_TRANSLATE;
       end else begin
         compare_carry[lane].early_reason = RSN_NONE;
       end
@@ -262,6 +263,7 @@ module arn_range_matcher
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       decision[lane].req = second_carry[lane].req;
+      decision[lane].xlat = second_carry[lane].xlat;
       decision[lane].epoch = second_carry[lane].epoch;
       decision[lane].permit = 1'b0;
       decision[lane].region_hit = 1'b0;

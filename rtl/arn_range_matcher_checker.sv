@@ -9,12 +9,14 @@ module arn_range_matcher_checker
     input logic rst_n,
     input logic [1:0] req_valid,
     input req_t [1:0] req,
-    input logic [EPOCH_W-1:0] table_epoch,
-    input logic [1:0] count_valid,
-    input logic [EPOCH_W-1:0] count_epoch,
+    input xlat_t [1:0] xlat,
+    input logic [EPOCH_W-1:0] req_epoch,
+    input logic [EPOCH_W-1:0] region_epoch,
+    input logic [EPOCH_W-1:0] stage1_epoch,
     input logic [1:0] dec_valid,
     input dec_t [1:0] dec,
     input logic [1:0] first_valid,
+    input logic [1:0][EPOCH_W-1:0] first_epoch,
     input logic [1:0][NumRegions-1:0] first_hit,
     input logic [1:0][resolve_groups(NumRegions)-1:0][resolve_group_size(NumRegions)-1:0] group_win,
     input logic [1:0] second_valid,
@@ -32,14 +34,26 @@ module arn_range_matcher_checker
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid[1] |-> dec_valid[0])
   else $error("arn_range_matcher: decision on lane 1 without lane 0");
 
-  // Epoch counting in the compare cycle
-  assert property (@(posedge clk) disable iff (!rst_n) count_valid == req_valid)
-  else $error("arn_range_matcher: count_valid differs from the compared requests");
-
-  assert property (@(posedge clk) disable iff (!rst_n) |count_valid |-> count_epoch == table_epoch)
-  else $error("arn_range_matcher: counted epoch differs from the table epoch");
+  // Regions and priorities of the request's own table
+  assert property (@(posedge clk) disable iff (!rst_n) |req_valid |-> req_epoch == region_epoch)
+  else
+    $error(
+        "arn_range_matcher: request of epoch %0d compared with regions of epoch %0d",
+        req_epoch,
+        region_epoch
+    );
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    assert property (@(posedge clk) disable iff (!rst_n)
+        first_valid[lane] |-> first_epoch[lane] == stage1_epoch)
+    else
+      $error(
+          "arn_range_matcher: lane %0d of epoch %0d resolved with priorities of epoch %0d",
+          lane,
+          first_epoch[lane],
+          stage1_epoch
+      );
+
     // One winner in every group that has a hit
     for (genvar g = 0; g < NumGroups; g++) begin : g_group
       logic any_hit;
@@ -78,10 +92,34 @@ module arn_range_matcher_checker
     else $error("arn_range_matcher: lane %0d request fields changed", lane);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_valid[lane] |-> ##Latency dec[lane].epoch == $past(
-        table_epoch, Latency
+        req_valid[lane] |-> ##Latency dec[lane].xlat == $past(
+        xlat[lane], Latency
     ))
-    else $error("arn_range_matcher: lane %0d decision epoch differs from the compare cycle", lane);
+    else $error("arn_range_matcher: lane %0d translation result changed", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[lane] |-> ##Latency dec[lane].epoch == $past(
+        req_epoch, Latency
+    ))
+    else $error("arn_range_matcher: lane %0d decision epoch differs from the translation", lane);
+
+    // Translation misses
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[lane] && xlat[lane].window_hit |-> xlat[lane].enabled
+        && req[lane].malformed == RSN_NONE)
+    else $error("arn_range_matcher: lane %0d window hit without translation", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_valid[lane] && dec[lane].reason == RSN_TRANSLATE |-> dec[lane].xlat.enabled
+        && !dec[lane].xlat.window_hit && dec[lane].req.malformed == RSN_NONE
+        && !dec[lane].region_hit)
+    else $error("arn_range_matcher: lane %0d TRANSLATE without a translation miss", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_valid[lane] && dec[lane].req.malformed == RSN_NONE && dec[lane].xlat.enabled
+        && !dec[lane].xlat.window_hit |-> !dec[lane].permit
+        && dec[lane].reason inside {RSN_SOURCE, RSN_PARTITION, RSN_TRANSLATE})
+    else $error("arn_range_matcher: lane %0d translation miss not denied by its reason", lane);
 
     // Reason and region consistency
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -121,12 +159,14 @@ bind arn_range_matcher arn_range_matcher_checker #(
     .rst_n(rst_n),
     .req_valid(req_in.valid),
     .req(req_in.req),
-    .table_epoch(table_in.epoch),
-    .count_valid(epoch_count.count_valid),
-    .count_epoch(epoch_count.count_epoch),
+    .xlat(req_in.xlat),
+    .req_epoch(req_in.epoch),
+    .region_epoch(table_in.region_epoch),
+    .stage1_epoch(table_in.stage1_epoch),
     .dec_valid(dec_out.valid),
     .dec(dec_out.dec),
     .first_valid(first_valid),
+    .first_epoch({first_carry[1].epoch, first_carry[0].epoch}),
     .first_hit(first_hit),
     .group_win(group_win),
     .second_valid(second_valid),

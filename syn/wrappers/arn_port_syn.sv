@@ -5,6 +5,7 @@ module arn_port_syn
 #(
     parameter int unsigned PortIndex = 0,
     parameter int unsigned NumRegions = NUM_REGIONS,
+    parameter int unsigned NumWindows = NUM_WINDOWS,
     parameter int unsigned NumTags = NUM_TAGS,
     parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS,
     parameter int unsigned NumReadLines = NUM_READ_LINES,
@@ -75,6 +76,9 @@ module arn_port_syn
     input logic [AXI_RESP_W-1:0] m_axi_bresp,
 
     // Active table
+    input window_t [NumWindows-1:0] window,
+    input logic [NumWindows-1:0][PAGE_W-1:0] window_keep,
+    input logic translate_enable,
     input region_t [NumRegions-1:0] region,
     input ident_t ident,
     input logic [EPOCH_W-1:0] table_epoch,
@@ -91,7 +95,10 @@ module arn_port_syn
   arn_flit_if link_rx ();
   arn_flit_if link_tx ();
   arn_axi_if #(.IdW(TagW)) axi ();
-  arn_table_if #(.NumRegions(NumRegions)) table_bus ();
+  arn_table_if #(
+      .NumRegions(NumRegions),
+      .NumWindows(NumWindows)
+  ) table_bus ();
   arn_viol_if viol ();
 
   // Link
@@ -144,14 +151,21 @@ module arn_port_syn
   assign axi.bid = m_axi_bid;
   assign axi.bresp = m_axi_bresp;
 
-  // Table, with only this port's identity driven
+  // Table, with only this port's identity and enable driven
+  assign table_bus.window = window;
+  assign table_bus.window_keep = window_keep;
   assign table_bus.region = region;
   assign table_bus.epoch = table_epoch;
   assign table_bus.priority_stage1 = priority_stage1;
   assign table_bus.order_stage1 = order_stage1;
 
+  // Tie off the epochs that only the checkers read
+  assign table_bus.region_epoch = '0;
+  assign table_bus.stage1_epoch = '0;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ident
     assign table_bus.ident[p] = (p == PortIndex) ? ident : '0;
+    assign table_bus.translate_enable[p] = (p == PortIndex) ? translate_enable : 1'b0;
   end
 
   assign viol_valid  = viol.valid;
@@ -160,6 +174,7 @@ module arn_port_syn
   arn_port #(
       .PortIndex(PortIndex),
       .NumRegions(NumRegions),
+      .NumWindows(NumWindows),
       .NumTags(NumTags),
       .NumFaultSlots(NumFaultSlots),
       .NumReadLines(NumReadLines),

@@ -11,30 +11,28 @@ module arn_range_matcher_syn
 
     input logic [1:0] req_valid,
     input req_t [1:0] req,
+    input xlat_t [1:0] xlat,
+    input logic [EPOCH_W-1:0] req_epoch,
 
     input region_t [NumRegions-1:0] region,
     input ident_t ident,
-    input logic [EPOCH_W-1:0] table_epoch,
     input logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage1,
     input logic [resolve_groups(NumRegions)-1:0][resolve_group_pairs(NumRegions)-1:0] order_stage1,
-
-    output logic [1:0] count_valid,
-    output logic [EPOCH_W-1:0] count_epoch,
 
     output logic [1:0] dec_valid,
     output dec_t [1:0] dec
 );
 
-  arn_req_if request ();
+  arn_xlat_if request ();
   arn_table_if #(.NumRegions(NumRegions)) table_bus ();
-  arn_epoch_if epoch ();
   arn_dec_if decision ();
 
   // Drive the table from the ports, with the one identity this port reads
   assign request.valid = req_valid;
   assign request.req = req;
+  assign request.xlat = xlat;
+  assign request.epoch = req_epoch;
   assign table_bus.region = region;
-  assign table_bus.epoch = table_epoch;
   assign table_bus.priority_stage1 = priority_stage1;
   assign table_bus.order_stage1 = order_stage1;
 
@@ -50,18 +48,11 @@ module arn_range_matcher_syn
       .rst_n(rst_n),
       .req_in(request),
       .table_in(table_bus),
-      .epoch_count(epoch),
       .dec_out(decision)
   );
 
-  assign count_valid = epoch.count_valid;
-  assign count_epoch = epoch.count_epoch;
   assign dec_valid = decision.valid;
   assign dec = decision.dec;
-
-  assign epoch.uncount_valid = '0;
-  assign epoch.uncount_epoch = '0;
-  assign epoch.busy = '0;
   assign decision.release_count = '0;
 
 endmodule
