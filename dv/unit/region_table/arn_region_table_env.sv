@@ -109,6 +109,7 @@ module arn_region_table_env
   logic [31:0] active_words[int unsigned];
   logic [EPOCH_W-1:0] epoch_model;
   int unsigned cycle_count;
+  int unsigned cycle_failures;
   int unsigned accepted_pulses;
   int unsigned drained_pulses;
   int unsigned drained_with_commit;
@@ -137,7 +138,18 @@ module arn_region_table_env
       passed++;
     end else begin
       failed++;
-      if (failed <= PrintedFailures) begin
+      $display("%s FAIL cycle %0d: %s", name(), cycle_count, what);
+    end
+  endfunction
+
+  // Print only the first few failures of the checks made in every cycle, which repeat
+  function automatic void check_cycle(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      cycle_failures++;
+      if (cycle_failures <= PrintedFailures) begin
         $display("%s FAIL cycle %0d: %s", name(), cycle_count, what);
       end
     end
@@ -432,25 +444,25 @@ module arn_region_table_env
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (table_bus.ident[p] != cycle_ident[p]) region_errors++;
     end
-    check(window_errors == 0, $sformatf(
-          "%0d windows differ from the cycle model (epoch %0d)", window_errors, cycle_epoch));
-    check(keep_errors == 0, $sformatf(
-          "%0d window keep masks differ from the cycle model", keep_errors));
-    check(table_bus.translate_enable == cycle_translate, $sformatf(
-          "translation enables %b, want %b", table_bus.translate_enable, cycle_translate));
-    check(table_bus.epoch == cycle_epoch, $sformatf(
-          "epoch %0d, want %0d", table_bus.epoch, cycle_epoch));
-    check(region_errors == 0, $sformatf(
-          "%0d regions or identities differ from the cycle model (region epoch %0d)",
-          region_errors,
-          cycle_region_epoch
-          ));
-    check(table_bus.region_epoch == cycle_region_epoch, $sformatf(
-          "region epoch %0d, want %0d", table_bus.region_epoch, cycle_region_epoch));
-    check(table_bus.stage1_epoch == cycle_stage1_epoch, $sformatf(
-          "stage-1 epoch %0d, want %0d", table_bus.stage1_epoch, cycle_stage1_epoch));
-    check(commit_accepted == commit_expected(), $sformatf(
-          "commit_accepted %0d, want %0d", commit_accepted, commit_expected()));
+    check_cycle(window_errors == 0, $sformatf(
+                "%0d windows differ from the cycle model (epoch %0d)", window_errors, cycle_epoch));
+    check_cycle(keep_errors == 0, $sformatf(
+                "%0d window keep masks differ from the cycle model", keep_errors));
+    check_cycle(table_bus.translate_enable == cycle_translate, $sformatf(
+                "translation enables %b, want %b", table_bus.translate_enable, cycle_translate));
+    check_cycle(table_bus.epoch == cycle_epoch, $sformatf(
+                "epoch %0d, want %0d", table_bus.epoch, cycle_epoch));
+    check_cycle(region_errors == 0, $sformatf(
+                "%0d regions or identities differ from the cycle model (region epoch %0d)",
+                region_errors,
+                cycle_region_epoch
+                ));
+    check_cycle(table_bus.region_epoch == cycle_region_epoch, $sformatf(
+                "region epoch %0d, want %0d", table_bus.region_epoch, cycle_region_epoch));
+    check_cycle(table_bus.stage1_epoch == cycle_stage1_epoch, $sformatf(
+                "stage-1 epoch %0d, want %0d", table_bus.stage1_epoch, cycle_stage1_epoch));
+    check_cycle(commit_accepted == commit_expected(), $sformatf(
+                "commit_accepted %0d, want %0d", commit_accepted, commit_expected()));
   endtask
 
   // Advance the cycle model over the coming clock edge
@@ -519,13 +531,14 @@ module arn_region_table_env
       if (commit_drained) drained_pulses++;
       if (commit_drained && commit_accepted) drained_with_commit++;
       if (last_rst_n) begin
-        check(table_bus.priority_stage1 == last_priority, "priority copy is not one cycle late");
-        check(order_errors(last_priority, table_bus.order_stage1) == 0, $sformatf(
-              "group order is not that of the priorities one cycle earlier (%0d bits)",
-              order_errors(
-                  last_priority, table_bus.order_stage1
-              )
-              ));
+        check_cycle(table_bus.priority_stage1 == last_priority,
+                    "priority copy is not one cycle late");
+        check_cycle(order_errors(last_priority, table_bus.order_stage1) == 0, $sformatf(
+                    "group order is not that of the priorities one cycle earlier (%0d bits)",
+                    order_errors(
+                        last_priority, table_bus.order_stage1
+                    )
+                    ));
       end
     end else begin
       check(!apb.pready, "PREADY high during reset");
@@ -771,6 +784,7 @@ module arn_region_table_env
     passed = 0;
     failed = 0;
     cycle_count = 0;
+    cycle_failures = 0;
     accepted_pulses = 0;
     drained_pulses = 0;
     drained_with_commit = 0;
@@ -857,6 +871,21 @@ module arn_region_table_env
     // Unmapped window addresses
     $display("%s unmapped window addresses", name());
     check_unmapped_windows();
+
+    // Translation enables through their byte lane, committed as a pattern
+    $display("%s translation enables", name());
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      apb_write(ident_addr(p, 4), 32'hFFFF_FFFF);
+      apb_read_check(ident_addr(p, 4), 32'h1);
+      apb_write(ident_addr(p, 4), 32'h0, 4'b1110);
+      apb_read_check(ident_addr(p, 4), 32'h1);
+      apb_write(ident_addr(p, 4), 32'(p % 2), 4'b0001);
+      apb_read_check(ident_addr(p, 4), 32'(p % 2));
+    end
+    apb_commit(0, "with alternate translation enables");
+    apb_idle();
+    check(table_bus.translate_enable == 4'b1010, $sformatf(
+          "translation enables %b after committing 1010", table_bus.translate_enable));
 
     // Accepted commit loads the active bank and advances the epoch
     $display("%s commit accepted and refused", name());
