@@ -1,4 +1,4 @@
-// Range matcher testbench
+// Check pipeline testbench
 
 module arn_range_matcher_tb;
 
@@ -20,6 +20,7 @@ module arn_range_matcher_tb;
 
   arn_range_matcher_env #(
       .NumRegions(8),
+      .NumWindows(4),
       .PortIndex(1),
       .Seed(11)
   ) small_env (
@@ -31,7 +32,8 @@ module arn_range_matcher_tb;
 
   arn_range_matcher_env #(
       .NumRegions(128),
-      .PortIndex(2),
+      .NumWindows(64),
+      .PortIndex(3),
       .Seed(23)
   ) full_env (
       .clk(clk),
@@ -52,11 +54,11 @@ module arn_range_matcher_tb;
       $display("watchdog: no finish after %0d cycles", cycles);
       $display("%0d passed, %0d failed", passed_small + passed_full,
                failed_small + failed_full + 1);
-      $fatal(1, "range matcher test hung");
+      $fatal(1, "check pipeline test hung");
     end
     $display("%0d passed, %0d failed", passed_small + passed_full, failed_small + failed_full);
     if (failed_small + failed_full != 0) begin
-      $fatal(1, "range matcher test failed");
+      $fatal(1, "check pipeline test failed");
     end
     $finish;
   end
