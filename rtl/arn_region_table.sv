@@ -391,8 +391,8 @@ module arn_region_table
   // Track the drain of older epochs
 
   // A header that reads the old epoch in the access cycle is counted at the end of that
-  // cycle and is in the busy flags one cycle later. The two settle cycles leave one cycle
-  // of margin on that path.
+  // cycle and shows in the busy flags from the next one, so the two settle cycles are
+  // margin on that path.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending <= 1'b0;
