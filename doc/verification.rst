@@ -135,8 +135,9 @@ Formal proofs
 
 ``make formal`` runs every task of every proof file ``dv/formal/*.sby``,
 ``JOBS`` at a time, and prints a line per proof with its result, engine, kind,
-depth, time and property. A proof that fails, errors or stays undecided fails
-the target. The four units that carry the requirements' invariants and the
+depth, time and property. Before the proofs it simulates the harness of the
+matcher proof in Verilator (``matcher.sim``, see below). A proof that fails,
+errors or stays undecided fails the target, and so does a failing simulation. The four units that carry the requirements' invariants and the
 ownership of tags are proved alone, where a trace reaches far enough, and the
 port proofs check the units together at the depth they reach.
 
@@ -163,9 +164,17 @@ the others are in these checkers:
        than the queue credits, R and B only for an AXI ID that still owes a
        burst or a write response, and a tag retired only once done
    * - ``arn_matcher_inputs_checker``
-     - ``arn_range_matcher``, bound to ``arn_port``: start and last page equal to the request's
-       window, a malformed reason in range, and priority copies and group
-       order equal to the table of the previous cycle
+     - ``arn_addr_translate`` and ``arn_range_matcher``, bound to
+       ``arn_port``: on every request entering translation, start and last
+       page equal to the request's window and a malformed reason in range,
+       and priority copies and group order equal to the regions of the
+       previous cycle
+   * - ``arn_region_table_checker``
+     - the table interface, bound to ``arn_region_table``: windows, keep
+       masks, translation enables and epoch loaded at the edge of an
+       accepted COMMIT, regions and identities from the same shadow bank one
+       edge later, and the region and stage-1 epochs one and two edges
+       behind the epoch
    * - ``arn_bridge_inputs_checker``
      - ``arn_axi_bridge``, bound to ``arn_port``: a record only with room,
        also in reset, never one tag on both lanes, a permitted request well
@@ -195,17 +204,52 @@ counters, which are tied off. They prove no liveness, do not bound the R
 beats of a burst (only RLAST is counted), and do not check response status or
 reason.
 
-The matcher proof (``dv/formal/matcher.sby``) runs ``arn_range_matcher`` with
-``arn_src_check`` at 8 regions in two groups of four, as port 2. The harness
-computes the decision of each lane from the specification's access rule on the
-table presented in the compare cycle, and carries it in a three-stage pipeline
-of its own beside the matcher. The table may change in every cycle, so a
-COMMIT anywhere around a request is included. The proof closes by k-induction
-at depth 1 with invariants on the valid flags and carried fields of each stage
-and on the group winners. It leaves out the malformed reason (taken from the
-unpacker), requests past the top of the address space, and the region compare
-of headers that are denied before the match. The invariants name internal
-signals of ``arn_range_matcher``, so renaming them breaks the proof.
+The matcher proof (``dv/formal/matcher.sby``) runs the check pipeline of one
+port, ``arn_addr_translate`` followed by ``arn_range_matcher`` with
+``arn_src_check``, at 4 windows and 8 regions in two groups of four, as port 2.
+The harness drives the table interface as the region table does. A COMMIT may
+come at any clock edge, also at two edges in a row, which APB cannot produce.
+It loads the windows, the translation enables and the epoch at its edge and
+the regions and identities one edge later, and the priority copies follow the
+regions one more edge later. Window sizes, bases, partitions and enables are
+free, and the harness derives the keep masks from the sizes.
+
+The harness translates each request by the specification's window rule with
+the windows and enable of its translation cycle. In the next cycle it decides
+the translated request from the regions and identity then active, which belong
+to the same commit. It carries the expected results in a four-stage pipeline
+of its own beside the design and checks the following:
+
+- Every header is counted in its translation cycle under the epoch of that
+  cycle's table, and the decision carries the same epoch.
+- The translated request and its translation fields after the translation
+  register follow the window rule: the lowest-indexed hit, the page bits
+  above the size from ``out_base`` and those below from the request, and no
+  translation of a malformed request or on a port with translation off.
+- Every decision of both lanes follows the access rule with its reasons in
+  the order SOURCE, PARTITION, TRANSLATE, NO_MATCH, STRADDLE, PERMISSION, and
+  carries the translated address.
+
+The proof closes by k-induction at depth 1 with invariants on the valid flags,
+carried fields and group winners of each stage, and the invariant that a
+translated request stays inside the address space. It leaves out the
+malformed reason (taken from the unpacker), requests past the top of the
+address space as received, the region compare of headers that are denied
+before the match, and ``arn_region_table`` itself, whose load timing and keep
+masks are asserted in simulation by ``arn_region_table_checker``. The
+invariants name internal signals of ``arn_range_matcher``, so renaming them
+breaks the proof.
+
+Every check of the matcher proof is written once, through a macro that gives
+SymbiYosys an immediate assertion of one expression and simulation a
+concurrent assertion, and every input rule becomes an assumption or a
+concurrent assertion in the same way. ``matcher.sim`` builds the harness in
+Verilator with ``ARN_FORMAL_SIM`` defined and runs it for 200,000 cycles on
+random requests and tables with pages mostly in the lowest 16, a COMMIT in
+one cycle of four and a reset every 40,000 cycles
+(``dv/formal/arn_formal_matcher_sim.sv``). It fails on any assertion and when
+some reason never occurs. On the committed RTL it gives @SIMDEC@ decisions
+with every reason, @SIMXLAT@ of them permitted through a window.
 
 The bridge proofs (``dv/formal/bridge.sby``) run ``arn_axi_bridge`` with 8
 tags and its AR, AW and disposition queues and write data buffer cut to two
@@ -290,8 +334,8 @@ are bounded:
   on its key is answered within 5 cycles, every cycle counted, from its
   allocation to the handshake of its response header flit, at zero load with
   the link always ready and no data flits. This is the merger's part of the
-  stage budget (allocation in cycle 6, or 7 for the second pair, and the
-  response header flit valid by cycle 11, or 12), so a fault path with nothing
+  stage budget (allocation in cycle 7, or 8 for the second pair, and the
+  response header flit valid by cycle 12, or 13), so a fault path with nothing
   earlier on its stream never waits on fabric responses. Zero load means that
   nothing else is pending or allocated but the other headers of the fault's
   flit. The harness takes a tag's done no earlier than 3 cycles after its
@@ -330,7 +374,7 @@ Port harness
 ------------
 
 The port proofs (``dv/formal/port.sby``) check one ``arn_port`` at the proof
-size (8 regions, 8 tags, 8 fault slots, 8 read lines, 2 order-list sets of 2
+size (8 regions, 4 windows, 8 tags, 8 fault slots, 8 read lines, 2 order-list sets of 2
 ways with 2 overflow entries, receive and write data buffers of 4, a decision
 queue of 8), with every RAM wrapper on its flop model. The request link, the
 AXI5 subordinate, the response link and the region table are driven from free
@@ -340,16 +384,23 @@ inputs under the specification's rules:
 - R beats and B responses come only for outstanding IDs, with RLAST on the
   last beat of each burst, and a B only after the last W beat of its burst.
 - The active table changes only by a COMMIT, which the harness may issue in
-  any cycle and which is refused while the next epoch is busy.
+  any cycle and which is refused while the next epoch is busy. It loads the
+  windows and the translation enable of the port at its edge, and the regions
+  and the identity one edge later.
+- Translation is not tied off. Every COMMIT brings free windows and a free
+  translation enable for the port.
 
 Each proof follows one request that the solver picks. The harness numbers the
 headers in request order and places the number in the requester tag and in
 the cache and QoS fields, which the port echoes on the response and on AR or
 AW. The expected outcome is computed in the harness from the specification's
-malformed-header checks and access decision, never from the RTL. A header
-accepted before a COMMIT may be compared under either table, so a request
-counts as permitted when a table active between its acceptance and its AR or
-AW permits it.
+malformed-header checks, address translation and access decision, never from
+the RTL. A header accepted before a COMMIT may be translated and compared under
+either table, so a request counts as permitted when a table active between its
+acceptance and its AR or AW permits it. The harness also keeps the translated
+start pages of the tables that permit it. Its first burst must go to one of
+those pages at the header's byte offset, and a second burst to the start of
+the page after the first.
 
 .. list-table:: Proofs (``make formal`` with two jobs in the two-core ``.ci/run`` of the README)
    :header-rows: 1
@@ -508,23 +559,26 @@ cores with nothing else running, where the 19 proofs ran two at a time and
 took 789 s together.
 
 The port proofs are bounded and close nothing by induction. The first AR or AW
-can appear in step 9 and the first response in step 12, so the deny proof
+can appear in step 10 and the first response in step 13, so the deny proof
 sees the first one or two requests issued, and the response and order proofs
 see the first response flits. To keep the solvers within time, each proof
 leaves this out:
 
-- Addresses lie in the lowest 16 pages and sources in 0 to 15. Only header
+- Addresses, region pages and window bases lie in the lowest 16 pages, window
+  sizes in 0 to 7 (every size from 4 up acts alike on these pages), and
+  sources in 0 to 15. Only header
   slots 0 and 1 are used, so the second pair of a flit is not exercised, and a
   trace carries at most six requests. The requester tag, cache and QoS fields
   carry the request number and are not free.
 - ``arn_region_table`` is not in the proofs. The harness takes its place on the
-  table interface, delays the priority copies as the interface expects and
-  refuses a COMMIT as the specification does.
+  table interface, loads the regions one edge after the windows, delays the
+  priority copies as the interface expects and refuses a COMMIT as the
+  specification does.
 - Data flits and R data are zero. No property reads payload beyond the header
   fields, so the tools cut the data path.
 - The response proof checks the status and reason of a fabric or malformed
   response exactly, but for a denied request only that it is POISON or FAULT
-  with an access reason. It checks the progress bound for malformed requests
+  with an access reason (SOURCE to PERMISSION, or TRANSLATE). It checks the progress bound for malformed requests
   and for permitted ones whose fabric responses are in, but not for
   well-formed denied ones, because telling those apart needs the access
   decision, which only the deny proof carries.

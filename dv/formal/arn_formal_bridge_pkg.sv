@@ -85,16 +85,16 @@ package arn_formal_bridge_pkg;
     return hdr;
   endfunction
 
-  // Tracker rules for a permitted record: well formed, geometry as the window gives it
+  // Tracker rules for a permitted record: well formed, geometry as the byte span gives it
   function automatic logic permitted_legal(req_t req);
     req_hdr_t hdr;
-    window_t  window;
-    hdr = header_of(req);
-    window = window_of(hdr);
+    span_t span;
+    hdr  = header_of(req);
+    span = span_of(hdr);
     return req.opcode != OP_NOP && malformed_reason(
         hdr
-    ) == RSN_NONE && window.last_byte >= window.first_byte && req.start_page == window.start_page &&
-        req.straddle == window.straddle && req.lines == window.lines;
+    ) == RSN_NONE && span.last_byte >= span.first_byte && req.start_page == span.start_page &&
+        req.straddle == span.straddle && req.lines == span.lines;
   endfunction
 
   function automatic logic [AXI_SIZE_W-1:0] log2_length(logic [LEN_W-1:0] length);
@@ -108,15 +108,15 @@ package arn_formal_bridge_pkg;
 
   // Bursts and beats a permitted record owes, from the AXI5 manager rules
   function automatic owed_t owed_of(req_t req);
-    owed_t   owed;
-    window_t window;
-    window = window_of(header_of(req));
+    owed_t owed;
+    span_t span;
+    span = span_of(header_of(req));
     owed = '0;
     owed.read = req.opcode == OP_READ;
     if (req.opcode == OP_READ || req.opcode == OP_WRITE) begin
-      owed.split = window.straddle;
-      owed.bursts_left = window.straddle ? 2'd2 : 2'd1;
-      owed.beats_left = (req.opcode == OP_WRITE) ? window.lines : 2'd0;
+      owed.split = span.straddle;
+      owed.bursts_left = span.straddle ? 2'd2 : 2'd1;
+      owed.beats_left = (req.opcode == OP_WRITE) ? span.lines : 2'd0;
     end else begin
       owed.bursts_left = 2'd1;
       owed.beats_left  = 2'd1;
@@ -126,26 +126,26 @@ package arn_formal_bridge_pkg;
 
   function automatic burst_expect_t burst_fields(req_t req);
     burst_expect_t burst;
-    window_t window;
+    span_t span;
     logic [LINE_W-1:0] first_line;
     logic [1:0] lines_first;
 
     // Split at the end of the first page
-    window = window_of(header_of(req));
-    first_line = window.first_byte[ADDR_W-1:LINE_OFFSET_W];
-    lines_first = window.lines;
-    if (window.straddle) begin
+    span = span_of(header_of(req));
+    first_line = span.first_byte[ADDR_W-1:LINE_OFFSET_W];
+    lines_first = span.lines;
+    if (span.straddle) begin
       lines_first = 2'((1 << LINES_PER_PAGE_W) - int'(first_line[LINES_PER_PAGE_W-1:0]));
     end
 
     burst = '0;
     burst.addr = req.addr;
-    burst.next_page_addr = {window.start_page + 1'b1, PAGE_OFFSET_W'(0)};
+    burst.next_page_addr = {span.start_page + 1'b1, PAGE_OFFSET_W'(0)};
     burst.cache = req.cache;
     burst.qos = req.qos;
     if (req.opcode == OP_READ || req.opcode == OP_WRITE) begin
       burst.first_len = AXI_LEN_W'(lines_first - 1'b1);
-      burst.second_len = AXI_LEN_W'(window.lines - lines_first - 1'b1);
+      burst.second_len = AXI_LEN_W'(span.lines - lines_first - 1'b1);
       burst.size = AXI_SIZE_LINE;
       burst.atop = ATOP_NONE;
     end else begin

@@ -18,8 +18,7 @@ module arn_formal_deny
   logic [SLOTS_PER_FLIT-1:0] rx_used;
   logic [SLOTS_PER_FLIT-1:0][SeqW-1:0] rx_seq;
   req_hdr_t [SLOTS_PER_FLIT-1:0] rx_hdr;
-  region_t [FormalRegions-1:0] region;
-  ident_t ident;
+  formal_table_t committed;
   logic ar_fire;
   logic [SeqW-1:0] ar_seq;
   logic [AXI_ADDR_W-1:0] araddr;
@@ -30,10 +29,13 @@ module arn_formal_deny
   logic accepted;
   req_hdr_t hdr;
   logic permitted;
+  logic [FormalPages-1:0] permitted_page;
   logic [1:0] bursts;
-  logic [AXI_ADDR_W-1:0] next_page;
+  logic [PAGE_W-1:0] first_page;
   logic tracked_ar;
   logic tracked_aw;
+  logic [AXI_ADDR_W-1:0] tracked_addr;
+  logic address_ok;
 
   // Hold reset in the first cycle
   always_ff @(posedge clk) rst_n <= 1'b1;
@@ -52,8 +54,7 @@ module arn_formal_deny
       .rx_hdr(rx_hdr),
       .rx_data_fire(),
       .rx_accepted(),
-      .region(region),
-      .ident(ident),
+      .committed(committed),
       .ar_fire(ar_fire),
       .arid(),
       .ar_seq(ar_seq),
@@ -87,18 +88,30 @@ module arn_formal_deny
       .rx_used(rx_used),
       .rx_seq(rx_seq),
       .rx_hdr(rx_hdr),
-      .region(region),
-      .ident(ident),
+      .table_state(committed),
       .accepted(accepted),
       .hdr(hdr),
       .reasons(),
       .permitted(permitted),
-      .denied()
+      .denied(),
+      .permitted_page(permitted_page)
   );
 
-  assign tracked_ar = ar_fire && ar_seq == tracked;
-  assign tracked_aw = aw_fire && aw_seq == tracked;
-  assign next_page  = {window_of(hdr).start_page + 1'b1, PAGE_OFFSET_W'(0)};
+  assign tracked_ar   = ar_fire && ar_seq == tracked;
+  assign tracked_aw   = aw_fire && aw_seq == tracked;
+  assign tracked_addr = tracked_ar ? araddr : awaddr;
+
+  // Take the first burst to a page that a permitting table translates the request to, at the
+  // header's byte offset, and the second to the start of the page after it
+  always_comb begin
+    if (bursts == '0) begin
+      address_ok = tracked_addr[PAGE_OFFSET_W-1:0] == hdr.addr[PAGE_OFFSET_W-1:0]
+          && tracked_addr[ADDR_W-1:PAGE_OFFSET_W+PageBits] == '0
+          && permitted_page[tracked_addr[PAGE_OFFSET_W+PageBits-1:PAGE_OFFSET_W]];
+    end else begin
+      address_ok = tracked_addr == {first_page + 1'b1, PAGE_OFFSET_W'(0)};
+    end
+  end
 
   // Count the bursts of the tracked request
   always_ff @(posedge clk) begin
@@ -109,14 +122,19 @@ module arn_formal_deny
     end
   end
 
+  always_ff @(posedge clk) begin
+    if ((tracked_ar || tracked_aw) && bursts == '0) begin
+      first_page <= tracked_addr[ADDR_W-1:PAGE_OFFSET_W];
+    end
+  end
+
   // Only a request permitted under a table it could see reaches AXI, on its own channel
   always_comb begin
     if (rst_n) begin
       assert (!tracked_ar || (accepted && permitted && uses_ar(hdr)));
       assert (!tracked_aw || (accepted && permitted && !uses_ar(hdr)));
       assert (!(tracked_ar || tracked_aw) || bursts < bursts_of(hdr));
-      assert (!tracked_ar || araddr == (bursts == '0 ? hdr.addr : next_page));
-      assert (!tracked_aw || awaddr == (bursts == '0 ? hdr.addr : next_page));
+      assert (!(tracked_ar || tracked_aw) || address_ok);
     end
   end
 

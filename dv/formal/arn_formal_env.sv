@@ -19,9 +19,8 @@ module arn_formal_env
     output logic rx_data_fire,
     output logic [SeqW-1:0] rx_accepted,
 
-    // Active table
-    output region_t [FormalRegions-1:0] region,
-    output ident_t ident,
+    // Table of the commit whose windows are active
+    output formal_table_t committed,
 
     // AXI
     output logic ar_fire,
@@ -54,7 +53,10 @@ module arn_formal_env
   arn_flit_if link_rx ();
   arn_flit_if link_tx ();
   arn_axi_if #(.IdW(TagW)) axi ();
-  arn_table_if #(.NumRegions(FormalRegions)) table_bus ();
+  arn_table_if #(
+      .NumRegions(FormalRegions),
+      .NumWindows(FormalWindows)
+  ) table_bus ();
   arn_viol_if viol ();
 
   logic [NUM_EPOCHS-1:0] epoch_busy;
@@ -79,17 +81,16 @@ module arn_formal_env
       .clk(clk),
       .rst_n(rst_n),
       .commit(free.commit),
-      .new_region(free.new_region),
-      .new_ident(free.new_ident),
+      .new_table(free.new_table),
       .table_out(table_bus),
       .epoch_busy(epoch_busy),
-      .region(region),
-      .ident(ident)
+      .committed(committed)
   );
 
   arn_port #(
       .PortIndex(0),
       .NumRegions(FormalRegions),
+      .NumWindows(FormalWindows),
       .NumTags(NumTags),
       .NumFaultSlots(8),
       .NumReadLines(8),

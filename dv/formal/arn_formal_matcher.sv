@@ -1,4 +1,18 @@
-// Access decision of the range matcher
+// Access decision of the check pipeline
+
+// Give every check as an immediate assertion for SymbiYosys and as a concurrent one in
+// simulation, and every input rule as an assumption or a concurrent assertion
+`ifdef ARN_FORMAL_SIM
+`define ARN_MATCHER_CHECK(ante, cons, msg) \
+  assert property (@(posedge clk) disable iff (!started) (ante) |-> (cons)) else $error msg;
+`define ARN_MATCHER_RULE(cond, msg) \
+  assert property (@(posedge clk) disable iff (!rst_n) (cond)) else $error msg;
+`else
+`define ARN_MATCHER_CHECK(ante, cons, msg) \
+  always_comb if (started) assert (!(ante) || (cons));
+`define ARN_MATCHER_RULE(cond, msg) \
+  always_comb if (rst_n) assume (cond);
+`endif
 
 module arn_formal_matcher
   import arn_pkg::*;
@@ -8,32 +22,58 @@ module arn_formal_matcher
     input matcher_free_t free
 );
 
-  localparam int unsigned Stages = 3;
+  // Translation register, compare, first and second resolve
+  localparam int unsigned Stages = 4;
 
   arn_req_if request ();
-  arn_table_if #(.NumRegions(MatcherRegions)) table_bus ();
+  arn_table_if #(
+      .NumRegions(MatcherRegions),
+      .NumWindows(MatcherWindows)
+  ) table_bus ();
   arn_epoch_if epoch ();
+  arn_xlat_if translated ();
   arn_dec_if decision ();
 
   logic rst_n;
   logic started = 1'b0;
-  logic previous_run;
-  levels_t previous_level;
+
+  // Active table as the region table drives it
+  window_set_t window_active;
+  logic [NUM_PORTS-1:0] enable_active;
+  logic [EPOCH_W-1:0] epoch_active;
+  region_set_t region_committed;
+  ident_t [NUM_PORTS-1:0] ident_committed;
+  region_set_t region_active;
+  ident_t [NUM_PORTS-1:0] ident_active;
+  logic [EPOCH_W-1:0] region_epoch;
+  levels_t level_copy;
+  logic [EPOCH_W-1:0] level_epoch;
+
+  // Expected results, one register per pipeline stage
+  translated_t [1:0] translate_expect;
   lane_expect_t [1:0] compare_expect;
-
   logic [Stages-1:0][1:0] expect_valid;
-  lane_expect_t [Stages-1:0][1:0] expect_lane_q;
+  translated_t [1:0] translated_q;
+  logic [EPOCH_W-1:0] translated_epoch_q;
+  lane_expect_t [Stages-1:1][1:0] expect_lane_q;
 
-  // Drive the matcher from the free inputs
+  // Drive the pipeline from the free inputs
   assign rst_n = free.rst_n;
   assign request.valid = free.valid;
   assign request.req = free.req;
-  assign table_bus.region = free.region;
-  assign table_bus.ident = free.ident;
-  assign table_bus.epoch = free.epoch;
-  assign table_bus.order_stage1 = free.order_stage1;
-  assign table_bus.priority_stage1 = free.priority_stage1;
   assign decision.release_count = '0;
+
+  arn_addr_translate #(
+      .PortIndex (MatcherPort),
+      .NumWindows(MatcherWindows)
+  ) translate_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_in(request),
+      .table_in(table_bus),
+      .epoch_count(epoch),
+      .req_out(translated)
+  );
 
   arn_range_matcher #(
       .PortIndex (MatcherPort),
@@ -41,43 +81,66 @@ module arn_formal_matcher
   ) matcher (
       .clk(clk),
       .rst_n(rst_n),
-      .req_in(request),
+      .req_in(translated),
       .table_in(table_bus),
-      .epoch_count(epoch),
       .dec_out(decision)
   );
 
   // Start in reset
   always_ff @(posedge clk) started <= 1'b1;
 
-  always_comb begin
-    assume (started || !rst_n);
-  end
-
-  // Keep the priorities of the last cycle, which the table copies for the resolve stages
-  always_ff @(posedge clk) begin
-    previous_run   <= rst_n;
-    previous_level <= region_levels(free.region);
-  end
-
-  // Hold the table to its interface rules
-  always_comb begin
-    assume (!previous_run || table_bus.priority_stage1 == previous_level);
-    assume (!previous_run || table_bus.order_stage1 == group_order(previous_level));
-  end
+  `ARN_MATCHER_RULE(started, ("matcher harness: no reset in the first cycle"))
 
   // Hold the requests to the unpacker's rules
   for (genvar lane = 0; lane < 2; lane++) begin : g_request
-    always_comb begin
-      assume (!rst_n || !request.valid[lane] || request_legal(request.req[lane]));
+    `ARN_MATCHER_RULE(!request.valid[lane] || request_legal(request.req[lane]),
+                      ("matcher harness: lane %0d request breaks the unpacker rules", lane))
+  end
+
+  // Commit a table at any edge. Windows, enables and the epoch load at the commit edge, and
+  // regions and identities one edge later. The priority copies follow the regions by one more
+  // edge.
+  always_ff @(posedge clk) begin
+    if (free.commit) begin
+      window_active <= free.window;
+      enable_active <= free.translate_enable;
+      epoch_active <= epoch_active + 1'b1;
+      region_committed <= free.region;
+      ident_committed <= free.ident;
+    end
+    region_active <= region_committed;
+    ident_active <= ident_committed;
+    region_epoch <= epoch_active;
+    level_copy <= region_levels(region_active);
+    level_epoch <= region_epoch;
+  end
+
+  // Keep the page bits below each window's size
+  always_comb begin
+    for (int w = 0; w < MatcherWindows; w++) begin
+      for (int b = 0; b < PAGE_W; b++) begin
+        table_bus.window_keep[w][b] = b < int'(window_active[w].size);
+      end
     end
   end
 
-  // Decide in the compare cycle and carry the expected decisions down a pipeline of their own
+  assign table_bus.window = window_active;
+  assign table_bus.translate_enable = enable_active;
+  assign table_bus.epoch = epoch_active;
+  assign table_bus.region = region_active;
+  assign table_bus.ident = ident_active;
+  assign table_bus.region_epoch = region_epoch;
+  assign table_bus.priority_stage1 = level_copy;
+  assign table_bus.order_stage1 = group_order(level_copy);
+  assign table_bus.stage1_epoch = level_epoch;
+
+  // Translate with the windows of the translation cycle, and decide with the regions and
+  // identity of the next cycle, which belong to the same commit
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      compare_expect[lane] =
-          expect_lane(free.req[lane], free.region, free.ident[MatcherPort], free.epoch);
+      translate_expect[lane] = translate(free.req[lane], window_active, enable_active[MatcherPort]);
+      compare_expect[lane] = expect_lane(translated_q[lane], region_active,
+                                         ident_active[MatcherPort], translated_epoch_q);
     end
   end
 
@@ -90,57 +153,73 @@ module arn_formal_matcher
   end
 
   always_ff @(posedge clk) begin
-    expect_lane_q <= {expect_lane_q[Stages-2:0], compare_expect};
+    translated_q <= translate_expect;
+    translated_epoch_q <= epoch_active;
+    expect_lane_q <= {expect_lane_q[Stages-2:1], compare_expect};
   end
 
-  // Count every compared header under the table's epoch
-  always_comb begin
-    if (started) begin
-      assert (epoch.count_valid == request.valid);
-      assert (epoch.count_valid == '0 || epoch.count_epoch == table_bus.epoch);
-    end
-  end
+  // Count every header in its translation cycle under the table's epoch
+  `ARN_MATCHER_CHECK(1'b1, epoch.count_valid == request.valid,
+                     ("matcher harness: count_valid differs from the requests"))
+  `ARN_MATCHER_CHECK(epoch.count_valid != '0, epoch.count_epoch == epoch_active,
+                     ("matcher harness: counted epoch is not the translation cycle's"))
 
   // Match the valid flags of every stage
-  always_comb begin
-    if (started) begin
-      assert (matcher.first_valid == expect_valid[0]);
-      assert (matcher.second_valid == expect_valid[1]);
-      assert (decision.valid == expect_valid[2]);
-    end
-  end
+  `ARN_MATCHER_CHECK(1'b1, translated.valid == expect_valid[0],
+                     ("matcher harness: translated valid differs"))
+  `ARN_MATCHER_CHECK(1'b1, matcher.first_valid == expect_valid[1],
+                     ("matcher harness: first resolve valid differs"))
+  `ARN_MATCHER_CHECK(1'b1, matcher.second_valid == expect_valid[2],
+                     ("matcher harness: second resolve valid differs"))
+  `ARN_MATCHER_CHECK(1'b1, decision.valid == expect_valid[3],
+                     ("matcher harness: decision valid differs"))
+
+  // Give the epoch of the translation cycle to both lanes
+  `ARN_MATCHER_CHECK(expect_valid[0] != '0, translated.epoch == translated_epoch_q,
+                     ("matcher harness: translated epoch is not the translation cycle's"))
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
-    // Strengthen the induction with the state of each stage. The region compare of a header
-    // denied before the match is left out, because a malformed header's page fields carry no
-    // meaning.
-    always_comb begin
-      if (started) begin
-        assert (!expect_valid[0][lane] || matcher.first_carry[lane] == expect_lane_q[0][lane].carry);
-        assert (!expect_valid[0][lane] || expect_lane_q[0][lane].carry.early_reason != RSN_NONE
-            || matcher.group_best[lane] == expect_lane_q[0][lane].group);
-        assert (!expect_valid[1][lane]
-            || matcher.second_carry[lane] == expect_lane_q[1][lane].carry);
-        assert (!expect_valid[1][lane] || expect_lane_q[1][lane].carry.early_reason != RSN_NONE
-            || matcher.second_group[lane] == expect_lane_q[1][lane].group);
-      end
-    end
+    // Give the translated request of the window rule, which keeps it inside the address space
+    `ARN_MATCHER_CHECK(expect_valid[0][lane], request_legal(translated_q[lane].req),
+                       ("matcher harness: lane %0d translated past the address space", lane))
+    `ARN_MATCHER_CHECK(expect_valid[0][lane], translated.req[lane] == translated_q[lane].req,
+                       ("matcher harness: lane %0d translated request differs", lane))
+    `ARN_MATCHER_CHECK(expect_valid[0][lane], translated.xlat[lane] == translated_q[lane].xlat,
+                       ("matcher harness: lane %0d translation fields differ", lane))
+
+    // Strengthen the induction with the state of each resolve stage. The region compare of
+    // a header denied before the match is left out, because a malformed header's page
+    // fields carry no meaning.
+    `ARN_MATCHER_CHECK(expect_valid[1][lane],
+                       matcher.first_carry[lane] == expect_lane_q[1][lane].carry,
+                       ("matcher harness: lane %0d first resolve carry differs", lane))
+    `ARN_MATCHER_CHECK(
+        expect_valid[1][lane] && expect_lane_q[1][lane].carry.early_reason == RSN_NONE,
+        matcher.group_best[lane] == expect_lane_q[1][lane].group,
+        ("matcher harness: lane %0d group winners differ", lane))
+    `ARN_MATCHER_CHECK(expect_valid[2][lane],
+                       matcher.second_carry[lane] == expect_lane_q[2][lane].carry,
+                       ("matcher harness: lane %0d second resolve carry differs", lane))
+    `ARN_MATCHER_CHECK(
+        expect_valid[2][lane] && expect_lane_q[2][lane].carry.early_reason == RSN_NONE,
+        matcher.second_group[lane] == expect_lane_q[2][lane].group,
+        ("matcher harness: lane %0d registered group winners differ", lane))
 
     // Keep each expected decision in step with its own group winners
-    for (genvar stage = 0; stage < Stages; stage++) begin : g_stage
-      always_comb begin
-        assert (!started || !expect_valid[stage][lane]
-            || expect_lane_q[stage][lane].dec == decide_from_groups(
-            expect_lane_q[stage][lane].carry, expect_lane_q[stage][lane].group));
-      end
+    for (genvar stage = 1; stage < Stages; stage++) begin : g_stage
+      `ARN_MATCHER_CHECK(
+          expect_valid[stage][lane],
+          expect_lane_q[stage][lane].dec == decide_from_groups(
+              expect_lane_q[stage][lane].carry, expect_lane_q[stage][lane].group),
+          ("matcher harness: lane %0d expected decision differs from its groups", lane))
     end
 
     // Give every decision of the access rule
-    always_comb begin
-      if (started) begin
-        assert (!decision.valid[lane] || decision.dec[lane] == expect_lane_q[2][lane].dec);
-      end
-    end
+    `ARN_MATCHER_CHECK(decision.valid[lane], decision.dec[lane] == expect_lane_q[3][lane].dec,
+                       ("matcher harness: lane %0d decision breaks the access rule", lane))
   end
 
 endmodule
+
+`undef ARN_MATCHER_CHECK
+`undef ARN_MATCHER_RULE

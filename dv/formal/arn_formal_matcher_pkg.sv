@@ -5,6 +5,7 @@ package arn_formal_matcher_pkg;
   import arn_formal_pkg::*;
 
   localparam int unsigned MatcherRegions = 8;
+  localparam int unsigned MatcherWindows = 4;
   localparam int unsigned MatcherPort = 2;
   localparam int unsigned MatcherGroupSize = resolve_group_size(MatcherRegions);
   localparam int unsigned MatcherGroups = resolve_groups(MatcherRegions);
@@ -13,18 +14,26 @@ package arn_formal_matcher_pkg;
 
   typedef logic [MatcherGroups-1:0][MatcherPairs-1:0] order_t;
   typedef logic [MatcherRegions-1:0][PRIORITY_W-1:0] levels_t;
+  typedef window_t [MatcherWindows-1:0] window_set_t;
+  typedef region_t [MatcherRegions-1:0] region_set_t;
 
-  // Inputs of one cycle
+  // Inputs of one cycle. A commit carries a whole table.
   typedef struct packed {
     logic rst_n;
     logic [1:0] valid;
     req_t [1:0] req;
-    region_t [MatcherRegions-1:0] region;
+    logic commit;
+    window_set_t window;
+    logic [NUM_PORTS-1:0] translate_enable;
+    region_set_t region;
     ident_t [NUM_PORTS-1:0] ident;
-    logic [EPOCH_W-1:0] epoch;
-    order_t order_stage1;
-    levels_t priority_stage1;
   } matcher_free_t;
+
+  // Request and translation as the translation stage registers them
+  typedef struct packed {
+    req_t  req;
+    xlat_t xlat;
+  } translated_t;
 
   // Winner of one resolve group, laid out as the first resolve stage registers it
   typedef struct packed {
@@ -37,6 +46,7 @@ package arn_formal_matcher_pkg;
 
   typedef struct packed {
     req_t req;
+    xlat_t xlat;
     reason_e early_reason;
     logic [EPOCH_W-1:0] epoch;
   } carry_expect_t;
@@ -48,13 +58,44 @@ package arn_formal_matcher_pkg;
     group_expect_t [MatcherGroups-1:0] group;
   } lane_expect_t;
 
-  function automatic window_t request_window(req_t req);
+  function automatic span_t request_span(req_t req);
     req_hdr_t hdr;
     hdr = '0;
     hdr.opcode = req.opcode;
     hdr.addr = req.addr;
     hdr.length = req.length;
-    return window_of(hdr);
+    return span_of(hdr);
+  endfunction
+
+  // Translate one request by the lowest-indexed window that hits it
+  function automatic translated_t translate(req_t req, window_set_t window, logic enable);
+    translated_t result;
+    logic found;
+    int unsigned index;
+    logic [PAGE_W-1:0] page;
+
+    result = '0;
+    result.req = req;
+    result.xlat.received_page = req.start_page;
+    result.xlat.enabled = enable;
+
+    found = 1'b0;
+    index = 0;
+    for (int w = 0; w < MatcherWindows; w++) begin
+      if (!found && window_hits(window[w], req.start_page, req.straddle, req.partition)) begin
+        found = 1'b1;
+        index = w;
+      end
+    end
+
+    if (enable && req.malformed == RSN_NONE && found) begin
+      page = window_page(window[index], req.start_page);
+      result.req.start_page = page;
+      result.req.addr = {page, req.addr[PAGE_OFFSET_W-1:0]};
+      result.xlat.window_hit = 1'b1;
+      result.xlat.window = WINDOW_IDX_W'(index);
+    end
+    return result;
   endfunction
 
   function automatic logic operation_allowed(opcode_e opcode, region_t region);
@@ -80,7 +121,7 @@ package arn_formal_matcher_pkg;
     return order;
   endfunction
 
-  function automatic levels_t region_levels(region_t [MatcherRegions-1:0] region);
+  function automatic levels_t region_levels(region_set_t region);
     levels_t level;
     for (int r = 0; r < MatcherRegions; r++) begin
       level[r] = region[r].priority_level;
@@ -88,43 +129,48 @@ package arn_formal_matcher_pkg;
     return level;
   endfunction
 
-  // Decide one request against one table by the access rule
-  function automatic lane_expect_t expect_lane(req_t req, region_t [MatcherRegions-1:0] region,
+  // Decide one translated request against the regions and identity of its table
+  function automatic lane_expect_t expect_lane(translated_t translated, region_set_t region,
                                                ident_t ident, logic [EPOCH_W-1:0] epoch);
     lane_expect_t expected;
-    window_t window;
+    req_t req;
+    logic [PAGE_W-1:0] last_page;
     logic [MatcherRegions-1:0] hit;
     logic [MatcherRegions-1:0] covered;
     logic [MatcherRegions-1:0] allowed;
     logic found;
     int unsigned winner;
 
+    req = translated.req;
     expected = '0;
     expected.dec.req = req;
+    expected.dec.xlat = translated.xlat;
     expected.dec.epoch = epoch;
     expected.carry.req = req;
+    expected.carry.xlat = translated.xlat;
     expected.carry.epoch = epoch;
 
-    // Check the identity
+    // Check what needs no region
     if (req.malformed != RSN_NONE) begin
       expected.carry.early_reason = req.malformed;
     end else if (req.source < ident.source_low || req.source > ident.source_high) begin
       expected.carry.early_reason = RSN_SOURCE;
     end else if (!ident.partition_mask[req.partition]) begin
       expected.carry.early_reason = RSN_PARTITION;
+    end else if (translated.xlat.enabled && !translated.xlat.window_hit) begin
+      expected.carry.early_reason = RSN_TRANSLATE;
     end else begin
       expected.carry.early_reason = RSN_NONE;
     end
 
-    // Match every region
-    window = request_window(req);
+    // Match every region on the translated pages
+    last_page = req.start_page + PAGE_W'(req.straddle);
     for (int r = 0; r < MatcherRegions; r++) begin
       hit[r] = region[r].enable && region[r].base_page <= region[r].limit_page
-          && region[r].base_page <= window.last_page && region[r].limit_page >= window.start_page
+          && region[r].base_page <= last_page && region[r].limit_page >= req.start_page
           && region[r].source_low <= req.source && req.source <= region[r].source_high
           && region[r].partition == req.partition;
-      covered[r] = region[r].base_page <= window.start_page
-          && window.last_page <= region[r].limit_page;
+      covered[r] = region[r].base_page <= req.start_page && last_page <= region[r].limit_page;
       allowed[r] = operation_allowed(req.opcode, region[r]);
     end
 
@@ -182,6 +228,7 @@ package arn_formal_matcher_pkg;
 
     decided = '0;
     decided.req = carry.req;
+    decided.xlat = carry.xlat;
     decided.epoch = carry.epoch;
     found = 1'b0;
     best = 0;
@@ -213,18 +260,18 @@ package arn_formal_matcher_pkg;
 
   // Request rules of the header unpacker
   function automatic logic request_legal(req_t req);
-    window_t window;
+    span_t span;
     if (!(req.malformed inside {RSN_NONE, RSN_OPCODE, RSN_LENGTH, RSN_ALIGN, RSN_DCOUNT})) begin
       return 1'b0;
     end
     if (req.malformed != RSN_NONE) begin
       return 1'b1;
     end
-    window = request_window(req);
+    span = request_span(req);
     return req.opcode inside {OP_READ, OP_WRITE, OP_ATOMIC_STORE, OP_ATOMIC_LOAD,
                               OP_ATOMIC_SWAP, OP_ATOMIC_COMPARE}
-        && window.last_byte >= window.first_byte
-        && req.start_page == window.start_page && req.straddle == window.straddle;
+        && span.last_byte >= span.first_byte
+        && req.start_page == span.start_page && req.straddle == span.straddle;
   endfunction
 
 endpackage

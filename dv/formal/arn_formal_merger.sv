@@ -7,8 +7,8 @@ module arn_formal_merger
     parameter int unsigned NumOrderSets = 2,
     parameter int unsigned NumOrderWays = 1,
     parameter int unsigned NumOrderOverflow = 1,
-    // Cycles from the merger's allocation (stage budget cycle 6) to the response header flit
-    // (cycle 11), only those with tx_valid low unless Absolute is set
+    // Cycles from the merger's allocation (stage budget cycle 7) to the response header flit
+    // (cycle 12), only those with tx_valid low unless Absolute is set
     parameter int unsigned Bound = 5,
     // The fault bound applies at zero load: nothing pending or allocated but the other headers
     // of the fault's flit. Clear to follow every fault with nothing earlier pending on its key.

@@ -20,8 +20,7 @@ module arn_formal_owner
   req_hdr_t [SLOTS_PER_FLIT-1:0] rx_hdr;
   logic rx_data_fire;
   logic [SeqW-1:0] rx_accepted;
-  region_t [FormalRegions-1:0] region;
-  ident_t ident;
+  formal_table_t committed;
   logic ar_fire;
   logic [TagW-1:0] arid;
   logic [SeqW-1:0] ar_seq;
@@ -67,8 +66,7 @@ module arn_formal_owner
       .rx_hdr(rx_hdr),
       .rx_data_fire(rx_data_fire),
       .rx_accepted(rx_accepted),
-      .region(region),
-      .ident(ident),
+      .committed(committed),
       .ar_fire(ar_fire),
       .arid(arid),
       .ar_seq(ar_seq),
@@ -102,13 +100,13 @@ module arn_formal_owner
       .rx_used(rx_used),
       .rx_seq(rx_seq),
       .rx_hdr(rx_hdr),
-      .region(region),
-      .ident(ident),
+      .table_state(committed),
       .accepted(accepted),
       .hdr(hdr),
       .reasons(reasons),
       .permitted(permitted),
-      .denied(denied)
+      .denied(denied),
+      .permitted_page()
   );
 
   // Owner of each AXI ID, from its first AR or AW until its response header leaves

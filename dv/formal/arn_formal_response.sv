@@ -4,7 +4,7 @@ module arn_formal_response
   import arn_pkg::*;
   import arn_formal_pkg::*;
 #(
-    parameter int unsigned Bound = 11
+    parameter int unsigned Bound = 12
 ) (
     input logic  clk,
     input free_t free
@@ -23,8 +23,7 @@ module arn_formal_response
   req_hdr_t [SLOTS_PER_FLIT-1:0] rx_hdr;
   logic rx_data_fire;
   logic [SeqW-1:0] rx_accepted;
-  region_t [FormalRegions-1:0] region;
-  ident_t ident;
+  formal_table_t committed;
   logic ar_fire;
   logic [TagW-1:0] arid;
   logic [SeqW-1:0] ar_seq;
@@ -67,8 +66,7 @@ module arn_formal_response
       .rx_hdr(rx_hdr),
       .rx_data_fire(rx_data_fire),
       .rx_accepted(rx_accepted),
-      .region(region),
-      .ident(ident),
+      .committed(committed),
       .ar_fire(ar_fire),
       .arid(arid),
       .ar_seq(ar_seq),
@@ -102,13 +100,13 @@ module arn_formal_response
       .rx_used(rx_used),
       .rx_seq(rx_seq),
       .rx_hdr(rx_hdr),
-      .region(region),
-      .ident(ident),
+      .table_state(committed),
       .accepted(accepted),
       .hdr(hdr),
       .reasons(),
       .permitted(),
-      .denied()
+      .denied(),
+      .permitted_page()
   );
 
   // Data flits of the tracked request
@@ -288,14 +286,8 @@ module arn_formal_response
       status_ok = response.status == ST_FAULT && response.reason == malformed;
     end else begin
       case (response.status)
-        ST_POISON:
-        status_ok = hdr.opcode == OP_READ && !issued
-            && response.reason inside {RSN_SOURCE, RSN_PARTITION, RSN_NO_MATCH, RSN_STRADDLE,
-                                       RSN_PERMISSION};
-        ST_FAULT:
-        status_ok = hdr.opcode != OP_READ && !issued
-            && response.reason inside {RSN_SOURCE, RSN_PARTITION, RSN_NO_MATCH, RSN_STRADDLE,
-                                       RSN_PERMISSION};
+        ST_POISON: status_ok = hdr.opcode == OP_READ && !issued && access_denial(response.reason);
+        ST_FAULT: status_ok = hdr.opcode != OP_READ && !issued && access_denial(response.reason);
         default:
         status_ok = fabric_done
             && response.status == ((fabric_reason == RSN_NONE) ? ST_OK : ST_FABRIC_ERROR)

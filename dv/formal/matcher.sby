@@ -1,5 +1,5 @@
-# Range matcher proofs at 8 regions
-# decision: Every decision of both lanes follows the access rule under the table of its compare cycle
+# Check pipeline proofs: arn_addr_translate and arn_range_matcher at 4 windows and 8 regions
+# decision: Every decision of both lanes follows the access rule, translation included, under the windows of its translation cycle and the regions of the same commit
 
 [tasks]
 decision

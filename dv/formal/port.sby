@@ -13,13 +13,13 @@ owner
 [options]
 mode bmc
 vcd_sim on
-deny: depth 10
-response: depth 15
-order: depth 15
-owner: depth 13
+deny: depth 11
+response: depth 16
+order: depth 16
+owner: depth 14
 
 [engines]
-deny: smtbmc yices
+deny: smtbmc bitwuzla
 response: abc bmc3
 order: abc bmc3
 owner: abc bmc3

@@ -6,6 +6,23 @@ build=${BUILD:-build}/formal
 jobs=${JOBS:-2}
 mkdir -p "$build"
 
+# Simulate the matcher harness first, with its checks as concurrent assertions
+sim_files="rtl/arn_pkg.sv rtl/arn_table_if.sv rtl/arn_req_if.sv rtl/arn_xlat_if.sv rtl/arn_epoch_if.sv
+  rtl/arn_dec_if.sv rtl/arn_src_check.sv rtl/arn_addr_translate.sv rtl/arn_range_matcher.sv
+  dv/formal/arn_formal_pkg.sv dv/formal/arn_formal_matcher_pkg.sv dv/formal/arn_formal_matcher.sv
+  dv/formal/arn_formal_matcher_sim.sv"
+echo "-- matcher harness simulation started"
+sim_started=$SECONDS
+sim_result=FAIL
+if verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" +define+ARN_FORMAL_SIM \
+    -Mdir "$build/matcher_sim" -o sim --top-module arn_formal_matcher_sim $sim_files \
+    > "$build/matcher_sim.log" 2>&1 \
+    && "$build/matcher_sim/sim" +verilator+seed+1 +verilator+rand+reset+2 >> "$build/matcher_sim.log" 2>&1; then
+  sim_result=PASS
+fi
+sim_seconds=$((SECONDS - sim_started))
+echo "-- matcher harness simulation finished: $sim_result"
+
 # Collect the tasks of every proof file, named file.task
 proofs=()
 for sby_file in dv/formal/*.sby; do
@@ -91,8 +108,14 @@ for proof in "${proofs[@]}"; do
   fi
 done
 
-if [ "$failed" -ne 0 ]; then
-  echo "formal: $failed of ${#proofs[@]} proofs did not pass"
+printf "%-22s %-8s %-18s %-12s %-6s %-8s %s\n" matcher.sim "$sim_result" verilator simulation - \
+  "$sim_seconds" "$(grep -h "^matcher sim: [0-9]* decisions" "$build/matcher_sim.log" | tail -n 1)"
+if [ "$sim_result" != PASS ]; then
+  grep -E "%Error|fatal" "$build/matcher_sim.log" | head -n 3 | sed 's/^/   /'
+fi
+
+if [ "$failed" -ne 0 ] || [ "$sim_result" != PASS ]; then
+  echo "formal: $failed of ${#proofs[@]} proofs did not pass, harness simulation $sim_result"
   exit 1
 fi
-echo "formal: all ${#proofs[@]} proofs passed"
+echo "formal: all ${#proofs[@]} proofs passed, harness simulation passed"
