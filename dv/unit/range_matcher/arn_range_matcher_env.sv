@@ -891,8 +891,14 @@ module arn_range_matcher_env
     end
 
     // Show that the tables disagree at every offset and that each kind of mix is visible
-    $display("%s tables differ on %p requests at offsets %0d to %0d, mixes on %p", name(),
-             race_differences, -RaceReach, RaceReach, mix_differences);
+    begin
+      string offsets = "";
+      string mixes = "";
+      foreach (race_differences[k]) offsets = {offsets, $sformatf(" %0d", race_differences[k])};
+      foreach (mix_differences[k]) mixes = {mixes, $sformatf(" %0d", mix_differences[k])};
+      $display("%s tables differ on%s requests at offsets %0d to %0d, mixes on%s", name(), offsets,
+               -RaceReach, RaceReach, mixes);
+    end
     foreach (race_differences[k]) begin
       check(race_differences[k] >= RaceCommits, $sformatf(
             "tables differ on only %0d requests translated %0d cycles after the access",
