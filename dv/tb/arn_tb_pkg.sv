@@ -21,7 +21,9 @@ package arn_tb_pkg;
   `include "arn_tb_apb_driver.svh"
   `include "arn_tb_log_model.svh"
   `include "arn_tb_env.svh"
+  typedef class arn_tb_xlat_tests;
   `include "arn_tb_test.svh"
+  `include "arn_tb_xlat_tests.svh"
   `include "arn_tb_coverage.svh"
 
 endpackage

@@ -70,6 +70,9 @@ class arn_tb_test;
       "aw_before_w_fabric": aw_before_w_fabric();
       "tracker_collisions": tracker_collisions();
       "throughput": throughput();
+      "xlat_windows", "xlat_commit", "xlat_latency", "xlat_throughput", "xlat_flood", "xlat_log",
+          "xlat_reset":
+      arn_tb_xlat_tests::run_test(this, name);
       default: begin
         bit found;
         run_intake_test(name, found);
