@@ -11,7 +11,10 @@ Cases 13 to 16 came from a code review of the response path, cases 17 to
 and 22 came from the first synthesis of a whole port. Case 23 came from a code
 review of the port's intake, and cases 24 to 33 from a review of the intake
 change that fixed it. Case 34 came from the synthesis figures of a whole port,
-and case 35 from the change that registers the merger's head bits.
+and case 35 from the change that registers the merger's head bits. Cases 36
+to 40 came from a review of the address translation plan, which was worked
+again after translation was given its own stage (cycle 2) ahead of the region
+compare.
 The last column names the test that shows the fix holds. Top-level tests are
 listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
 
@@ -415,3 +418,61 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - The ``rsp_merger`` unit testbench (phase ``overflow use and release``
        failed with the wrong order) and the head-bit assertions of the merger
        checker in every run
+   * - 36
+     - Translation by an offset added modulo 2\ :sup:`40`. A window that maps
+       downward (input page 0x80000 to output page 0x10000) carries out of the
+       40-bit add, so a wrap check on the carry denies every request of it,
+       and without the check a window mapping upward past the top wraps to
+       page 0 unnoticed.
+     - High (isolation)
+     - Windows are naturally aligned powers of two, and translation replaces
+       the page bits above the size, so there is no add and no wrap.
+     - Top-level test ``xlat_windows`` (sizes 2\ :sup:`0` and 2\ :sup:`40`,
+       base bits below the size set, windows mapping downward, upward and
+       into the top page), the check-pipeline cases of the
+       ``range_matcher`` unit testbench and the ``matcher.decision`` proof
+   * - 37
+     - Port identities loaded with the regions, later than the windows, but
+       read in the window stage. A request whose window stage falls in the
+       COMMIT access cycle reads the new windows, the old partition mask and
+       the new regions, and is permitted although each table alone denies it.
+       The same skew sends untranslated addresses to new regions when a
+       commit turns translation on.
+     - High (isolation)
+     - Each part of the active bank loads at the edge of the stage that reads
+       it: windows and translation enables at the end of the COMMIT access,
+       identities and regions one edge later, and the identity check stays in
+       the region compare stage. The matcher's checker asserts that every
+       request reads one table.
+     - Top-level test ``xlat_commit`` (windows, identities, enables and
+       regions rewritten and committed under traffic, every request decided
+       and addressed by exactly one table, commits turning translation on
+       and off), the ``region_table`` unit testbench and the epoch assertions
+       of the range matcher checker
+   * - 38
+     - The epoch taken at the window stage but counted at the region compare.
+       On an idle port a read whose window stage falls in the COMMIT access
+       cycle is not yet counted when the old epoch's counts read zero, so
+       COMMIT_DONE is raised before its AR.
+     - High (isolation)
+     - A request is counted in its translation cycle, the first in which it
+       reads the table.
+     - Top-level test ``xlat_commit`` (COMMIT in each cycle around a lone
+       request's translation stage, COMMIT_DONE only after its response)
+   * - 39
+     - A base-limit window compare with a 40-bit magnitude compare, a 64-way
+       one-hot, an AND-OR and a 40-bit add in two cycles of 2.08 ns, estimated
+       at 2.0 and 1.85 ns after the 300 ps allowance, and a further stage would
+       put the third and fourth header at cycle 11.
+     - High (timing, latency)
+     - Power-of-two windows make the compare a masked equality and the
+       translation a multiplexer, in one stage.
+     - ``make synth-port`` and top-level test ``xlat_latency``
+   * - 40
+     - The log entry holds the received address and the window index only.
+       After a later commit moves the window, software cannot tell which
+       address the region table judged.
+     - Medium (diagnosis)
+     - The entry adds the translated page and grows to 192 bits.
+     - Top-level test ``xlat_log`` (an entry read after a commit that moved
+       its window) and the ``viol_logger`` unit testbench
