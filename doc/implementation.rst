@@ -204,7 +204,10 @@ Layout
 after synthesis and each at reduced sizes where its full size is larger. It
 runs them in the order of the table below, and ``make pnr-<unit>`` runs one.
 It is not part of CI. The cell counts are those printed by the synthesis step
-of ``make pnr-<unit>``.
+of ``make pnr-<unit>``. Every layout and synthesis figure in this guide was
+measured on the release 1.0 RTL, before address translation was added. No
+layout unit holds the translation stage yet, and the region table, the range
+matcher and the logger have changed since those runs.
 
 .. list-table::
    :header-rows: 1
@@ -224,8 +227,9 @@ of ``make pnr-<unit>``.
      - 26,618
    * - ``logger``
      - ``arn_viol_logger_syn``
-     - The violation logger with its eight banks on 32
-       ``fakeregfile_128x64``
+     - The violation logger with its eight banks, on 32
+       ``fakeregfile_128x64`` with the 128-bit entries of release 1.0 and on
+       48 with the 192-bit entries of translation
      - Full size
      - 19,042
    * - ``table_small``

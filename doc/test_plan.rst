@@ -325,6 +325,47 @@ against the reference model totals.
        request above address 2\ :sup:`44` is permitted, no entry has an
        address above 2\ :sup:`44` or a region of index 64 or above, or a
        denial reason from SOURCE to PERMISSION is never logged
+   * - ``xlat_windows`` (901)
+     - Translation on every port, with windows that hit and miss, a disabled
+       window, a partition mismatch, overlapping windows of one partition, a
+       request across two windows (with and without adjacent outputs), a
+       straddle inside a window and from its last page, sizes 2\ :sup:`0`
+       and 2\ :sup:`40`, base bits below the size set, windows mapping
+       downward and upward, and a translated address in the top page
+     - A response, AR or AW address, or log entry differs from the model, or
+       a case ends with another reason than its own
+   * - ``xlat_commit`` (902)
+     - Windows, identities, enables and regions rewritten and committed under
+       random traffic, COMMIT in each cycle around a lone read's translation
+       cycle, commits that turn translation on and off, and commit latency
+     - A request is decided or addressed by neither table, COMMIT_DONE rises
+       before the response of the lone read, or the new table governs later
+       than 8 cycles after the COMMIT access
+   * - ``xlat_latency`` (903)
+     - At zero load with translation on, a lone permitted request in every
+       slot, a read in slot 2 or 3 behind TRANSLATE-denied writes, and faults
+       including TRANSLATE
+     - AR or AW later than cycle 9 (slots 0 and 1) or 10 (slots 2 and 3), or
+       a fault's response later than cycle 12 or 13 and the 14-cycle target
+   * - ``xlat_throughput`` (904)
+     - The throughput mix over 100,000 cycles on every port with translation
+       on, random windows, 20% violating including TRANSLATE misses, and a
+       commit every 5,000 cycles that moves windows
+     - A port below 97% of offered load
+   * - ``xlat_flood`` (905)
+     - The violation flood with TRANSLATE misses on the flooding port
+     - Another port below 97%, an entry lost before the log fills, or a drop
+       counter (DROP_COUNT_TRANSLATE included) that differs from the model
+   * - ``xlat_log`` (906)
+     - Log entries with translation fields, an entry read after a commit that
+       moved its window, a TRANSLATE entry, FIRST_ENTRY4 and 5, and read-back
+       of windows and translation enables, unmapped window addresses included
+     - A field, word or register read differs from the model
+   * - ``xlat_reset`` (907)
+     - Reset in mid-traffic with translation on, and an APB access and a flit
+       in the first cycle after reset
+     - A request after reset is translated or denied with TRANSLATE instead
+       of NO_MATCH, or a register is not at its reset value
    * - ``write_behind_data`` (43)
      - At zero load, a permitted one-line write in slot 3 behind three denied
        writes of one to three lines (three lines each in the first of 12
@@ -555,6 +596,18 @@ only combinations that the specification allows.
    * - ``cg_reset``
      - Reset while idle and while traffic is in flight
      - ``log_reset`` (seed 606)
+   * - ``cg_reason``
+     - Every reason code of a checked response, TRANSLATE (12) included
+     - not yet collected
+   * - ``cg_window``
+     - The translating window's index (0, 1 to 62, 63), its size (one page,
+       2 to 2\ :sup:`39` pages, the whole space) and whether other windows
+       hit the same request
+     - not yet collected
+   * - ``cg_translation``
+     - TRANSLATE on a straddle across two windows, and a COMMIT in a
+       request's translation cycle
+     - not yet collected
 
 The last column names runs that together hit every bin that was hit, picked
 one at a time by the most bins still open, as ``make coverage`` found them.

@@ -2,19 +2,19 @@
 
 Arnsberg-FW is a four-port ingress security firewall for a load-store scale-up link between training accelerators. Each port takes 128-byte request flits from a link layer, checks two request headers per cycle against a shared table of 128 address regions, forwards permitted requests to its own AXI5 manager with 1024-bit data and atomics, and answers denied requests with poison or fault responses in stream order. Violations are logged in a shared 2,048-entry log, and those that find it full are counted per reason. The block runs on one 480 MHz clock and targets the ASAP7 PDK.
 
-This is release 1.0. Every release condition holds on it: every feature is in the RTL and tested at the top level, every test passes, coverage is above its thresholds, the 19 proofs pass at the depths given in the verification guide, one mutant is waived, the seven layout units meet every layout condition, every unit synthesized at full size keeps the 300 ps wire allowance, and the gate-level checks pass (see Measured results).
+Release 1.0 is marked at commit b06347b, where every release condition held: every feature in the RTL and tested at the top level, every test passing, coverage above its thresholds, the 19 proofs passing, one mutant waived, the seven layout units meeting every layout condition, every unit synthesized at full size keeping the 300 ps wire allowance, and the gate-level checks passing. Since then the block has gained per-tenant address translation, which is not a release yet (see Known issues). Each figure under Measured results says whether it was measured on the release 1.0 RTL or on the RTL with translation.
 
 ```
-             +--------------------------------- arn_firewall --------------------------------+
- link rx --->| flit_rx -> hdr_unpack -> range_matcher --------> tracker <--> axi_bridge -----|---> AXI5 AR/AW/W
- (x4)        |   |                      (identity and              |           ^    |        |
-             |   |                       regions)                  |           |    +--------|<--- AXI5 R/B (x4)
-             |   +--------- data flits ----------------------------|-----------+             |
- link tx <---| rsp_merger <--- faults, poison, fabric responses ---+                         |
-             |        violation records, statistics events (x4)                              |
-             |                  |                       |                                    |
-             |   region_table   viol_logger (8 banks)   stats    regs (APB4, irq)            |<--> APB4, irq
-             +-------------------------------------------------------------------------------+
+             +--------------------------------------- arn_firewall ---------------------------------------+
+ link rx --->| flit_rx -> hdr_unpack -> addr_translate -> range_matcher ---> tracker <--> axi_bridge -----|---> AXI5 AR/AW/W
+ (x4)        |   |                      (windows)         (identity and        |           ^    |         |
+             |   |                                         regions)            |           |    +---------|<--- AXI5 R/B (x4)
+             |   +--------- data flits ----------------------------------------|-----------+              |
+ link tx <---| rsp_merger <--- faults, poison, fabric responses ---------------+                          |
+             |        violation records, statistics events (x4)                                           |
+             |                  |                       |                                                 |
+             |   region_table (windows, regions)   viol_logger (8 banks)   stats   regs (APB4, irq)       |<--> APB4, irq
+             +--------------------------------------------------------------------------------------------+
 ```
 
 The doc folder holds the Arnsberg-FW interface specification (ports, registers, timing and ordering rules), the Arnsberg-FW implementation guide (synthesis, layout and gate-level netlist), the Arnsberg-FW verification guide (tests, coverage counting, formal proofs and mutants), the test plan and the design review. Software sees the block through the register header `sw/arn_firewall_regs.h`.
@@ -24,7 +24,8 @@ The doc folder holds the Arnsberg-FW interface specification (ports, registers, 
 - Four ports behind flat top-level ports, each with a 64-flit receive buffer and credit return, framing by data count, and rejection of malformed headers (OPCODE, LENGTH, ALIGN, DCOUNT) without stalling the link.
 - A header flit of up to four headers is taken in one cycle, and its third and fourth headers are checked in the next while the data flits behind it move on.
 - Two header lookups per cycle per port against 128 regions (4 KiB pages over a 52-bit address, 8-bit priority, source range, partition, read, write and atomic permissions, enable), after a check of the port's own source and partition identity. The highest priority wins, the lower index on a tie, and a request that crosses a page is permitted only when the winning region covers all of it.
-- A shadow bank written through APB4 and committed in one cycle, with a 2-bit epoch, per-epoch request counts on every port, COMMIT_DONE once every older epoch has drained, and a refused COMMIT while the next epoch is still in use.
+- Per-tenant address translation on each port that enables it: 64 naturally aligned windows of 2^0 to 2^40 pages, each with an enable, a partition, an input and an output base, checked in a stage of their own before the regions. The lowest-indexed hitting window replaces the page bits above its size, the regions and AXI5 see the translated address, and a well-formed request that no window holds is denied with TRANSLATE (reason 12, with its own drop counter). Log entries are 192 bits and keep the received address beside the translated page and window.
+- A shadow bank written through APB4 and committed in one cycle (windows and translation enables at the end of the COMMIT access, regions and identities one clock edge later, so every request reads one table), with a 2-bit epoch, per-epoch request counts on every port, COMMIT_DONE once every older epoch has drained, and a refused COMMIT while the next epoch is still in use.
 - 1,024 tags per port with the AXI ID equal to the tag, reads and writes split into two bursts at a 4 KiB boundary, and every AXI5 atomic (AtomicStore and AtomicLoad with all eight operations, AtomicSwap, AtomicCompare). AW waits until the write's data is inside the block, and W never waits for AW.
 - Responses in request order per exact source and stream for ordered requests, with POISON and zeroed data for denied reads, FAULT for denied writes, atomics and malformed headers, FABRIC_ERROR for SLVERR and DECERR, and up to four response headers per flit. Order lists live in 256 sets of 8 ways with a 32-entry overflow table beside them.
 - A violation logger shared by the four ports that takes up to eight records per cycle without backpressure into eight banks of 256 entries, with the oldest entry read and popped through registers, first-error capture, exact saturating drop counters per reason, and THRESHOLD, TIMER and DROP interrupts with coalescing.
@@ -63,6 +64,8 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 
 ## Measured results
 
+Every figure in this table was measured on the release 1.0 RTL, before address translation was added. With the translation stage every zero-load latency is one cycle longer: the stage budget of the specification puts AR or AW valid at cycle 9 for the first two headers of a flit and at cycle 10 for the third and fourth, and a fault's response header flit valid by cycle 12 and 13. The top-level tests `latency`, `xlat_latency`, `second_pair_fault_latency` and `full_set_fault_latency` check those budgets and the 10 and 14-cycle targets on the RTL with translation in `make test`, but their figures have not been collected into this table yet, nor has the test command's run time been measured again.
+
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Flit to AR or AW valid, permitted request alone in any slot | 10 cycles | 8 cycles | `make test` (`latency`) |
@@ -97,7 +100,12 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 
 ## Known issues
 
-No work of the release is open. Each line is a limit of the block or of its verification as built, with the reason it stands.
+Each line is a limit of the block or of its verification as built, or work still open, with the reason it stands.
+
+- Address translation is not finished as a release feature. No mutant rows have been drawn yet over the lines that translation added or changed (the rows of the earlier table were only moved to their new lines). The port with translation has not been synthesized at full size, because both runs of `make synth-port` were stopped when the machine ran out of memory beside other builds, so the translation stage's slack against the 300 ps wire allowance is unknown. No layout unit holds the translation stage, and the region table, the range matcher and the logger have changed since their layouts, so every synthesis, layout and gate-level figure below is from the release 1.0 RTL. `make top-macros`, `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` and `make model` have not been run on the translation RTL.
+- The top-level test `xlat_commit` fails (listed in `dv/known_failures.txt`). Its own check of the AXI address of a lone read around a COMMIT expects the old table for a COMMIT before the read's translation cycle in some rounds, while the scoreboard's reference model, which follows the specification, accepts the address. Whether the fault lies in the test's choice of the COMMIT access cycle it compares with has not been settled. Until it is, the one-table rule around a commit is checked at the top level by the scoreboard in that test and in `commit_latency`, by the epoch assertions of the range matcher checker, by the `range_matcher` unit testbench and by the `matcher.decision` proof.
+- The package function `drop_index` is defined only for violation reasons (1 to 9 and TRANSLATE). It returns the TRANSLATE counter for SLVERR, so the logger counts a drop only for a violation reason.
+- The `table_small` layout unit sets 8 regions but keeps the default 64 windows, so it now carries about 14,700 more flops than in its release 1.0 layout and has not been synthesized since.
 
 - The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the three handshakes that cross a unit boundary without a register are timed only in two parts, because the block is laid out unit by unit.
 - The hold checks at the unit boundary are no bound for the block. With the earlier 2 um halo, the clock reached the registers of `merger_small` 154.9 to 240.4 ps and those of `logger` 238.8 to 427.0 ps after the edge at BC (`make pnr-merger_small`, `make pnr-logger`, read with `report_clock_latency`), so a neighbour with such a tree launches earlier than the 416.6 ps minimum input delay and captures later than the zero minimum output delay assumes.
