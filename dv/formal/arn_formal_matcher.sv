@@ -3,15 +3,15 @@
 // Give every check as an immediate assertion for SymbiYosys and as a concurrent one in
 // simulation, and every input rule as an assumption or a concurrent assertion
 `ifdef ARN_FORMAL_SIM
-`define ARN_MATCHER_CHECK(ante, cons, msg) \
-  assert property (@(posedge clk) disable iff (!started) (ante) |-> (cons)) else $error msg;
-`define ARN_MATCHER_RULE(cond, msg) \
-  assert property (@(posedge clk) disable iff (!rst_n) (cond)) else $error msg;
+`define ARN_MATCHER_CHECK(name, ante, cons, msg) \
+  name: assert property (@(posedge clk) disable iff (!started) (ante) |-> (cons)) else $error msg;
+`define ARN_MATCHER_RULE(name, cond, msg) \
+  name: assert property (@(posedge clk) disable iff (!rst_n) (cond)) else $error msg;
 `else
-`define ARN_MATCHER_CHECK(ante, cons, msg) \
-  always_comb if (started) assert (!(ante) || (cons));
-`define ARN_MATCHER_RULE(cond, msg) \
-  always_comb if (rst_n) assume (cond);
+`define ARN_MATCHER_CHECK(name, ante, cons, msg) \
+  always_comb if (started) name: assert (!(ante) || (cons));
+`define ARN_MATCHER_RULE(name, cond, msg) \
+  always_comb if (rst_n) name: assume (cond);
 `endif
 
 module arn_formal_matcher
@@ -89,11 +89,11 @@ module arn_formal_matcher
   // Start in reset
   always_ff @(posedge clk) started <= 1'b1;
 
-  `ARN_MATCHER_RULE(started, ("matcher harness: no reset in the first cycle"))
+  `ARN_MATCHER_RULE(reset_first, started, ("matcher harness: no reset in the first cycle"))
 
   // Hold the requests to the unpacker's rules
   for (genvar lane = 0; lane < 2; lane++) begin : g_request
-    `ARN_MATCHER_RULE(!request.valid[lane] || request_legal(request.req[lane]),
+    `ARN_MATCHER_RULE(request_rule, !request.valid[lane] || request_legal(request.req[lane]),
                       ("matcher harness: lane %0d request breaks the unpacker rules", lane))
   end
 
@@ -159,48 +159,54 @@ module arn_formal_matcher
   end
 
   // Count every header in its translation cycle under the table's epoch
-  `ARN_MATCHER_CHECK(1'b1, epoch.count_valid == request.valid,
+  `ARN_MATCHER_CHECK(counted_requests, 1'b1, epoch.count_valid == request.valid,
                      ("matcher harness: count_valid differs from the requests"))
-  `ARN_MATCHER_CHECK(epoch.count_valid != '0, epoch.count_epoch == epoch_active,
+  `ARN_MATCHER_CHECK(counted_epoch, epoch.count_valid != '0, epoch.count_epoch == epoch_active,
                      ("matcher harness: counted epoch is not the translation cycle's"))
 
   // Match the valid flags of every stage
-  `ARN_MATCHER_CHECK(1'b1, translated.valid == expect_valid[0],
+  `ARN_MATCHER_CHECK(translated_valid, 1'b1, translated.valid == expect_valid[0],
                      ("matcher harness: translated valid differs"))
-  `ARN_MATCHER_CHECK(1'b1, matcher.first_valid == expect_valid[1],
+  `ARN_MATCHER_CHECK(first_valid, 1'b1, matcher.first_valid == expect_valid[1],
                      ("matcher harness: first resolve valid differs"))
-  `ARN_MATCHER_CHECK(1'b1, matcher.second_valid == expect_valid[2],
+  `ARN_MATCHER_CHECK(second_valid, 1'b1, matcher.second_valid == expect_valid[2],
                      ("matcher harness: second resolve valid differs"))
-  `ARN_MATCHER_CHECK(1'b1, decision.valid == expect_valid[3],
+  `ARN_MATCHER_CHECK(decision_valid, 1'b1, decision.valid == expect_valid[3],
                      ("matcher harness: decision valid differs"))
 
   // Give the epoch of the translation cycle to both lanes
-  `ARN_MATCHER_CHECK(expect_valid[0] != '0, translated.epoch == translated_epoch_q,
+  `ARN_MATCHER_CHECK(translated_epoch, expect_valid[0] != '0,
+                     translated.epoch == translated_epoch_q,
                      ("matcher harness: translated epoch is not the translation cycle's"))
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     // Give the translated request of the window rule, which keeps it inside the address space
-    `ARN_MATCHER_CHECK(expect_valid[0][lane], request_legal(translated_q[lane].req),
+    `ARN_MATCHER_CHECK(translated_inside, expect_valid[0][lane],
+                       request_legal(translated_q[lane].req),
                        ("matcher harness: lane %0d translated past the address space", lane))
-    `ARN_MATCHER_CHECK(expect_valid[0][lane], translated.req[lane] == translated_q[lane].req,
+    `ARN_MATCHER_CHECK(translated_request, expect_valid[0][lane],
+                       translated.req[lane] == translated_q[lane].req,
                        ("matcher harness: lane %0d translated request differs", lane))
-    `ARN_MATCHER_CHECK(expect_valid[0][lane], translated.xlat[lane] == translated_q[lane].xlat,
+    `ARN_MATCHER_CHECK(translated_fields, expect_valid[0][lane],
+                       translated.xlat[lane] == translated_q[lane].xlat,
                        ("matcher harness: lane %0d translation fields differ", lane))
 
     // Strengthen the induction with the state of each resolve stage. The region compare of
     // a header denied before the match is left out, because a malformed header's page
     // fields carry no meaning.
-    `ARN_MATCHER_CHECK(expect_valid[1][lane],
+    `ARN_MATCHER_CHECK(first_carry, expect_valid[1][lane],
                        matcher.first_carry[lane] == expect_lane_q[1][lane].carry,
                        ("matcher harness: lane %0d first resolve carry differs", lane))
     `ARN_MATCHER_CHECK(
+        first_groups,
         expect_valid[1][lane] && expect_lane_q[1][lane].carry.early_reason == RSN_NONE,
         matcher.group_best[lane] == expect_lane_q[1][lane].group,
         ("matcher harness: lane %0d group winners differ", lane))
-    `ARN_MATCHER_CHECK(expect_valid[2][lane],
+    `ARN_MATCHER_CHECK(second_carry, expect_valid[2][lane],
                        matcher.second_carry[lane] == expect_lane_q[2][lane].carry,
                        ("matcher harness: lane %0d second resolve carry differs", lane))
     `ARN_MATCHER_CHECK(
+        second_groups,
         expect_valid[2][lane] && expect_lane_q[2][lane].carry.early_reason == RSN_NONE,
         matcher.second_group[lane] == expect_lane_q[2][lane].group,
         ("matcher harness: lane %0d registered group winners differ", lane))
@@ -208,14 +214,15 @@ module arn_formal_matcher
     // Keep each expected decision in step with its own group winners
     for (genvar stage = 1; stage < Stages; stage++) begin : g_stage
       `ARN_MATCHER_CHECK(
-          expect_valid[stage][lane],
+          expected_groups, expect_valid[stage][lane],
           expect_lane_q[stage][lane].dec == decide_from_groups(
               expect_lane_q[stage][lane].carry, expect_lane_q[stage][lane].group),
           ("matcher harness: lane %0d expected decision differs from its groups", lane))
     end
 
     // Give every decision of the access rule
-    `ARN_MATCHER_CHECK(decision.valid[lane], decision.dec[lane] == expect_lane_q[3][lane].dec,
+    `ARN_MATCHER_CHECK(decision_rule, decision.valid[lane],
+                       decision.dec[lane] == expect_lane_q[3][lane].dec,
                        ("matcher harness: lane %0d decision breaks the access rule", lane))
   end
 

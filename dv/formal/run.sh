@@ -39,8 +39,8 @@ fi
 
 # Start the longest proofs first, so that none of them starts near the end. Keep this list
 # in the order of the times that the summary prints.
-long_proofs="merger.once merger.fault matcher.decision port.response merger.order tracker.line
-  merger.answer port.order bridge.bursts port.owner port.deny"
+long_proofs="tracker.line port.response merger.once bridge.bursts port.order merger.order
+  port.owner matcher.decision port.deny merger.fault_idle merger.answer merger.fault"
 declare -A known=()
 for proof in "${proofs[@]}"; do
   known[$proof]=1
