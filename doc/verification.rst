@@ -137,9 +137,10 @@ Formal proofs
 ``JOBS`` at a time, and prints a line per proof with its result, engine, kind,
 depth, time and property. Before the proofs it simulates the harness of the
 matcher proof in Verilator (``matcher.sim``, see below). A proof that fails,
-errors or stays undecided fails the target, and so does a failing simulation. The four units that carry the requirements' invariants and the
-ownership of tags are proved alone, where a trace reaches far enough, and the
-port proofs check the units together at the depth they reach.
+errors or stays undecided fails the target, and so does a failing simulation.
+The four units that carry the requirements' invariants and the ownership of
+tags are proved alone, where a trace reaches far enough, and the port proofs
+check the units together at the depth they reach.
 
 Unit proofs
 -----------
@@ -248,8 +249,8 @@ Verilator with ``ARN_FORMAL_SIM`` defined and runs it for 200,000 cycles on
 random requests and tables with pages mostly in the lowest 16, a COMMIT in
 one cycle of four and a reset every 40,000 cycles
 (``dv/formal/arn_formal_matcher_sim.sv``). It fails on any assertion and when
-some reason never occurs. On the committed RTL it gives @SIMDEC@ decisions
-with every reason, @SIMXLAT@ of them permitted through a window.
+some reason never occurs. On the committed RTL it gives 199,778 decisions
+with every reason, 3,130 of them permitted through a window.
 
 The bridge proofs (``dv/formal/bridge.sby``) run ``arn_axi_bridge`` with 8
 tags and its AR, AW and disposition queues and write data buffer cut to two
@@ -402,7 +403,7 @@ start pages of the tables that permit it. Its first burst must go to one of
 those pages at the header's byte offset, and a second burst to the start of
 the page after the first.
 
-.. list-table:: Proofs (``make formal`` with two jobs in the two-core ``.ci/run`` of the README)
+.. list-table:: Proofs (``make formal`` with two jobs on a shared eight-core machine)
    :header-rows: 1
    :widths: 40 8 16 7 8 8
 
@@ -424,48 +425,49 @@ the page after the first.
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 6 s
+     - 5 s
    * - ``tracker.line``: a read line is taken only while free, never twice in a
        cycle, and every line is in exactly one place
      - tracker
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 96 s
+     - 120 s
    * - ``tracker.axi_id``: an AXI ID is reused only after every response of its
        previous request has arrived and left
      - tracker
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 8 s
+     - 7 s
    * - ``matcher.decision``: every decision of both lanes follows the access
-       rule under the table of its compare cycle
-     - range matcher
+       rule, translation included, under the windows of its translation cycle
+       and the regions of the same commit, and carries the translated address
+     - translation stage and range matcher
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 128 s
+     - 45 s
    * - ``bridge.permit``: no AR, AW or W beat for a request not issued as
        permitted
      - bridge
      - k-induction (smtbmc, bitwuzla)
      - 5
      - pass
-     - 5 s
+     - 6 s
    * - ``bridge.bursts``: each permitted request gives its bursts in decision
        order, two with one ID at a page crossing
      - bridge
      - bounded (smtbmc, bitwuzla)
      - 10
      - pass
-     - 57 s
+     - 74 s
    * - ``bridge.drop``: no data flit of a denied or malformed request reaches W
      - bridge
      - k-induction (smtbmc, bitwuzla)
      - 5
      - pass
-     - 7 s
+     - 6 s
    * - ``bridge.reach``: a trace of 10 cycles finishes four requests, two from
        lane 1, one split, and drops a flit, and others send or drop the marked
        flit
@@ -473,58 +475,58 @@ the page after the first.
      - cover
      - 10
      - pass
-     - 16 s
+     - 13 s
    * - ``merger.order``: responses of an ordered key leave in allocation order
      - merger
      - bounded (smtbmc, bitwuzla)
      - 10
      - pass
-     - 47 s
+     - 61 s
    * - ``merger.once``: a slot is answered only while allocated and unanswered,
        once per allocation, a tag only after its done
      - merger
      - bounded (smtbmc, bitwuzla)
      - 10
      - pass
-     - 79 s
+     - 82 s
    * - ``merger.answer``: a complete allocation with every earlier one answered
        leaves within 5 idle link cycles
      - merger
      - bounded (smtbmc, bitwuzla)
      - 15
      - pass
-     - 36 s
+     - 42 s
    * - ``merger.fault``: a fault with nothing earlier on its key leaves within
        5 cycles of its allocation at zero load, with the link always ready
      - merger
      - bounded (smtbmc, bitwuzla)
      - 15
      - pass
-     - 37 s
+     - 42 s
    * - ``merger.fault_idle``: a fault with nothing earlier on its key leaves
        within 5 idle link cycles at zero load
      - merger
      - bounded (smtbmc, bitwuzla)
      - 16
      - pass
-     - 46 s
+     - 44 s
    * - ``merger.cover``: the depth reaches four answers on one list, appends on
        both lanes and at the tail, reuse and a fault without a list
      - merger
      - cover
      - 12
      - pass
-     - 15 s
+     - 14 s
    * - ``port.deny``: a request reaches AR or AW only if it is well formed and
        a table active between its acceptance and the transfer permits it, on
-       the channel of its opcode, with the header address on its first burst
-       and the next page's base on its second, and with no more bursts than
-       its geometry gives
+       the channel of its opcode, with its first burst at a page that such a
+       table translates it to and at the header's byte offset, its second at
+       the start of the next page, and no more bursts than its geometry gives
      - port
-     - bounded (smtbmc, yices)
-     - 10
+     - bounded (smtbmc, bitwuzla)
+     - 11
      - pass
-     - 30 s
+     - 44 s
    * - ``port.response``: every response header belongs to an accepted
        request. The tracked request is answered at most once, with opcode,
        requester tag, source and stream echoed and status, reason and dcount
@@ -534,29 +536,40 @@ the page after the first.
        high
      - port
      - bounded (ABC ``bmc3``)
-     - 15
+     - 16
      - pass
-     - 77 s
+     - 95 s
    * - ``port.order``: no later ordered response of the tracked request's key
        leaves before it, in an earlier cycle or in an earlier slot of the same
        header flit
      - port
      - bounded (ABC ``bmc3``)
-     - 15
+     - 16
      - pass
-     - 52 s
+     - 69 s
    * - ``port.owner``: a tag, fault slot or read line is taken only while free
        and freed only while owned, never by both lanes in one cycle, and an AXI
        ID is reused only after the response of its previous request has left
      - port
      - bounded (ABC ``bmc3``)
-     - 13
+     - 14
      - pass
-     - 40 s
+     - 54 s
+   * - ``matcher.sim``: the checks and input rules of ``matcher.decision`` as
+       concurrent assertions over 200,000 random cycles, with every reason
+       reached
+     - translation stage and range matcher
+     - simulation (Verilator)
+     - none
+     - pass
+     - 18 s
 
-The times are from the ``make formal`` step of ``.ci/run`` pinned to two
-cores with nothing else running, where the 19 proofs ran two at a time and
-took 789 s together.
+The times are from one ``make formal`` with two jobs on an eight-core machine
+that other builds kept loaded (load average 8 to 13), where the 19 proofs and
+the simulation took 7 min 20 s together. They are longer than on an idle
+machine, and the two-core ``.ci/run`` of the README has not been timed again.
+The deny proof moved from Yices to Bitwuzla, because Yices had not finished
+step 10 after 10 minutes once the harness translated.
 
 The port proofs are bounded and close nothing by induction. The first AR or AW
 can appear in step 10 and the first response in step 13, so the deny proof
@@ -597,14 +610,26 @@ a register that holds its own unset initial value.
 Deliberate test bugs
 --------------------
 
-Each property was shown to fail. A one-line fault was applied to a copy of the
-RTL outside the repository and the proof run on it. These are deliberate test
-bugs, and the faulty copies are not kept. The step is the cycle after reset in
-which the counterexample fails. A proof by induction that meets such a fault
-ends undecided, which fails ``make formal``, and a bounded run from reset then
-gave the failing trace of the table. The bridge copies were run from reset at
-10 cycles with and without ``BRIDGE_INVARIANTS``, to give both the first
-invariant to fail and the step at which the property itself fails.
+Each property was shown to fail. A fault of one line (two for the window
+prefix of ``arn_addr_translate``) was applied to a copy of the RTL outside the
+repository and the proof run on it. These are deliberate test bugs, and the
+faulty copies are not kept. The step is the cycle after reset in which the
+counterexample fails. A proof by induction that meets such a fault ends
+undecided, which fails ``make formal``, and a bounded run from reset then gave
+the failing trace of the table. The bridge copies were run from reset at 10
+cycles with and without ``BRIDGE_INVARIANTS``, to give both the first invariant
+to fail and the step at which the property itself fails. The matcher copies
+were run from reset at 8 cycles with SymbiYosys continuing past each failure,
+to give the same two figures, and each of them also fails ``matcher.sim``. The
+tracker, bridge and merger rows were run at release 1.0, and neither those
+proofs nor those units have changed since.
+
+ABC reports the failing frame of a ``bmc3`` run in its log, but SymbiYosys
+then stops with an error in ``yosys-witness`` while it converts the trace,
+also on the release 1.0 tree, so ``make formal`` shows such a run as ERROR
+and no trace is written. The steps of the ``port.response``, ``port.order``
+and ``port.owner`` rows are ABC's frames, and each failing assertion is the
+one behind the output number that ABC gives.
 
 .. list-table::
    :header-rows: 1
@@ -618,22 +643,29 @@ invariant to fail and the step at which the property itself fails.
      - ``arn_axi_bridge``: the AW queue no longer checks the permit bit
        (``aw_push[lane] = issue.valid[lane] && req[lane].opcode != OP_READ;``)
      - The tracked request reaches AW although no table permits it
-     - 9
+     - 10
+   * - ``port.deny``
+     - ``arn_addr_translate``: the translated page is not written into the
+       address (``translated_req[lane].addr[ADDR_W-1:PAGE_OFFSET_W] =
+       request.addr[ADDR_W-1:PAGE_OFFSET_W];``)
+     - The tracked request's first burst is at no page that a permitting
+       table translates it to
+     - 10
    * - ``port.response``
      - ``arn_merger_flit_packer``: the response queue is never popped
        (``assign response_pop_count = '0;``)
      - The tracked request is answered a second time
-     - 13
+     - 14
    * - ``port.order``
      - ``arn_req_tracker``: every request is taken as unordered
        (``alloc_record[lane].ordered = 1'b0;``)
      - A later response of the tracked request's key leaves first
-     - 12
+     - 13
    * - ``port.owner``
      - ``arn_req_tracker``: both lanes get slots of the same parity
        (``slot_odd[1] = slot_odd[0];``)
      - One tag is allocated on both lanes in one cycle
-     - 7
+     - 8
    * - ``tracker.tag``
      - ``arn_req_tracker``: lane 1's retired tag is returned with lane 0's
        upper bits (``retire_tag[lane][TagW-1:1]`` read as
@@ -660,9 +692,34 @@ invariant to fail and the step at which the property itself fails.
      - ``arn_range_matcher``: the group resolve reads the live priority
        instead of its stage copy (``table_in.priority_stage1[g*GroupSize+i]``
        changed to ``table_in.region[g*GroupSize+i].priority_level``)
-     - The group winner invariant (induction), and from reset the decision
-       itself
-     - 2 (invariant), 4 (decision)
+     - ``first_groups`` (induction), and from reset the decision itself
+       (``decision_rule``)
+     - 3 (invariant), 5 (decision)
+   * - ``matcher.decision``
+     - ``arn_addr_translate``: the highest-indexed window wins (``<< 1`` and
+       ``<< span`` changed to ``>> 1`` and ``>> span`` in the prefix OR of the
+       hits below each window)
+     - ``translated_request`` and ``translated_fields``, then
+       ``decision_rule``
+     - 2 (invariant), 5 (decision)
+   * - ``matcher.decision``
+     - ``arn_addr_translate``: the translated page keeps one bit too many
+       (``table_in.window_keep[w]`` changed to
+       ``{table_in.window_keep[w][PAGE_W-2:0], 1'b1}`` in the selected mask)
+     - ``translated_request``, then ``decision_rule``
+     - 2 (invariant), 5 (decision)
+   * - ``matcher.decision``
+     - ``arn_range_matcher``: TRANSLATE only when some region hits, so
+       NO_MATCH comes first (``&& hit[lane] != '0`` added to the TRANSLATE
+       condition)
+     - ``first_carry``, then ``decision_rule``
+     - 3 (invariant), 5 (decision)
+   * - ``matcher.decision``
+     - ``arn_range_matcher``: the decision carries the epoch of the compare
+       cycle instead of the translation cycle (``req_in.epoch`` changed to
+       ``table_in.epoch``)
+     - ``first_carry``, then ``decision_rule``
+     - 3 (invariant), 5 (decision)
    * - ``bridge.permit``
      - ``arn_axi_bridge``: the AR queue no longer checks the permit bit
        (``issue.permit[lane] &&`` removed from ``ar_push``)
@@ -701,9 +758,13 @@ invariant to fail and the step at which the property itself fails.
      - A lone fault waits 6 cycles with the link idle
      - 7
 
-With the bound lowered from 11 to 10 cycles in a copy of the response
-harness, the response proof fails in step 12, so a lone malformed request does
-use all 11 cycles.
+With the bound lowered from 12 to 11 cycles in a copy of the response
+harness, the response proof fails in step 13, so a lone malformed request does
+use all 12 cycles.
+
+No proof here includes ``arn_region_table``, so a fault that loads the regions
+at the same edge as the windows is left to simulation, where
+``arn_region_table_checker`` asserts the edge of each load.
 
 Mutants
 =======
