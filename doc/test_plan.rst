@@ -598,16 +598,16 @@ only combinations that the specification allows.
      - ``log_reset`` (seed 606)
    * - ``cg_reason``
      - Every reason code of a checked response, TRANSLATE (12) included
-     - not yet collected
+     - ``random`` (seed 4), ``xlat_flood`` (seed 905)
    * - ``cg_window``
      - The translating window's index (0, 1 to 62, 63), its size (one page,
        2 to 2\ :sup:`39` pages, the whole space) and whether other windows
        hit the same request
-     - not yet collected
+     - ``xlat_windows`` (seed 901), ``xlat_latency`` (seed 903)
    * - ``cg_translation``
      - TRANSLATE on a straddle across two windows, and a COMMIT in a
        request's translation cycle
-     - not yet collected
+     - ``xlat_flood`` (seed 905)
 
 The last column names runs that together hit every bin that was hit, picked
 one at a time by the most bins still open, as ``make coverage`` found them.
