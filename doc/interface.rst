@@ -2216,7 +2216,7 @@ complete response can still spend in the pipeline. Cycles in which another
 flit leaves are not counted, because data flits of older responses and
 responses of other keys may leave first. ``make formal`` checks the bound for
 malformed and permitted requests within the depth of its response proof, and
-the bound is reached there, since a bound of 10 fails.
+the bound is reached there, since a bound of 11 fails.
 
 The port stops taking requests, in decision order, when the next decided
 request needs a tag, read lines, a fault slot or an order-list way and none is
