@@ -50,14 +50,21 @@ README.
        decision queue credits, the second pair's timing and backpressure, the
        intake rate of fixed mixes, reset in mid-flit and random flits
    * - ``range_matcher``
-     - The access decision of both lanes against its own model, page
-       straddles, source and partition identity, random tables, and commits
-       around the compare stage with two tables that disagree
+     - The check pipeline of one port, ``arn_addr_translate`` followed by
+       ``arn_range_matcher``, at 4 windows and 8 regions and at 64 and 128,
+       against a model that translates before it decides: window hits and
+       misses, overlap, sizes 2\ :sup:`0` to 2\ :sup:`40`, straddles inside,
+       across and out of windows, every reason in its order, the epoch
+       counted in the translation cycle, and commits in every cycle from 3
+       before to 3 after a request's translation cycle with three tables
+       that disagree
    * - ``region_table``
      - The register block and the region table: reset values, random
-       accesses with strobes, commits accepted, refused, back to back and in
-       the cycle of a drain, COMMIT_DONE and ``irq``, and accesses across the
-       end of reset
+       accesses with strobes, window and translation enable read-back,
+       unmapped window addresses, keep masks, the two-edge load of windows
+       and regions with its epochs, commits accepted, refused, back to back
+       and in the cycle of a drain, COMMIT_DONE and ``irq``, the logger words
+       at their addresses, and accesses across the end of reset
    * - ``req_tracker``
      - Same-cycle allocation, R and B updates, slot parity, tag, read-line
        and fault-slot exhaustion, backpressure and random traffic
@@ -70,7 +77,9 @@ README.
        a full overflow table, the single-key drain rate, the parity banks of
        the context RAM and random traffic
    * - ``viol_logger``
-     - The logger against a model in every cycle, with first-error cases,
+     - The logger against a model in every cycle, with the 192-bit entries
+       and their translation fields, TRANSLATE drops in one cycle beside
+       other reasons, first-error cases,
        pops and clears (also in the last cycle of the coalescing timer),
        beside a second logger with 5-bit drop counters (``DropCountW``) that
        must saturate and hold at their maximum
@@ -815,9 +824,10 @@ need a note:
   entries as the data count. It is the only waiver.
 - M47 (the reset value of the matcher's decision valid set to one) gives a
   decision in the cycle after reset ends that no request made. The
-  ``range_matcher`` unit testbench's own checks miss it, and it is caught only
-  by the assertion of ``arn_range_matcher_checker`` that every decision
-  follows a request on its lane three cycles earlier.
+  ``range_matcher`` unit testbench of the check pipeline now checks that no
+  decision is valid in the first cycle after reset, beside the assertion of
+  ``arn_range_matcher_checker`` that every decision follows a request on its
+  lane.
 
 Protocol models
 ===============
