@@ -235,7 +235,7 @@ matcher and the logger have changed since those runs.
    * - ``table_small``
      - ``arn_shared_table_syn``
      - The registers, the region table and the statistics counters
-     - 8 regions
+     - 8 regions, 4 windows
      - 28,995
    * - ``receive``
      - ``arn_flit_rx_syn``

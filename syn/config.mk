@@ -49,7 +49,7 @@ export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 5 5
 else ifeq ($(SYN_UNIT),table_small)
 export DESIGN_NAME = arn_shared_table_syn
-export VERILOG_TOP_PARAMS = NumRegions 8
+export VERILOG_TOP_PARAMS = NumRegions 8 NumWindows 4
 else ifeq ($(SYN_UNIT),logger)
 export DESIGN_NAME = arn_viol_logger_syn
 export CORE_UTILIZATION = 25
