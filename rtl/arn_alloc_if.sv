@@ -1,4 +1,4 @@
-// Order-slot allocations from the tracker to the response merger
+// Order-slot allocations
 
 interface arn_alloc_if
   import arn_pkg::*;
@@ -10,10 +10,10 @@ interface arn_alloc_if
 
   localparam int unsigned IndexW = (TagW > FaultW) ? TagW : FaultW;
 
-  // Lane 0 is older than lane 1
+  // Lane 0 older than lane 1
   logic [1:0] valid;
 
-  // A fault slot when set, a tag otherwise
+  // Fault slot or tag index
   logic [1:0] fault;
   logic [1:0][IndexW-1:0] index;
 
@@ -28,7 +28,7 @@ interface arn_alloc_if
   logic [1:0][DCOUNT_W-1:0] dcount;
   logic [1:0][EPOCH_W-1:0] epoch;
 
-  // Read data lines in data-flit order
+  // Read lines in flit order
   logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] line;
 
   // Room for two allocations

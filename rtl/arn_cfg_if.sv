@@ -1,14 +1,14 @@
-// Register access from the APB completer to a unit
+// Unit register access
 
 interface arn_cfg_if
   import arn_pkg::*;
 ();
 
-  // Read strobe in the APB setup phase, data in the next cycle
+  // Reads are strobed in the APB setup phase, and rdata must be valid in the next cycle.
   logic read;
   logic [APB_DATA_W-1:0] rdata;
 
-  // Write strobe in the APB access phase, refused with error
+  // Access-phase write and refusal
   logic write;
   logic [APB_DATA_W-1:0] wdata;
   logic [APB_STRB_W-1:0] wstrb;

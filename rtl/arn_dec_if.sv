@@ -1,4 +1,4 @@
-// Decision pair out of the check pipeline
+// Check pipeline decisions
 
 interface arn_dec_if
   import arn_pkg::*;
@@ -7,7 +7,7 @@ interface arn_dec_if
   logic [1:0] valid;
   dec_t [1:0] dec;
 
-  // Decision queue entries freed this cycle
+  // Decision queue entries freed
   logic [1:0] release_count;
 
   modport source(output valid, output dec);

@@ -1,4 +1,4 @@
-// Fabric requests completed, from the tracker to the response merger
+// Completed fabric requests
 
 interface arn_done_if
   import arn_pkg::*;
@@ -7,13 +7,13 @@ interface arn_done_if
     parameter int unsigned LineIdxW = $clog2(NUM_READ_LINES)
 );
 
-  // Tags whose last expected response arrived
+  // Tags with their last response
   logic [1:0] valid;
   logic [1:0][TagW-1:0] tag;
   status_e [1:0] status;
   reason_e [1:0] reason;
 
-  // Read data beat into the read data buffer
+  // Read data buffer beat
   logic data_valid;
   logic [LineIdxW-1:0] data_line;
   logic [AXI_DATA_W-1:0] data;

@@ -4,15 +4,15 @@ interface arn_epoch_if
   import arn_pkg::*;
 ();
 
-  // Headers compared this cycle, all under one epoch
+  // Compared headers, one epoch
   logic [1:0] count_valid;
   logic [EPOCH_W-1:0] count_epoch;
 
-  // Responses that left this cycle, each with its own epoch
+  // Retired responses, one epoch each
   logic [1:0] uncount_valid;
   logic [1:0][EPOCH_W-1:0] uncount_epoch;
 
-  // Epochs that still have requests outstanding
+  // Epochs with outstanding requests
   logic [NUM_EPOCHS-1:0] busy;
 
   modport compare(output count_valid, output count_epoch);

@@ -1,4 +1,4 @@
-// R and B beats from the bridge to the tracker
+// Fabric R and B beats
 
 interface arn_fabric_rsp_if
   import arn_pkg::*;

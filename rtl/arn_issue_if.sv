@@ -1,4 +1,4 @@
-// Decided requests from the tracker to the AXI5 bridge
+// Decided requests to the bridge
 
 interface arn_issue_if
   import arn_pkg::*;
@@ -6,13 +6,13 @@ interface arn_issue_if
     parameter int unsigned TagW = $clog2(NUM_TAGS)
 );
 
-  // Lane 0 is older than lane 1
+  // Lane 0 older than lane 1
   logic [1:0] valid;
   logic [1:0] permit;
   logic [1:0][TagW-1:0] tag;
   req_t [1:0] req;
 
-  // Room for two records in every bridge queue
+  // Two free records per queue
   logic ready;
 
   modport source(output valid, output permit, output tag, output req, input ready);

@@ -1,10 +1,10 @@
-// Violation log access from the register block
+// Violation log access
 
 interface arn_log_if
   import arn_pkg::*;
 ();
 
-  // Software requests, each a one-cycle strobe in the APB access phase
+  // Access-phase software strobes
   logic pop;
   logic clear_log;
   logic clear_drops;
@@ -13,8 +13,8 @@ interface arn_log_if
   logic [LOG_COUNT_W-1:0] threshold;
   logic [COAL_TIMER_W-1:0] timer;
 
-  // Log state as software reads it. The logger drives oldest to zero while the log is empty
-  // and first to zero while first_valid is low, so the registers pass both on unchanged.
+  // The logger zeroes oldest while the log is empty and first while first_valid is low, so
+  // the registers pass both through unchanged.
   logic [LOG_COUNT_W-1:0] count;
   log_entry_t oldest;
   logic first_valid;

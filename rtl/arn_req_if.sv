@@ -1,4 +1,4 @@
-// Request pair into the check pipeline
+// Check pipeline requests
 
 interface arn_req_if
   import arn_pkg::*;

@@ -1,4 +1,4 @@
-// Resources freed as responses leave the port
+// Resources freed on retire
 
 interface arn_retire_if
   import arn_pkg::*;

@@ -28,10 +28,8 @@ module arn_stats
 
   stat_event_t [NumPorts-1:0] event_stage;
 
-  // Register the port events
-
-  // The events come from every port across the die, so they get a register of their own
-  // before the adders. A clear in the cycle they sit here discards them.
+  // Register the events before the adders, because they come from ports across the die. Events
+  // held here in the cycle of a clear are discarded.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       event_stage <= '0;

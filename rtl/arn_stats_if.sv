@@ -1,10 +1,10 @@
-// Statistics counters seen from the register block
+// Statistics counter access
 
 interface arn_stats_if
   import arn_pkg::*;
 ();
 
-  // Clear strobe in the APB access phase
+  // Access-phase clear strobe
   logic clear;
   logic [NUM_PORTS-1:0][NUM_STATS-1:0][STAT_W-1:0] count;
 

@@ -11,22 +11,21 @@ interface arn_table_if
   localparam int unsigned NumGroups = resolve_groups(NumRegions);
   localparam int unsigned GroupPairs = resolve_group_pairs(NumRegions);
 
-  // Windows, translation enables and the epoch, loaded at the end of the COMMIT access
+  // Windows, translation enables and the epoch load at the end of the COMMIT access.
   window_t [NumWindows-1:0] window;
   logic [NumWindows-1:0][PAGE_W-1:0] window_keep;
   logic [NumPorts-1:0] translate_enable;
   logic [EPOCH_W-1:0] epoch;
 
-  // Regions and port identities, loaded one clock edge later
+  // Regions and port identities load one clock edge later.
   region_t [NumRegions-1:0] region;
   ident_t [NumPorts-1:0] ident;
 
-  // Priorities of the compare cycle for the first resolve stage, as the order of each pair
-  // within a group and as levels
+  // Stage-1 pair orders and levels
   logic [NumGroups-1:0][GroupPairs-1:0] order_stage1;
   logic [NumRegions-1:0][PRIORITY_W-1:0] priority_stage1;
 
-  // Epochs of the regions and of the priority copies, for the checkers only
+  // Checker-only copy epochs
   logic [EPOCH_W-1:0] region_epoch;
   logic [EPOCH_W-1:0] stage1_epoch;
 

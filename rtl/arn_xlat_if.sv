@@ -1,15 +1,15 @@
-// Translated request pair into the range matcher
+// Translated request pair
 
 interface arn_xlat_if
   import arn_pkg::*;
 ();
 
-  // Requests with the translated address and start page, lane 0 older
+  // Translated requests, lane 0 older
   logic [1:0] valid;
   req_t [1:0] req;
   xlat_t [1:0] xlat;
 
-  // Epoch of the table that translated both lanes
+  // Table epoch of both lanes
   logic [EPOCH_W-1:0] epoch;
 
   modport source(output valid, output req, output xlat, output epoch);
