@@ -31,7 +31,7 @@ module arn_addr_translate
     $error("arn_addr_translate: NumWindows outside the window index range");
   end
 
-  // Count every header under the epoch of the table it reads here
+  // Count under the table epoch
   assign epoch_count.count_valid = req_in.valid;
   assign epoch_count.count_epoch = table_in.epoch;
 
@@ -54,7 +54,7 @@ module arn_addr_translate
           && !(request.straddle && last_page);
     end
 
-    // Keep the lowest hit, with a log-depth prefix OR of the hits below each window
+    // Keep the lowest hit
     always_comb begin
       lower_hit[lane] = hit[lane] << 1;
       for (int span = 1; span < NumWindows; span = span * 2) begin
@@ -63,7 +63,7 @@ module arn_addr_translate
       first_hit[lane] = hit[lane] & ~lower_hit[lane];
     end
 
-    // Select the winner's base, mask and index
+    // Select the winning window
     always_comb begin
       selected_base[lane]   = '0;
       selected_keep[lane]   = '0;
@@ -77,13 +77,13 @@ module arn_addr_translate
       end
     end
 
-    // Replace the page bits above the window size
+    // Replace the upper page bits
     assign translated_page[lane] = (request.start_page & selected_keep[lane])
         | (selected_base[lane] & ~selected_keep[lane]);
     assign window_hit[lane] = table_in.translate_enable[PortIndex]
         && request.malformed == RSN_NONE && (hit[lane] != '0);
 
-    // Rewrite the page of a translated request
+    // Rewrite the translated page
     always_comb begin
       translated_req[lane] = request;
       if (window_hit[lane]) begin

@@ -35,7 +35,7 @@ module arn_addr_translate_checker
   xlat_t [1:0] held_xlat;
   logic [EPOCH_W-1:0] held_epoch;
 
-  // Page bits each window keeps, from its size field
+  // Decode the keep masks
   always_comb begin
     for (int w = 0; w < NumWindows; w++) begin
       int unsigned size;
@@ -44,7 +44,7 @@ module arn_addr_translate_checker
     end
   end
 
-  // Find the lowest hitting window by the translation rule
+  // Find the lowest hitting window
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       expect_any[lane] = 1'b0;
@@ -76,7 +76,7 @@ module arn_addr_translate_checker
     end
   end
 
-  // Hold the expected output for the next cycle
+  // Hold the expected output
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_valid <= '0;
@@ -107,7 +107,7 @@ module arn_addr_translate_checker
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == held_valid)
   else $error("arn_addr_translate: output valid is not the last cycle's request");
 
-  // Epoch counting in the translation cycle
+  // Epoch counting at translation
   assert property (@(posedge clk) disable iff (!rst_n) count_valid == req_valid)
   else $error("arn_addr_translate: count_valid differs from the translated requests");
 
@@ -118,7 +118,7 @@ module arn_addr_translate_checker
   else $error("arn_addr_translate: carried epoch differs from the translation cycle");
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
-    // One selected window, the lowest hit
+    // Only the lowest hit selected
     assert property (@(posedge clk) disable iff (!rst_n) req_valid[lane] |-> $onehot0(
         first_hit[lane]
     ) && ((first_hit[lane] != '0) == (hit[lane] != '0)))
@@ -134,7 +134,7 @@ module arn_addr_translate_checker
           expect_window[lane]
       );
 
-    // Translated page and the carried result
+    // Translated page and result
     assert property (@(posedge clk) disable iff (!rst_n)
         out_valid[lane] |-> out_req[lane] == held_req[lane])
     else

@@ -55,11 +55,11 @@ module arn_flit_rx
     return (ptr == PtrW'(RxDepth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  // Accept while the buffer has room
+  // Accept while room remains
   assign link_rx.ready = rst_n && !ram_full;
   assign accept = link_rx.valid && link_rx.ready;
 
-  // Count data flits declared by a header flit
+  // Count the declared data flits
   assign incoming_slot = link_rx.flit;
 
   always_comb begin
@@ -82,8 +82,8 @@ module arn_flit_rx
 
   assign incoming = '{is_header: (data_left == '0), flit: link_rx.flit};
 
-  // Present the head on both outputs. The outputs share one head register,
-  // so a data flit stalled by the bridge also holds back the header flits behind it.
+  // Both outputs share one head register, so a data flit stalled by the bridge also holds
+  // back the header flits behind it.
   assign head = head_from_ram ? ram_entry : bypass_entry;
   assign header_out.valid = head_valid && head.is_header;
   assign data_out.valid = head_valid && !head.is_header;
@@ -93,7 +93,7 @@ module arn_flit_rx
   assign head_pop = (header_out.valid && header_out.ready) || (data_out.valid && data_out.ready);
   assign head_open = !head_valid || head_pop;
 
-  // Refill from the buffer first, from the link when it is empty
+  // Refill from buffer or link
   assign ram_read = head_open && !ram_empty;
   assign bypass = head_open && ram_empty && accept;
   assign ram_write = accept && !bypass;
@@ -144,8 +144,8 @@ module arn_flit_rx
     end
   end
 
-  // The head stays in the read data register while stalled, because the
-  // wrapper holds read_data when read_enable is low.
+  // The head stays in the RAM read register while stalled, because the wrapper holds
+  // read_data while read_enable is low.
   arn_ram_1r1w #(
       .Width(EntryW),
       .Depth(RxDepth)
@@ -159,7 +159,7 @@ module arn_flit_rx
       .read_data(ram_entry)
   );
 
-  // Return a credit as each flit enters the output stage
+  // Credit flits entering the head
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credit_pending <= 1'b0;

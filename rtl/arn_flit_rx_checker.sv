@@ -33,7 +33,7 @@ module arn_flit_rx_checker
   logic head_open;
   logic [FLIT_W-1:0] link_flit_q;
 
-  // Track flits taken against credits returned
+  // Track credits owed
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credits_owed <= '0;
@@ -68,7 +68,7 @@ module arn_flit_rx_checker
   assert property (data_valid && !data_ready |=> data_valid && $stable(data_flit))
   else $error("arn_flit_rx: data flit changed while stalled");
 
-  // One flit leaves at a time
+  // One output at a time
   assert property (!(header_valid && data_valid))
   else $error("arn_flit_rx: header and data valid together");
 
@@ -82,7 +82,7 @@ module arn_flit_rx_checker
   assert property (ram_count <= CountW'(RxDepth))
   else $error("arn_flit_rx: buffer count past depth");
 
-  // Head refills in every cycle it is open
+  // Head refills whenever open
   assert property (link_valid && link_ready && head_open && ram_count == '0
                    |=> (header_valid || data_valid) && header_flit == link_flit_q)
   else $error("arn_flit_rx: flit taken into an empty buffer not at the head next cycle");
@@ -90,7 +90,7 @@ module arn_flit_rx_checker
   assert property (head_open && ram_count != '0 |-> ram_read)
   else $error("arn_flit_rx: buffered flit not moved to an open head");
 
-  // Credits returned never exceed flits taken
+  // Credits match flits taken
   assert property (credit_return |-> credits_owed != '0)
   else $error("arn_flit_rx: credit returned for no flit");
 

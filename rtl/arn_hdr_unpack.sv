@@ -50,7 +50,7 @@ module arn_hdr_unpack
     return (value != '0) && ((value & (value - 1'b1)) == '0);
   endfunction
 
-  // Decode one header slot. The waiver covers the reserved bits, which are ignored.
+  // Decode one header slot. The lint waiver covers the reserved bits, which are ignored.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic req_t unpack_slot(req_hdr_t hdr);
     /* verilator lint_on UNUSEDSIGNAL */
@@ -79,15 +79,15 @@ module arn_hdr_unpack
     unpacked.cache = hdr.cache;
     unpacked.qos = hdr.qos;
 
-    // Place the window. An AtomicCompare window is aligned to the full length,
-    // although its address needs only half of it.
+    // Align an AtomicCompare window to its full length, although the address itself need only
+    // be aligned to half of it.
     length_mask = hdr.length - 1'b1;
     first_byte = hdr.addr;
     if (hdr.opcode == OP_ATOMIC_COMPARE) begin
       first_byte = hdr.addr & ~ADDR_W'(length_mask);
     end
 
-    // Pages and lines of the window
+    // Count pages and lines
     page_end = {1'b0, first_byte[PAGE_OFFSET_W-1:0]} + (PAGE_OFFSET_W + 1)'(length_mask);
     line_step = 2'(((LEN_W + 1)'(first_byte[LINE_OFFSET_W-1:0]) + (LEN_W + 1)'(length_mask)) >>
         LINE_OFFSET_W);
@@ -95,7 +95,7 @@ module arn_hdr_unpack
     unpacked.straddle = page_end[PAGE_OFFSET_W];
     unpacked.lines = line_step + 2'd1;
 
-    // Check length, alignment and data count
+    // Check length, alignment, data count
     align_mask = length_mask;
     if (hdr.opcode == OP_ATOMIC_COMPARE) begin
       align_mask = (hdr.length >> 1) - 1'b1;
@@ -153,7 +153,7 @@ module arn_hdr_unpack
     end
   end
 
-  // Rank the headers, skipping NOP slots
+  // Rank the non-NOP headers
   always_comb begin
     header_count = '0;
     for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
@@ -162,7 +162,7 @@ module arn_hdr_unpack
     end
   end
 
-  // Steer ranks 0-1 onto the lanes and ranks 2-3 into the second pair
+  // Split ranks into two pairs
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       lane_req[lane]   = '0;
@@ -183,8 +183,8 @@ module arn_hdr_unpack
     end
   end
 
-  // Take the whole flit with credits for every header. The second pair then
-  // issues from its own register, so the head of the receive buffer moves on.
+  // Take the whole flit only with credits for every header. The second pair issues from its
+  // own register, so the receive buffer head moves on.
   assign credit_ok = (credits >= CreditW'(header_count));
   assign header_in.ready = rst_n && !second_pair && credit_ok;
   assign take = header_in.valid && header_in.ready;

@@ -39,7 +39,7 @@ module arn_hdr_unpack_checker
   logic [OutstandingW-1:0] outstanding;
   logic [OutstandingW-1:0] credit_sum;
 
-  // Rank the headers of the flit on offer
+  // Rank the offered headers
   assign slot_hdr = header_flit;
 
   always_comb begin
@@ -56,7 +56,7 @@ module arn_hdr_unpack_checker
     end
   end
 
-  // Expect ranks 0-1 one cycle after the flit is taken and ranks 2-3 one cycle later
+  // Expect ranks 0-1 one cycle after the flit is taken and ranks 2-3 one cycle after that.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       first_expect_valid  <= '0;
@@ -78,7 +78,7 @@ module arn_hdr_unpack_checker
   assign expect_valid = first_expect_valid | second_expect_valid;
   assign expect_hdr   = (second_expect_valid != '0) ? second_expect : first_expect;
 
-  // Count headers issued and not yet released
+  // Count unreleased headers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding <= '0;
@@ -111,12 +111,12 @@ module arn_hdr_unpack_checker
   assert property (issue_first && (lane_select[1] != '0) |-> lane_select[1] > lane_select[0])
   else $error("arn_hdr_unpack: lane 1 older than lane 0");
 
-  // Never issue a NOP slot
+  // No NOP slot issued
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     assert property (req_valid[lane] |-> req[lane].opcode != OP_NOP)
     else $error("arn_hdr_unpack: NOP slot issued");
 
-    // Every header once, in rank order
+    // Headers once in rank order
     assert property (req_valid[lane] |-> req[lane].opcode == expect_hdr[lane].opcode
         && req[lane].rtag == expect_hdr[lane].rtag && req[lane].addr == expect_hdr[lane].addr
         && req[lane].source == expect_hdr[lane].source
@@ -127,7 +127,7 @@ module arn_hdr_unpack_checker
   assert property (req_valid == expect_valid)
   else $error("arn_hdr_unpack: headers of a flit not issued exactly once");
 
-  // Second pair follows the first at once, and nothing is taken meanwhile
+  // Second pair right after first
   assert property (issue_first && (header_count > SlotCountW'(2)) |=> second_pair)
   else $error("arn_hdr_unpack: second pair delayed");
 

@@ -22,7 +22,7 @@ module arn_matcher_inputs_checker
   logic [1:0][ADDR_W-1:0] first_byte;
   logic [1:0][ADDR_W-1:0] last_byte;
 
-  // Order the regions of each group, the lower index ahead on equal levels
+  // Order the regions of each group. On equal levels the lower index is ahead.
   always_comb begin
     order = '0;
     for (int r = 0; r < NumRegions; r++) begin
@@ -39,7 +39,7 @@ module arn_matcher_inputs_checker
     end
   end
 
-  // Place the window of each request
+  // Place each request window
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       logic [LEN_W-1:0] length;
@@ -52,14 +52,14 @@ module arn_matcher_inputs_checker
     end
   end
 
-  // Priorities of the compare cycle for the resolve stages
+  // Resolve stage priority copies
   assert property (@(posedge clk) rst_n |=> priority_stage1 == $past(level))
   else $error("arn_matcher_inputs: priority copy is not the last cycle's table");
 
   assert property (@(posedge clk) rst_n |=> order_stage1 == $past(order))
   else $error("arn_matcher_inputs: group order is not the last cycle's table");
 
-  // Reasons and geometry from the unpacker
+  // Unpacker reasons and geometry
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     assert property (@(posedge clk) disable iff (!rst_n)
         req_valid[lane] |-> req[lane].malformed inside {RSN_NONE, RSN_OPCODE, RSN_LENGTH,

@@ -16,7 +16,7 @@ module arn_range_matcher
 
   localparam int unsigned NumLanes = 2;
 
-  // Resolve each group in cycle 4 and the group winners in cycle 5
+  // Groups resolve in cycle 4 and the group winners in cycle 5.
   localparam int unsigned IndexW = resolve_levels(NumRegions);
   localparam int unsigned GroupSize = resolve_group_size(NumRegions);
   localparam int unsigned NumGroups = resolve_groups(NumRegions);
@@ -37,7 +37,7 @@ module arn_range_matcher
     logic grant;
   } group_winner_t;
 
-  // Request fields carried past the compare stage
+  // Fields carried past compare
   typedef struct packed {
     req_t req;
     xlat_t xlat;
@@ -74,7 +74,7 @@ module arn_range_matcher
     $error("arn_range_matcher: NumRegions above the region index range");
   end
 
-  // Compare each lane against every region, on the translated pages
+  // Compare translated pages to regions
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_compare
     req_t  request;
     xlat_t xlat;
@@ -89,7 +89,7 @@ module arn_range_matcher
     assign wants_write = request.opcode == OP_WRITE;
     assign wants_atomic = is_atomic(request.opcode);
 
-    // A straddle from the last page has no next page to hit
+    // A straddle from the last page has no next page to hit.
     assign straddle_next = request.straddle && !(&request.start_page);
 
     arn_src_check src_check (
@@ -112,9 +112,9 @@ module arn_range_matcher
       assign base_le_start  = table_in.region[r].base_page <= request.start_page;
       assign start_le_limit = request.start_page <= table_in.region[r].limit_page;
 
-      // Test base == start + 1 as base + ~start == 0, bit by bit without a carry chain. Each
-      // sum bit must be zero, so the carry into a bit equals its operand XOR and the carry
-      // out of it is the operand OR.
+      // Test base == start + 1 as base + ~start == 0 bit by bit, without a carry chain. Every
+      // sum bit must be zero, so the carry into a bit is its operand XOR and the carry out is
+      // the operand OR.
       always_comb begin
         next_bits[0] = table_in.region[r].base_page[0] != request.start_page[0];
         for (int b = 1; b < PAGE_W; b++) begin
@@ -139,7 +139,7 @@ module arn_range_matcher
       assign grant[lane][r] = covered[lane][r] && allowed;
     end
 
-    // Settle the reasons that need no region
+    // Settle the early reasons
     always_comb begin
       compare_carry[lane].req   = request;
       compare_carry[lane].xlat  = xlat;
@@ -174,10 +174,8 @@ module arn_range_matcher
     first_grant <= grant;
   end
 
-  // Resolve each group against the order of the compare cycle's table
-
   // A hit wins its group when every other hit of the group is behind it. The order bits are
-  // a strict total order, so at most one region wins and the winner is merged by OR.
+  // a strict total order, so at most one region wins and the winner can be merged by OR.
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_resolve_lane
     for (genvar g = 0; g < NumGroups; g++) begin : g_resolve_group
       always_comb begin
@@ -227,7 +225,7 @@ module arn_range_matcher
     second_group <= group_best;
   end
 
-  // Resolve across the groups, a lower group ahead on a tie
+  // Resolve groups, lower wins ties
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       for (int g = 0; g < NumGroups; g++) begin

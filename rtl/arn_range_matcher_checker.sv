@@ -34,7 +34,7 @@ module arn_range_matcher_checker
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid[1] |-> dec_valid[0])
   else $error("arn_range_matcher: decision on lane 1 without lane 0");
 
-  // Regions and priorities of the request's own table
+  // Same-epoch regions and priorities
   assert property (@(posedge clk) disable iff (!rst_n) |req_valid |-> req_epoch == region_epoch)
   else
     $error(
@@ -54,7 +54,7 @@ module arn_range_matcher_checker
           stage1_epoch
       );
 
-    // One winner in every group that has a hit
+    // One winner per hit group
     for (genvar g = 0; g < NumGroups; g++) begin : g_group
       logic any_hit;
 
@@ -71,6 +71,7 @@ module arn_range_matcher_checker
       else $error("arn_range_matcher: lane %0d group %0d has no single winner", lane, g);
     end
 
+    // One winning group
     assert property (@(posedge clk) disable iff (!rst_n) second_valid[lane] |-> $onehot0(
         final_win[lane]
     ))
