@@ -10,7 +10,7 @@ interface arn_alloc_if
 
   localparam int unsigned IndexW = (TagW > FaultW) ? TagW : FaultW;
 
-  // Lane 0 older than lane 1
+  // Older request on lane 0
   logic [1:0] valid;
 
   // Fault slot or tag index

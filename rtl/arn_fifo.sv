@@ -25,7 +25,7 @@ module arn_fifo #(
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  // Pointers and occupancy
+  // Advance pointers and count
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_ptr <= '0;
@@ -42,7 +42,7 @@ module arn_fifo #(
     end
   end
 
-  // Storage
+  // Write the entry
   always_ff @(posedge clk) begin
     if (push) begin
       entry[write_ptr] <= push_data;

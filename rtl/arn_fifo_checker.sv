@@ -28,7 +28,7 @@ module arn_fifo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) count <= CountW'(Depth))
   else $error("arn_fifo: count past depth");
 
-  // Pointers stay in range and apart by the count
+  // Pointer range and spacing
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(read_ptr) < Depth && 32'(write_ptr) < Depth)
   else $error("arn_fifo: pointer past depth");
@@ -37,7 +37,7 @@ module arn_fifo_checker #(
       32'(write_ptr) == (32'(read_ptr) + 32'(count)) % Depth)
   else $error("arn_fifo: pointers do not match the count");
 
-  // Head holds while nothing is popped
+  // Head stable without pop
   assert property (@(posedge clk) disable iff (!rst_n) (!empty && !pop) |=> $stable(head))
   else $error("arn_fifo: head changed without a pop");
 

@@ -6,7 +6,7 @@ interface arn_issue_if
     parameter int unsigned TagW = $clog2(NUM_TAGS)
 );
 
-  // Lane 0 older than lane 1
+  // Older request on lane 0
   logic [1:0] valid;
   logic [1:0] permit;
   logic [1:0][TagW-1:0] tag;

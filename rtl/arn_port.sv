@@ -157,7 +157,7 @@ module arn_port
 
   assign epoch_busy = epoch.busy;
 
-  // Log the address as received, and the judged page only when the regions saw one
+  // Log the address as received, and the judged page only when the regions saw one.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       received_addr[lane] = {
@@ -171,7 +171,7 @@ module arn_port
     end
   end
 
-  // Register violation records at the port boundary
+  // Register the violation records
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       viol.valid <= '0;

@@ -66,7 +66,7 @@ module arn_port_checker
   assign retired = 2'(retire_tag_valid[0]) + 2'(retire_tag_valid[1]) +
       2'(retire_fault_valid[0]) + 2'(retire_fault_valid[1]);
 
-  // Track owners of tags and fault slots
+  // Track tag and slot owners
   arn_owner_track #(
       .Entries(NumTags),
       .Takes  (2),
@@ -105,7 +105,7 @@ module arn_port_checker
       .frees_distinct(fault_frees_distinct)
   );
 
-  // Count accepted requests not yet answered
+  // Count unanswered requests
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding <= '0;
@@ -114,7 +114,7 @@ module arn_port_checker
     end
   end
 
-  // One owner per tag and fault slot
+  // One owner per index
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     assert property (@(posedge clk) disable iff (!rst_n) tag_take_legal[lane])
     else $error("arn_port: tag allocated while still owned");
@@ -129,7 +129,7 @@ module arn_port_checker
     else $error("arn_port: response for a fault slot that is not outstanding");
   end
 
-  // Two lanes never take or free one index in the same cycle
+  // Distinct indices across lanes
   assert property (@(posedge clk) disable iff (!rst_n) tag_takes_distinct)
   else $error("arn_port: one tag allocated on both lanes");
 
@@ -142,19 +142,19 @@ module arn_port_checker
   assert property (@(posedge clk) disable iff (!rst_n) fault_frees_distinct)
   else $error("arn_port: one fault slot retired on both lanes");
 
-  // Only permitted requests reach AXI, because only they own tags
+  // Only tag owners reach AXI
   assert property (@(posedge clk) disable iff (!rst_n) (arvalid && arready) |-> tag_owned[arid])
   else $error("arn_port: AR for a tag no permitted request owns");
 
   assert property (@(posedge clk) disable iff (!rst_n) (awvalid && awready) |-> tag_owned[awid])
   else $error("arn_port: AW for a tag no permitted request owns");
 
-  // Never more responses than accepted requests
+  // No excess responses
   assert property (@(posedge clk) disable iff (!rst_n)
       OutstandingW'(retired) <= outstanding + OutstandingW'(decided))
   else $error("arn_port: more responses than accepted requests");
 
-  // Read lines reserved by permitted requests that return data
+  // Track read line owners
   logic [Takers-1:0] line_taken;
   logic [Takers-1:0] line_take_legal;
   logic line_free_legal;
@@ -192,14 +192,14 @@ module arn_port_checker
     else $error("arn_port: read line reserved while still owned");
   end
 
-  // Lines taken in one cycle differ from each other
+  // Line reuse and frees
   assert property (@(posedge clk) disable iff (!rst_n) lines_distinct)
   else $error("arn_port: one read line reserved twice in a cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n) line_free_legal)
   else $error("arn_port: read line freed that no request owns");
 
-  // Order within each source and stream, kept as the latest slot of each key
+  // Order per source and stream
   logic [1:0][SlotW-1:0] alloc_slot;
   logic [1:0][SlotW-1:0] retire_slot;
   logic [1:0] retire_valid;
@@ -223,7 +223,7 @@ module arn_port_checker
     end
   end
 
-  // Find an older slot of the same key still waiting
+  // Find a live older slot
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       logic [SlotW-1:0] slot;
@@ -265,7 +265,7 @@ module arn_port_checker
             predecessor_slot[slot]   <= key_slot[key];
             predecessor_serial[slot] <= key_serial[key];
           end
-          // Update the key map at once so that lane 1 follows lane 0
+          // Update the key map with blocking writes so that lane 1 sees the slot of lane 0.
           /* verilator lint_off BLKSEQ */
           if (alloc_ordered[lane]) begin
             key_slot[key]   = slot;
@@ -279,12 +279,13 @@ module arn_port_checker
     end
   end
 
+  // Check response order
   for (genvar lane = 0; lane < 2; lane++) begin : g_order
     assert property (@(posedge clk) disable iff (!rst_n) !predecessor_live[lane])
     else $error("arn_port: response left before an older one of its source and stream");
   end
 
-  // Violation records as the log entry rules give them
+  // Expected violation records
   logic [1:0] decided_malformed;
   logic [1:0] record_due;
   logic [1:0] expect_window_hit;
@@ -333,6 +334,7 @@ module arn_port_checker
     held_addr <= expect_addr;
   end
 
+  // Check the records
   for (genvar lane = 0; lane < 2; lane++) begin : g_record
     assert property (@(posedge clk) disable iff (!rst_n) viol_valid[lane] == held_due[lane])
     else $error("arn_port: lane %0d record valid differs from the denials", lane);
@@ -396,6 +398,7 @@ module arn_port_checker
     end
   end
 
+  // Check the decision counts
   assert property (@(posedge clk) disable iff (!rst_n)
       stat_event.permitted == held_permitted && stat_event.denied == held_denied
       && stat_event.malformed == held_malformed)

@@ -15,7 +15,7 @@ module arn_ram_1r1w #(
 );
 
 `ifdef ARN_ASAP7_MACROS
-  // Arrays above the flow's flop limit go to the platform register files
+  // Arrays above the flop limit of the flow are mapped to the platform register files.
   localparam int unsigned MaxFlopBits = 4096;
   localparam bit UseMacro = (Width * Depth > MaxFlopBits);
 `else
@@ -32,7 +32,7 @@ module arn_ram_1r1w #(
       end
     end
 
-    // Read port, old data on a same-address collision
+    // Read old data on collision
     always_ff @(posedge clk) begin
       if (read_enable) begin
         read_data <= mem[read_addr];
@@ -41,8 +41,8 @@ module arn_ram_1r1w #(
   end
 `ifdef ARN_ASAP7_MACROS
   else begin : g_macro
-    // Pack a power of two of narrow entries into each 64-bit word, using the macro bit mask on
-    // writes, so that narrow arrays do not leave most of every word empty.
+    // Pack a power of two of narrow entries into each 64-bit word and write them through the
+    // macro bit mask, to avoid leaving most of every word empty.
     localparam int unsigned MacroWidth = 64;
     localparam int unsigned PackW = (Width > MacroWidth / 2) ? 0 : $clog2(MacroWidth / Width + 1) - 1;
     localparam int unsigned Pack = 1 << PackW;
@@ -68,13 +68,13 @@ module arn_ram_1r1w #(
     logic [Rows-1:0][BusW-1:0] row_data;
     logic [BusW-1:0] read_bus;
 
-    // Split addresses into word and field
+    // Split word and field
     assign write_word = WordW'(write_addr >> PackW);
     assign read_word = WordW'(read_addr >> PackW);
     assign write_field = (PackW > 0) ? FieldW'(write_addr) : '0;
     assign read_field = (PackW > 0) ? FieldW'(read_addr) : '0;
 
-    // Place the entry in every field and enable only the addressed one
+    // Mask writes to one field
     always_comb begin
       padded_write = '0;
       write_mask = '0;
@@ -84,7 +84,7 @@ module arn_ram_1r1w #(
       end
     end
 
-    // Remember the row and field being read
+    // Hold read row and field
     always_ff @(posedge clk) begin
       if (read_enable) begin
         read_row_held <= (Rows > 1) ? RowW'(read_word >> MacroAddrW) : '0;
@@ -92,7 +92,7 @@ module arn_ram_1r1w #(
       end
     end
 
-    // Select the entry from the held word
+    // Select the read entry
     assign read_bus = row_data[read_row_held];
 
     always_comb begin
@@ -104,6 +104,7 @@ module arn_ram_1r1w #(
       end
     end
 
+    // Build the macro grid
     for (genvar row = 0; row < Rows; row++) begin : g_row
       logic row_write;
       logic row_read;

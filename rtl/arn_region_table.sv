@@ -62,12 +62,12 @@ module arn_region_table
     WINDOW_ATTR        = 3'd4
   } window_word_e;
 
-  // Words of one port identity, the partition mask words in the upper half
+  // Identity words, upper-half masks
   localparam logic [IdentWordW-1:0] IdentSourceWord = 4'd0;
   localparam logic [IdentWordW-1:0] IdentTranslateWord = 4'd1;
   localparam logic [IdentWordW-1:0] IdentMaskWord = 4'(MaskWords);
 
-  // Fields inside the register words
+  // Register word fields
   localparam int unsigned SourceLowLsb = 0;
   localparam int unsigned SourceHighLsb = 16;
   localparam int unsigned EnableBit = 0;
@@ -211,7 +211,7 @@ module arn_region_table
     return updated;
   endfunction
 
-  // Sizes from 41 to 63 keep every page bit, as 40 does
+  // Sizes from 41 to 63 keep every page bit, as 40 does.
   function automatic logic [PAGE_W-1:0] keep_mask(logic [WINDOW_SIZE_W-1:0] size);
     logic [PAGE_W-1:0] mask;
     for (int i = 0; i < PAGE_W; i++) begin
@@ -237,7 +237,7 @@ module arn_region_table
     ident_word_sel = cfg.addr[WordOffsetW+:IdentWordW];
   end
 
-  // Merge the written bytes into the addressed word
+  // Merge the strobed bytes
   assign write_word   = apply_strobe(read_value, cfg.wdata, cfg.wstrb);
   assign region_write = cfg.write && region_block;
   assign window_write = cfg.write && window_block;
@@ -297,7 +297,7 @@ module arn_region_table
     end
   end
 
-  // Write the shadow identities and translation enables
+  // Write the shadow identities
   for (genvar p = 0; p < NumPorts; p++) begin : g_shadow_ident
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -331,10 +331,8 @@ module arn_region_table
   assign commit_accepted = commit_request && !next_busy;
   assign cfg.error = commit_request && next_busy;
 
-  // Load the windows, enables and epoch
-
-  // The keep masks are decoded here from the shadow sizes, so that the translation stage
-  // compares straight from flops.
+  // Load the windows, enables and epoch. The keep masks are decoded here from the shadow
+  // sizes so that the translation stage compares straight from flops.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int w = 0; w < NumWindows; w++) begin
@@ -353,10 +351,9 @@ module arn_region_table
     end
   end
 
-  // Load the regions and identities one edge later
-
-  // A request reads its regions one cycle after its windows. The shadow bank cannot change
-  // in between, because the next APB transfer needs two more cycles to complete.
+  // Load the regions and identities one edge later. A request reads its regions one cycle
+  // after its windows, and the shadow bank cannot change in between because the next APB
+  // transfer needs two more cycles to complete.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       region_load <= 1'b0;
@@ -377,7 +374,7 @@ module arn_region_table
     end
   end
 
-  // Track the epochs of the later copies
+  // Track later copy epochs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       region_epoch <= '0;
@@ -388,11 +385,9 @@ module arn_region_table
     end
   end
 
-  // Track the drain of older epochs
-
-  // A header that reads the old epoch in the access cycle is counted at the end of that
-  // cycle and shows in the busy flags from the next one, so the two settle cycles are
-  // margin on that path.
+  // Track the drain of older epochs. A header that reads the old epoch in the access cycle is
+  // counted at the end of that cycle and shows in the busy flags from the next one, so the two
+  // settle cycles are margin on that path.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending <= 1'b0;
@@ -409,7 +404,7 @@ module arn_region_table
 
   assign commit_drained = pending && settle == '0 && older_idle;
 
-  // Order each pair of a resolve group, the lower index ahead on a tie
+  // Order pairs, lower wins ties
   for (genvar g = 0; g < NumGroups; g++) begin : g_order
     always_comb begin
       group_order[g] = '0;
@@ -422,7 +417,7 @@ module arn_region_table
     end
   end
 
-  // Register the order and the priorities for the first resolve stage
+  // Register stage-1 order and priorities
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_out.order_stage1 <= '1;
@@ -435,6 +430,7 @@ module arn_region_table
     end
   end
 
+  // Drive the active table
   assign table_out.window = active_window;
   assign table_out.window_keep = active_keep;
   assign table_out.translate_enable = active_translate;

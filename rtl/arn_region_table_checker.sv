@@ -41,13 +41,14 @@ module arn_region_table_checker
   logic [NumWindows-1:0][    PAGE_W-1:0] expected_keep;
   logic                                  settled;
 
+  // Gather the active priorities
   always_comb begin
     for (int r = 0; r < NumRegions; r++) begin
       active_priority[r] = active_region[r].priority_level;
     end
   end
 
-  // Expect a region ahead of each later one of its group that does not outrank it
+  // Expect the pairwise group order
   always_comb begin
     active_order = '0;
     for (int g = 0; g < NumGroups; g++) begin
@@ -62,7 +63,7 @@ module arn_region_table_checker
     end
   end
 
-  // Expect the low page bits of each active window kept, as many as its size
+  // Expect keep masks from sizes
   always_comb begin
     for (int w = 0; w < NumWindows; w++) begin
       int unsigned size;
@@ -76,8 +77,8 @@ module arn_region_table_checker
     end
   end
 
-  // Hold off the two-edge properties in the first cycle after reset, whose $past values
-  // are those of the reset cycle
+  // Hold off the two-edge properties in the first cycle after reset, because their $past
+  // values still come from the reset cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settled <= 1'b0;
@@ -93,7 +94,7 @@ module arn_region_table_checker
   assert property (@(posedge clk) disable iff (!rst_n) cfg_error |-> cfg_write)
   else $error("arn_region_table: error outside a write");
 
-  // Windows, enables and epoch at the commit edge
+  // Window load at the commit
   assert property (@(posedge clk) disable iff (!rst_n) commit_accepted |=> epoch == $past(
       epoch
   ) + 1'b1 && active_window == $past(
@@ -115,7 +116,7 @@ module arn_region_table_checker
   assert property (@(posedge clk) disable iff (!rst_n) window_keep == expected_keep)
   else $error("arn_region_table: window keep mask does not follow the window size");
 
-  // Regions and identities one edge later, from the bank the windows came from
+  // Region load one edge later
   assert property (@(posedge clk) disable iff (!rst_n) settled && $past(
       commit_accepted
   ) |=> active_region == $past(
@@ -134,7 +135,7 @@ module arn_region_table_checker
   ))
   else $error("arn_region_table: regions changed outside the edge after a commit");
 
-  // Epochs of the regions and of the priority copies
+  // Copy epochs lag by one
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> region_epoch == $past(epoch))
   else $error("arn_region_table: region epoch does not lag the epoch by one edge");
 
@@ -151,7 +152,7 @@ module arn_region_table_checker
       commit_drained && !commit_accepted |=> !pending)
   else $error("arn_region_table: pending kept after the drain");
 
-  // Order and priorities of the compare cycle
+  // Stage-1 order and priorities
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> order_stage1 == $past(
       active_order
   ))

@@ -45,20 +45,20 @@ module arn_regs
   localparam logic [APB_ADDR_W-1:0] StatsClearAddr = 16'h0380;
   localparam int unsigned StatsPortWords = 8;
 
-  // Address windows served by the region table
+  // Region table address windows
   localparam logic [7:0] CommitPage = 8'h01;
   localparam logic [7:0] IdentPage = 8'h04;
   localparam logic [4:0] WindowBlock = 5'b00001;
   localparam logic [3:0] RegionBlock = 4'h1;
 
-  // Local registers all sit below 0x0400
+  // Local words below 0x0400
   localparam int unsigned WordOffsetW = 2;
   localparam int unsigned LocalIndexW = 8;
   localparam int unsigned LocalWords = 1 << LocalIndexW;
   localparam int unsigned EntryWords = LOG_ENTRY_W / APB_DATA_W;
   localparam int unsigned LowEntryWords = 4;
 
-  // Bits of the write-only and status words
+  // Write-only and status bits
   localparam int unsigned PopBit = 0;
   localparam int unsigned ClearLogBit = 0;
   localparam int unsigned ClearDropsBit = 1;
@@ -122,9 +122,8 @@ module arn_regs
   logic [NumIrq-1:0] irq_event;
   logic irq_level;
 
-  // Decode the transfer
-
-  // PREADY follows reset directly, so the first cycle after reset can complete an access.
+  // Decode the transfer. PREADY follows reset directly so that the first cycle after reset
+  // can complete an access.
   assign apb.pready = rst_n;
   assign word_addr = {apb.paddr[APB_ADDR_W-1:WordOffsetW], WordOffsetW'(0)};
   assign read_strobe = apb.psel && !apb.pwrite && !(apb.penable && apb.pready);
@@ -142,15 +141,14 @@ module arn_regs
 
   assign apb.pslverr = table_cfg.write && table_cfg.error;
 
-  // Raise the logger and statistics strobes
+  // Raise the software strobes
   assign log.pop = write_access && word_addr == LogPopAddr && apb.pwdata[PopBit];
   assign log.clear_log = write_access && word_addr == LogClearAddr && apb.pwdata[ClearLogBit];
   assign log.clear_drops = write_access && word_addr == LogClearAddr && apb.pwdata[ClearDropsBit];
   assign stats.clear = write_access && word_addr == StatsClearAddr && apb.pwdata[StatsClearBit];
 
-  // Lay out the local words
-
-  // Words that are not filled in below, write-only registers included, read as zero.
+  // Lay out the local words. Words not filled in below, write-only registers included, read
+  // as zero.
   always_comb begin
     local_words = '0;
     local_words[local_index(IdAddr)] = BlockId;
@@ -186,8 +184,8 @@ module arn_regs
   // Select the local word
   assign local_value = local_window ? local_words[apb.paddr[WordOffsetW+:LocalIndexW]] : '0;
 
-  // Read data is loaded without reset, because a setup phase held through the last reset
-  // cycle must still return its data in the first cycle after reset.
+  // Load the read data without reset, because a setup phase held through the last reset cycle
+  // must still return its data in the first cycle after reset.
   always_ff @(posedge clk) begin
     if (read_strobe) begin
       local_rdata <= local_value;
@@ -229,7 +227,7 @@ module arn_regs
     end
     irq_status_next |= irq_event;
 
-    // A new commit clears commit-done even when an older epoch drains in the same cycle
+    // A new commit clears commit-done even when an older epoch drains in the same cycle.
     if (commit_accepted) begin
       irq_status_next[IRQ_COMMIT_DONE] = 1'b0;
     end
@@ -249,7 +247,7 @@ module arn_regs
     end
   end
 
-  // Hold the interrupt low from the first cycle of a reset
+  // Gate irq with rst_n so that it is low from the first cycle of a reset.
   assign irq = irq_level && rst_n;
 
 endmodule

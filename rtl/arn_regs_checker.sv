@@ -61,6 +61,7 @@ module arn_regs_checker
   assert property (@(posedge clk) stats_clear |-> write_phase && word_addr == StatsClearAddr)
   else $error("arn_regs: statistics clear strobe outside a STATS_CLEAR write");
 
+  // One-cycle strobes
   assert property (@(posedge clk) log_pop |=> !log_pop)
   else $error("arn_regs: pop strobe longer than one cycle");
 
