@@ -196,6 +196,7 @@ module arn_range_matcher
         end
       end
 
+      // Merge the group winner
       always_comb begin
         group_best[lane][g] = '0;
         for (int i = 0; i < GroupSize; i++) begin
@@ -243,6 +244,7 @@ module arn_range_matcher
     end
   end
 
+  // Merge the final winner
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       final_best[lane] = '0;
