@@ -29,7 +29,7 @@ module arn_merger_event_lane #(
   logic [SlotW-1:0] stage_push_data;
   logic stage_empty;
 
-  // Stage room follows from its count
+  // Unused full flag
   /* verilator lint_off UNUSEDSIGNAL */
   logic stage_full;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -44,11 +44,11 @@ module arn_merger_event_lane #(
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  // Stage occupancy before this cycle's pop. The pop comes late from the pick, so it is left out
-  // and the stage holds one entry more to keep one pop per cycle going.
+  // Leave the pop of this cycle out of the stage level, because it arrives late from the pick.
+  // The stage holds one extra entry to sustain one pop per cycle.
   assign stage_level = LevelW'(stage_count) + LevelW'(read_pending);
 
-  // Bypass the RAM while it holds nothing, so an event is visible next cycle
+  // Bypass the empty RAM
   assign bypass = push && (stored == '0) && !read_pending && (stage_level < LevelW'(StageDepth));
   assign store = push && !bypass;
   assign fetch = (stored != '0) && (stage_level < LevelW'(StageDepth));
@@ -56,7 +56,7 @@ module arn_merger_event_lane #(
   assign stage_push = bypass || read_pending;
   assign stage_push_data = read_pending ? read_data : push_slot;
 
-  // Pointers
+  // Advance the pointers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_ptr <= '0;
@@ -75,7 +75,7 @@ module arn_merger_event_lane #(
     end
   end
 
-  // Body
+  // Store the body
   arn_ram_1r1w #(
       .Width(SlotW),
       .Depth(Depth)

@@ -25,7 +25,7 @@ module arn_merger_event_queue #(
   logic [1:0] lane_valid;
   logic [1:0][SlotW-1:0] lane_slot;
 
-  // Spread pushes over the lanes in turn
+  // Spread pushes over lanes
   assign push_total = 2'(push[0]) + 2'(push[1]);
   assign first_slot = push[0] ? push_slot[0] : push_slot[1];
 
@@ -42,12 +42,13 @@ module arn_merger_event_queue #(
     end
   end
 
-  // Oldest entry sits in the read lane
+  // Present the oldest two
   assign head_valid[0] = lane_valid[read_lane];
   assign head_valid[1] = lane_valid[read_lane] && lane_valid[!read_lane];
   assign head_slot[0]  = lane_slot[read_lane];
   assign head_slot[1]  = lane_slot[!read_lane];
 
+  // Toggle the lane pointers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_lane <= 1'b0;

@@ -75,7 +75,7 @@ module arn_merger_flit_packer
   logic [MoveW-1:0] response_head_count;
   logic [QueueCountW-1:0] response_count;
 
-  // Flit in the output register and the responses behind it
+  // Output flit and its responses
   logic out_valid;
   out_kind_e out_kind;
   logic [LineIdxW-1:0] out_line;
@@ -135,6 +135,7 @@ module arn_merger_flit_packer
     end
   end
 
+  // Queue responses and report room
   assign room = QueueCountW'(QueueCap) - response_count;
 
   arn_merger_wide_fifo #(
@@ -151,7 +152,7 @@ module arn_merger_flit_packer
       .count(response_count)
   );
 
-  // Find the next data flit of the current header flit
+  // Find the next data flit
   assign advance = !out_valid || link_tx.ready;
 
   always_comb begin
@@ -169,7 +170,7 @@ module arn_merger_flit_packer
     data_line_next = flit_line[data_slot][flit_data_sent[data_slot]];
   end
 
-  // Size a new header flit by what is queued and what retirement can absorb
+  // Limit headers to retirement room
   always_comb begin
     logic [QueueCountW-1:0] retire_room;
     retire_room = QueueCountW'(QueueCap) - retire_count_next;
@@ -185,7 +186,7 @@ module arn_merger_flit_packer
   assign response_pop_count = load_count;
   assign read_enable = advance && any_pending && flit_data_stored[data_slot];
 
-  // Output register
+  // Load the output register
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
@@ -249,10 +250,10 @@ module arn_merger_flit_packer
       .read_data(read_data)
   );
 
-  // Drive the link
-  // Gate with reset so no flit is offered in the first cycle of a reset
+  // Gate valid with reset so that no flit is offered in the first cycle of a reset
   assign link_tx.valid = out_valid && rst_n;
 
+  // Drive the flit
   always_comb begin
     link_tx.flit = '0;
     unique case (out_kind)
@@ -275,12 +276,12 @@ module arn_merger_flit_packer
     endcase
   end
 
-  // Free a line as its data flit leaves, also when a fabric error zeroed it
+  // Free a line as its data flit leaves, also when a fabric error zeroed the flit
   assign retire.line_valid = link_tx.valid && link_tx.ready && (out_kind != OUT_HEADER)
       && out_owns_line;
   assign retire.line = out_line;
 
-  // Retire slots of a leaving header flit, two per cycle, oldest queued first
+  // Retire two slots per cycle
   assign header_leaving = link_tx.valid && link_tx.ready && (out_kind == OUT_HEADER);
   assign retire_new = header_leaving ? flit_count : '0;
   assign retire_from_queue = (retire_head_count > MoveW'(2)) ? MoveW'(2) : retire_head_count;
@@ -309,6 +310,7 @@ module arn_merger_flit_packer
     end
   end
 
+  // Queue the remaining retirements
   assign retire_count_next = retire_count - QueueCountW'(retire_from_queue)
       + QueueCountW'(retire_push_count);
 
@@ -326,6 +328,7 @@ module arn_merger_flit_packer
       .count(retire_count)
   );
 
+  // Drive retirement and uncount
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       logic is_tag;

@@ -1,7 +1,7 @@
 // Response merger input rules
 
-// Turn every rule into an assumption when the merger proof reads this file, so that the proof
-// assumes exactly what simulation checks
+// Turn every rule into an assumption for the merger proof, which then assumes the same rules
+// that simulation checks.
 `ifdef ARN_FORMAL_MERGER
 `define ARN_MERGER_RULE(ante, cons, msg) \
   always_comb if (rst_n && (ante)) assume (cons);
@@ -15,8 +15,8 @@ module arn_merger_inputs_checker
 #(
     parameter int unsigned NumTags = NUM_TAGS,
     parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS,
-    // A tag's AR or AW is valid two cycles after its allocation, and AXI5 answers it no earlier
-    // than the cycle after its handshake. No register between R or B and done is assumed.
+    // The AR or AW of a tag is valid two cycles after its allocation, and AXI5 answers it no
+    // earlier than the cycle after its handshake. No register between R or B and done is assumed.
     parameter int unsigned MinDoneLatency = 3,
     localparam int unsigned TagW = $clog2(NumTags),
     localparam int unsigned FaultW = $clog2(NumFaultSlots),
@@ -39,15 +39,14 @@ module arn_merger_inputs_checker
     input logic [1:0][TagW-1:0] done_tag,
     input status_e [1:0] done_status,
 
-    // Slots freed as their responses leave
+    // Retired slots
     input logic [1:0] retire_tag_valid,
     input logic [1:0][TagW-1:0] retire_tag,
     input logic [1:0] retire_fault_valid,
     input logic [1:0][FaultW-1:0] retire_fault
 );
 
-  // Slots allocated to the merger and not yet retired, and tags whose done was sent. An
-  // allocation counts from the cycle after its handshake.
+  // Track owned and done slots
   logic [NumTags-1:0] tag_owned;
   logic [NumTags-1:0] tag_done;
   logic [NumFaultSlots-1:0] fault_owned;
@@ -82,7 +81,7 @@ module arn_merger_inputs_checker
     end
   end
 
-  // Keep the tags allocated in the cycles before, too young for a done
+  // Remember recent tag allocations
   localparam int unsigned RecentCycles = MinDoneLatency - 1;
 
   logic [RecentCycles-1:0][1:0] recent_valid;
@@ -109,6 +108,7 @@ module arn_merger_inputs_checker
     end
   end
 
+  // Flag early dones
   always_comb begin
     done_early = '0;
     for (int lane = 0; lane < 2; lane++) begin
@@ -122,6 +122,7 @@ module arn_merger_inputs_checker
     end
   end
 
+  // Look up slot ownership
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       slot_owned[lane] = alloc_fault[lane] ? fault_owned[FaultW'(alloc_index[lane])]
@@ -129,18 +130,18 @@ module arn_merger_inputs_checker
     end
   end
 
-  // Allocations come in lane order, only while the merger is ready
+  // Require lane order and ready
   `ARN_MERGER_RULE(alloc_valid[1], alloc_valid[0],
                    ("arn_merger_inputs: allocation in lane 1 without lane 0"))
   `ARN_MERGER_RULE(alloc_valid != '0, alloc_ready,
                    ("arn_merger_inputs: allocation while the merger is not ready"))
 
-  // The two slots of one cycle have opposite parity, so they also differ
+  // Require opposite slot parity
   `ARN_MERGER_RULE(alloc_valid == 2'b11, alloc_index[0][0] != alloc_index[1][0],
                    ("arn_merger_inputs: two slots of one parity allocated in one cycle"))
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_alloc
-    // A slot is allocated once until it retires, and only within range
+    // Require free slots in range
     `ARN_MERGER_RULE(alloc_valid[lane], !slot_owned[lane],
                      ("arn_merger_inputs: slot %0d (fault %0d) allocated again before it retired",
                       alloc_index[lane], alloc_fault[lane]))
@@ -148,12 +149,11 @@ module arn_merger_inputs_checker
                      32'(alloc_index[lane]) < (alloc_fault[lane] ? NumFaultSlots : NumTags),
                      ("arn_merger_inputs: slot index %0d out of range", alloc_index[lane]))
 
-    // Every allocation is a request, never an empty slot
+    // Forbid NOP allocations
     `ARN_MERGER_RULE(alloc_valid[lane], alloc_opcode[lane] != OP_NOP,
                      ("arn_merger_inputs: allocation with opcode NOP"))
 
-    // A tag takes its status from its done event, a fault slot has its final status. A FAULT
-    // declares no data flits.
+    // Check allocation status and count
     `ARN_MERGER_RULE(alloc_valid[lane] && !alloc_fault[lane], alloc_status[lane] == ST_OK,
                      ("arn_merger_inputs: tag allocated with a final status"))
     `ARN_MERGER_RULE(alloc_valid[lane] && alloc_fault[lane],
@@ -164,8 +164,7 @@ module arn_merger_inputs_checker
                      alloc_dcount[lane] == '0,
                      ("arn_merger_inputs: FAULT allocated with data flits"))
 
-    // A done only for a tag in flight, not before MinDoneLatency cycles after its allocation,
-    // once per allocation, with a fabric status
+    // Check each done
     `ARN_MERGER_RULE(done_valid[lane], tag_owned[done_tag[lane]] && !tag_done[done_tag[lane]],
                      ("arn_merger_inputs: done for tag %0d that is not in flight",
                       done_tag[lane]))
@@ -177,7 +176,7 @@ module arn_merger_inputs_checker
                      ("arn_merger_inputs: done with status %0d", done_status[lane]))
   end
 
-  // Done events come in lane order, for two different tags
+  // Require done lane order
   `ARN_MERGER_RULE(done_valid[1], done_valid[0],
                    ("arn_merger_inputs: done in lane 1 without lane 0"))
   `ARN_MERGER_RULE(done_valid == 2'b11, done_tag[0] != done_tag[1],

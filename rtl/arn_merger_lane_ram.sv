@@ -1,4 +1,4 @@
-// Lane-banked RAM with two writes and two reads
+// Lane-banked 2R2W RAM
 
 module arn_merger_lane_ram #(
     parameter  int unsigned Width      = 32,
@@ -9,7 +9,7 @@ module arn_merger_lane_ram #(
     input logic clk,
     input logic rst_n,
 
-    // Writes, lane 1 wins on the same entry
+    // Writes, lane 1 wins
     input logic [1:0] write_enable,
     input logic [1:0][AddrW-1:0] write_addr,
     input logic [1:0][Width-1:0] write_data,
@@ -20,15 +20,15 @@ module arn_merger_lane_ram #(
     output logic [1:0][Width-1:0] read_data
 );
 
-  // Write lane that holds the newest copy of each entry
+  // Newest write lane per entry
   logic [Depth-1:0] live_lane;
   logic [1:0] lane_write_valid;
   logic [1:0][AddrW-1:0] lane_write_addr;
   logic [1:0] read_lane;
   logic [1:0][1:0][Width-1:0] bank_data;
 
-  // Register the writes and apply them to the lane table one cycle late, because a write
-  // address can come late in its cycle and would otherwise be decoded into every entry.
+  // Apply the writes to the lane table one cycle late, because a late write address would
+  // otherwise be decoded into every entry.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lane_write_valid <= '0;
@@ -41,6 +41,7 @@ module arn_merger_lane_ram #(
     lane_write_addr <= write_addr;
   end
 
+  // Update the lane table
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live_lane <= '0;
@@ -53,7 +54,7 @@ module arn_merger_lane_ram #(
     end
   end
 
-  // Lane of an entry with the registered writes laid over the table, lane 1 last
+  // Look up the newest lane
   function automatic logic lane_of(logic [AddrW-1:0] addr);
     logic result;
     result = live_lane[addr];
@@ -65,11 +66,12 @@ module arn_merger_lane_ram #(
     return result;
   endfunction
 
-  // Either way an entry written in its own read cycle returns undefined data, and the user must
-  // lay that write over the value read.
+  // Look up the lane at the read when the RAM data is late and the read address early, so that
+  // only a 2:1 select follows the RAM. Otherwise look it up a cycle later from the held address,
+  // beside the RAM read delay. In both cases an entry written in its own read cycle returns
+  // undefined data, and the user must lay that write over the value read.
   if (LaneAtRead) begin : g_lane_at_read
-    // Look up the lane beside the RAM access and register it with the read, for users whose
-    // RAM data is late and whose read address is early. Only a 2:1 select follows the RAM.
+    // Look up at read
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         read_lane <= '0;
@@ -84,8 +86,7 @@ module arn_merger_lane_ram #(
   end else begin : g_lane_after_read
     logic [1:0][AddrW-1:0] read_addr_held;
 
-    // Look up the lane in the cycle after the read from the held address, for users whose read
-    // address is late. The lookup then runs beside the RAM's read delay.
+    // Look up after read
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         read_addr_held <= '0;
@@ -105,7 +106,7 @@ module arn_merger_lane_ram #(
     end
   end
 
-  // One bank per write lane, one copy per read port
+  // Banks and read copies
   for (genvar lane = 0; lane < 2; lane++) begin : g_bank
     for (genvar port = 0; port < 2; port++) begin : g_copy
       arn_ram_1r1w #(

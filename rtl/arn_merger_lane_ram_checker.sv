@@ -15,12 +15,13 @@ module arn_merger_lane_ram_checker #(
     input logic [1:0][Width-1:0] read_data
 );
 
-  // Plain memory of the newest value of every entry, lane 1 last
+  // Shadow memory, lane 1 last
   logic [Width-1:0] shadow[Depth];
   logic [Depth-1:0] shadow_written;
   logic [1:0][Width-1:0] expected;
   logic [1:0] expected_valid;
 
+  // Mark written entries
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shadow_written <= '0;
@@ -33,6 +34,7 @@ module arn_merger_lane_ram_checker #(
     end
   end
 
+  // Write the shadow
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       if (write_enable[lane]) begin
@@ -41,8 +43,8 @@ module arn_merger_lane_ram_checker #(
     end
   end
 
-  // Sample each read as the memory stood before its cycle. An entry written in its own read
-  // cycle is undefined and left to the user's overlay.
+  // Sample the shadow as it stood before the read cycle. An entry written in its own read
+  // cycle is undefined and left to the overlay in the user.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       expected_valid <= '0;
@@ -61,7 +63,7 @@ module arn_merger_lane_ram_checker #(
     end
   end
 
-  // Reads return the newest write before the read cycle
+  // Check read data
   for (genvar port = 0; port < 2; port++) begin : g_port
     assert property (@(posedge clk) disable iff (!rst_n)
         expected_valid[port] |-> (read_data[port] == expected[port]))

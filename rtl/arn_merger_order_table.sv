@@ -16,11 +16,11 @@ module arn_merger_order_table
     input logic clk,
     input logic rst_n,
 
-    // Sets read in this cycle for the lookup in the next
+    // Set read for next lookup
     input logic [1:0][SRC_W-1:0] read_source,
     input logic [1:0][STREAM_W-1:0] read_stream,
 
-    // Allocations of this cycle, whose sets were read in the previous cycle
+    // Allocations to look up
     input logic [1:0] alloc_valid,
     input logic [1:0] alloc_ordered,
     input logic [1:0] alloc_fault,
@@ -34,14 +34,14 @@ module arn_merger_order_table
     output logic [1:0] link_valid,
     output logic [1:0][SlotW-1:0] link_slot,
 
-    // Emitted list tails that found no successor
+    // Emitted tails without successor
     input logic [1:0] tail_valid,
     input logic [1:0][SlotW-1:0] tail_slot,
     input logic [1:0][SRC_W-1:0] tail_source,
     input logic [1:0][STREAM_W-1:0] tail_stream,
     input logic [1:0][EntryW-1:0] tail_entry,
 
-    // Emitted faults that were taken without a list, keyed like the tails
+    // Released faults, keyed like tails
     input logic [1:0] release_valid
 );
 
@@ -49,14 +49,14 @@ module arn_merger_order_table
   localparam int unsigned FoldW = 8;
   localparam int unsigned WayDataW = KeyW + SlotW;
 
-  // Set ways, with keys and tails in one RAM per way
+  // Set ways
   logic [NumOrderSets-1:0][NumOrderWays-1:0] way_valid;
   logic [NumOrderSets-1:0] bypass_pending;
   logic [1:0][SetW-1:0] read_set;
   logic [NumOrderWays-1:0][1:0] way_write;
   logic [1:0][NumOrderWays-1:0][WayDataW-1:0] way_read;
 
-  // Set writes decided in the previous cycle, applied one cycle late
+  // Registered set writes
   logic [1:0] update_listed;
   logic [1:0] update_opened;
   logic [1:0][SetW-1:0] update_set;
@@ -65,7 +65,7 @@ module arn_merger_order_table
   logic [1:0][SlotW-1:0] update_slot;
   logic [1:0][WayDataW-1:0] update_data;
 
-  // Set writes applied in the previous cycle, the read cycle of the current rows
+  // Set writes landed last cycle
   logic [1:0] landed_listed;
   logic [1:0][SetW-1:0] landed_set;
   logic [1:0][WayW-1:0] landed_way;
@@ -77,6 +77,7 @@ module arn_merger_order_table
   logic [NumOrderOverflow-1:0][KeyW-1:0] overflow_key;
   logic [NumOrderOverflow-1:0][SlotW-1:0] overflow_tail;
 
+  // Lookup and decision
   logic [1:0][KeyW-1:0] key;
   logic [1:0][SetW-1:0] set;
   logic [1:0][SetW-1:0] tail_set;
@@ -101,7 +102,7 @@ module arn_merger_order_table
   logic chain;
   logic [1:0] keep_list;
 
-  // Tables under 256 sets keep the low bits of the fold
+  // Fold the key into 8 bits. Tables under 256 sets keep the low bits only.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SetW-1:0] set_of(logic [SRC_W-1:0] source, logic [STREAM_W-1:0] stream);
     logic [FoldW-1:0] fold;
@@ -110,6 +111,7 @@ module arn_merger_order_table
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Find first and last free
   function automatic logic [WayW-1:0] first_way(logic [NumOrderWays-1:0] ways);
     logic [WayW-1:0] way;
     way = '0;
@@ -154,6 +156,7 @@ module arn_merger_order_table
     return entry;
   endfunction
 
+  // Encode ways and overflow entries
   function automatic logic [EntryW-1:0] way_entry(logic [WayW-1:0] way);
     return {1'b0, IndexW'(way)};
   endfunction
@@ -162,7 +165,7 @@ module arn_merger_order_table
     return {1'b1, IndexW'(index)};
   endfunction
 
-  // Read the sets of the next lookup and write the registered ways
+  // Address the way RAMs
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       read_set[lane] = set_of(read_source[lane], read_stream[lane]);
@@ -173,7 +176,7 @@ module arn_merger_order_table
     end
   end
 
-  // One RAM per way, every way of the set read at once
+  // Read all ways at once
   for (genvar way = 0; way < NumOrderWays; way++) begin : g_way
     logic [1:0][WayDataW-1:0] way_data;
 
@@ -197,9 +200,9 @@ module arn_merger_order_table
     end
   end
 
-  // Build both rows. The RAM read of the previous cycle returns undefined data for the ways
-  // written in it and misses the writes landing now, so both are laid over the row, older
-  // first and lane 1 last.
+  // Lay the writes of the last two cycles over each row, older first and lane 1 last. The RAM
+  // read returns undefined data for ways written in its own cycle and misses the writes landing
+  // now.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       key[lane] = {alloc_source[lane], alloc_stream[lane]};
@@ -225,7 +228,7 @@ module arn_merger_order_table
     end
   end
 
-  // Look up both keys in their set and in the overflow table
+  // Look up set and overflow
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       logic [WayW-1:0] way;
@@ -248,13 +251,13 @@ module arn_merger_order_table
     end
   end
 
-  // Lane 0 opens at the lowest free way or overflow entry and lane 1 at the highest, so
-  // neither waits for the other's choice. They differ whenever two are free.
+  // Open lane 0 at the lowest free way or overflow entry and lane 1 at the highest, to keep
+  // each lane off the choice of the other. The two differ whenever two entries are free.
   assign overflow_free = ~overflow_valid;
   assign overflow_low = first_overflow(overflow_free);
   assign overflow_high = last_overflow(overflow_free);
 
-  // Forward a tail that is emitted in this cycle
+  // Detect tails emitted now
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       tail_leaving[lane] = 1'b0;
@@ -285,11 +288,11 @@ module arn_merger_order_table
     link_valid[0] = hit[0] && !tail_leaving[0];
     link_slot[0] = hit_tail[0];
 
-    // Take a fault on an idle key of a full set without a list once the overflow is full too
+    // Bypass faults when all full
     alloc_bypass[0] = alloc_valid[0] && alloc_ordered[0] && alloc_fault[0] && !hit[0]
         && !blocked[0] && (vacant[0] == '0) && !overflow_room;
 
-    // Resolve lane 1, chained behind lane 0 on an equal key
+    // Resolve lane 1
     opens_in_set = alloc_valid[0] && alloc_ordered[0] && !hit[0] && (vacant[0] != '0);
     opens_in_overflow = alloc_valid[0] && alloc_ordered[0] && !hit[0] && (vacant[0] == '0);
     set_room_second = (vacant[1] != '0) && !(opens_in_set && (set[0] == set[1])
@@ -317,7 +320,7 @@ module arn_merger_order_table
       link_slot[1] = hit_tail[1];
     end
 
-    // Take allocations in order until one finds no entry
+    // Take allocations in order
     alloc_taken[0] = alloc_valid[0] && (!alloc_ordered[0] || found[0] || alloc_bypass[0]);
     alloc_taken[1] = alloc_valid[1] && (!alloc_valid[0] || alloc_taken[0])
         && (!alloc_ordered[1] || found[1] || alloc_bypass[1]);
@@ -332,7 +335,7 @@ module arn_merger_order_table
     end
   end
 
-  // Keep a list whose tail leaves while an append lands on it
+  // Keep a list on append
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       keep_list[port] = 1'b0;
@@ -345,15 +348,15 @@ module arn_merger_order_table
     end
   end
 
-  // Update entries
+  // Find the tail sets
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       tail_set[port] = set_of(tail_source[port], tail_stream[port]);
     end
   end
 
-  // Register set writes. The lookup sees them through the overlay until the RAM returns them,
-  // and a list opened or appended in one cycle cannot have its tail emitted in the next.
+  // Register the set writes, which the lookup sees through the overlay until the RAM returns
+  // them. A list opened or appended in one cycle cannot have its tail emitted in the next.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       update_listed <= '0;
@@ -375,7 +378,7 @@ module arn_merger_order_table
     end
   end
 
-  // Keep the applied writes one more cycle for the overlay
+  // Keep landed writes for overlay
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       landed_listed <= '0;
@@ -391,6 +394,7 @@ module arn_merger_order_table
     landed_slot <= update_slot;
   end
 
+  // Open and close entries
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       way_valid <= '0;
@@ -416,8 +420,8 @@ module arn_merger_order_table
     end
   end
 
-  // Hold new keys of a set until its unlisted fault leaves, because a later request of the
-  // fault's key has no list to wait on. A new fault of the set wins over a release.
+  // Hold new keys of a set until its unlisted fault leaves, because a later request with the
+  // key of that fault has no list to wait on. A new fault of the set wins over a release.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bypass_pending <= '0;
@@ -435,6 +439,7 @@ module arn_merger_order_table
     end
   end
 
+  // Write overflow keys and tails
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       if (listed[lane] && alloc_entry[lane][IndexW]) begin

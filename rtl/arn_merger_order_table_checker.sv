@@ -25,12 +25,13 @@ module arn_merger_order_table_checker
     input logic [1:0][NumOrderWays-1:0][SlotW-1:0] row_tail
 );
 
-  // Ways as the lookup decides them, written in the decision cycle
+  // Shadow ways, written at decision
   logic [KeyW-1:0] shadow_key[NumOrderSets][NumOrderWays];
   logic [SlotW-1:0] shadow_tail[NumOrderSets][NumOrderWays];
   logic [1:0][NumOrderWays-1:0][KeyW-1:0] expected_key;
   logic [1:0][NumOrderWays-1:0][SlotW-1:0] expected_tail;
 
+  // Record each decision
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       if (listed[lane] && !alloc_entry[lane][EntryW-1]) begin
@@ -40,6 +41,7 @@ module arn_merger_order_table_checker
     end
   end
 
+  // Read the expected rows
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       for (int way = 0; way < NumOrderWays; way++) begin
@@ -50,12 +52,12 @@ module arn_merger_order_table_checker
   end
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
-    // A lookup uses the rows read for its own set in the previous cycle
+    // Check the row set
     assert property (@(posedge clk) disable iff (!rst_n)
         alloc_valid[lane] |-> (set[lane] == $past(read_set[lane])))
     else $error("arn_merger_order_table: lane %0d looked up a row read for another set", lane);
 
-    // Rows with the overlay match every earlier decision
+    // Check rows against decisions
     for (genvar way = 0; way < NumOrderWays; way++) begin : g_way
       assert property (@(posedge clk) disable iff (!rst_n)
           (alloc_valid[lane] && row_valid[lane][way])

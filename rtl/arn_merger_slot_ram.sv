@@ -1,4 +1,4 @@
-// Slot RAM with two writes and two reads
+// 2R2W slot RAM
 
 module arn_merger_slot_ram #(
     parameter  int unsigned Width        = 32,
@@ -17,8 +17,8 @@ module arn_merger_slot_ram #(
 );
 
   if (ParityBanked) begin : g_parity
-    // The two writes of one cycle must have opposite address parity. Each parity bank then has
-    // one writer and holds one copy per read port.
+    // The two writes of one cycle must have opposite address parity, which gives each parity
+    // bank a single writer.
     localparam int unsigned BankDepth = Depth / 2;
     localparam int unsigned BankAddrW = AddrW - 1;
 
@@ -28,11 +28,12 @@ module arn_merger_slot_ram #(
     logic [1:0] read_bank;
     logic [1:0][1:0][Width-1:0] bank_data;
 
+    // Check the depth
     if (Depth < 4 || Depth % 2 != 0) begin : g_depth_check
       $error("arn_merger_slot_ram: a parity-banked RAM needs an even depth of 4 or more");
     end
 
-    // Steer each write to the bank of its parity
+    // Steer writes by parity
     always_comb begin
       bank_write_enable = '0;
       bank_write_addr   = '0;
@@ -46,7 +47,7 @@ module arn_merger_slot_ram #(
       end
     end
 
-    // Remember the bank each port read
+    // Register the read bank
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         read_bank <= '0;
@@ -59,6 +60,7 @@ module arn_merger_slot_ram #(
       end
     end
 
+    // Copy each bank per port
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       for (genvar port = 0; port < 2; port++) begin : g_copy
         arn_ram_1r1w #(
@@ -76,11 +78,12 @@ module arn_merger_slot_ram #(
       end
     end
 
+    // Select the read bank
     for (genvar port = 0; port < 2; port++) begin : g_read
       assign read_data[port] = bank_data[read_bank[port]][port];
     end
   end else begin : g_lane
-    // Two tails of one cycle can share a parity, so each write lane keeps its own bank
+    // Bank by write lane, because two tails of one cycle can share a parity
     arn_merger_lane_ram #(
         .Width(Width),
         .Depth(Depth)

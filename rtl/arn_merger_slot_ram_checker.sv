@@ -13,7 +13,7 @@ module arn_merger_slot_ram_checker #(
     input logic [1:0][AddrW-1:0] read_addr
 );
 
-  // Addresses in range
+  // Check address range
   for (genvar lane = 0; lane < 2; lane++) begin : g_range
     assert property (@(posedge clk) disable iff (!rst_n)
         write_enable[lane] |-> (32'(write_addr[lane]) < Depth))
@@ -24,11 +24,12 @@ module arn_merger_slot_ram_checker #(
     else $error("arn_merger_slot_ram: read port %0d past the last slot", lane);
   end
 
-  // Two writes of one cycle
+  // Check write collisions
   assert property (@(posedge clk) disable iff (!rst_n)
       (write_enable == 2'b11) |-> (write_addr[0] != write_addr[1]))
   else $error("arn_merger_slot_ram: two writes to slot %0d in one cycle", write_addr[0]);
 
+  // Check write parity
   if (ParityBanked) begin : g_parity
     assert property (@(posedge clk) disable iff (!rst_n)
         (write_enable == 2'b11) |-> (write_addr[0][0] != write_addr[1][0]))

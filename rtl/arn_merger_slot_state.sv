@@ -64,7 +64,7 @@ module arn_merger_slot_state
     return slot < SlotW'(NumTags);
   endfunction
 
-  // Tag done already or completing in this cycle
+  // Check a tag finished
   function automatic logic finished(logic [TagW-1:0] tag);
     logic result;
     result = tag_done[tag];
@@ -76,7 +76,7 @@ module arn_merger_slot_state
     return result;
   endfunction
 
-  // Head bit of a tag as it stands after the allocations of the last cycle
+  // Read the pending head bit
   function automatic logic is_head(logic [TagW-1:0] tag);
     logic result;
     result = tag_head[tag];
@@ -88,7 +88,7 @@ module arn_merger_slot_state
     return result;
   endfunction
 
-  // Done tags at the head of their list
+  // Find done list heads
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       done_eligible[lane] = done_valid[lane] && is_head(done_tag[lane]);
@@ -96,7 +96,7 @@ module arn_merger_slot_state
     end
   end
 
-  // Faults at the head of their list, and tags whose done came while the allocation was held
+  // Find eligible allocations
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       alloc_eligible[lane] = alloc_valid[lane] && alloc_head[lane] &&
@@ -104,7 +104,7 @@ module arn_merger_slot_state
     end
   end
 
-  // Successors that are already done
+  // Find done successors
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       handoff_eligible[port] = handoff_valid[port] &&
@@ -113,10 +113,9 @@ module arn_merger_slot_state
     end
   end
 
-  // Register the head bits of allocated tags and write them one cycle late, because the
-  // order-list decision cannot also drive every head bit in its own cycle. A done in the write
-  // cycle reads them through is_head, a hand-off in that cycle wins, and no emission of the tag
-  // can come before.
+  // Write the head bits of allocated tags one cycle late, because the order-list decision
+  // cannot also drive every head bit in its own cycle. A done in the write cycle reads them
+  // through is_head, a hand-off in that cycle wins, and no emission of the tag can come before.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_write_valid <= '0;
@@ -134,7 +133,7 @@ module arn_merger_slot_state
     end
   end
 
-  // Head and done bits of tags, cleared on emission because a done can overtake a held allocation
+  // Clear head and done bits on emission, because a done can overtake a held allocation
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_head <= '0;
@@ -164,8 +163,7 @@ module arn_merger_slot_state
     end
   end
 
-  // Register the successor bits of the order-list decision and write them one cycle late, like
-  // the head bits. An emission in that cycle reads them through has_successor.
+  // Delay successor writes like heads
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clear_valid <= '0;
@@ -181,7 +179,7 @@ module arn_merger_slot_state
     link_write_slot <= link_slot;
   end
 
-  // Successor present, set after the clear of a chained pair
+  // Clear then set successors
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       linked <= '0;
@@ -199,7 +197,7 @@ module arn_merger_slot_state
     end
   end
 
-  // Successor bit with the registered writes laid over it
+  // Read the pending successor bit
   function automatic logic has_successor(logic [SlotW-1:0] slot);
     logic result;
     result = linked[slot];
@@ -216,7 +214,7 @@ module arn_merger_slot_state
     return result;
   endfunction
 
-  // Final status of tags
+  // Record final tag status
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       if (done_valid[lane]) begin
@@ -226,6 +224,7 @@ module arn_merger_slot_state
     end
   end
 
+  // Read emission state
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       emit_linked[port] = has_successor(emit_slot[port]);

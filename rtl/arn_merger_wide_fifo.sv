@@ -27,14 +27,14 @@ module arn_merger_wide_fifo #(
   logic [Lanes-1:0] lane_pop;
   logic [Lanes-1:0][Width-1:0] lane_head;
 
-  // Lane status follows from the shared count
+  // Unused lane status
   /* verilator lint_off UNUSEDSIGNAL */
   logic [Lanes-1:0] lane_empty;
   logic [Lanes-1:0] lane_full;
   logic [Lanes-1:0][LaneCountW-1:0] lane_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Route entries by distance from the lane pointers
+  // Route entries to lanes
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       logic [LaneW-1:0] write_offset;
@@ -47,7 +47,7 @@ module arn_merger_wide_fifo #(
     end
   end
 
-  // Rotate lane heads into entry order
+  // Rotate heads into order
   always_comb begin
     for (int entry = 0; entry < Lanes; entry++) begin
       head_data[entry] = lane_head[LaneW'(entry)+read_lane];
@@ -56,6 +56,7 @@ module arn_merger_wide_fifo #(
 
   assign head_count = (count >= CountW'(Lanes)) ? MoveW'(Lanes) : MoveW'(count);
 
+  // Advance pointers and count
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_lane <= '0;

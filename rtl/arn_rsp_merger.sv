@@ -87,11 +87,11 @@ module arn_rsp_merger
   logic [1:0][SlotW-1:0] link_slot;
   logic [1:0] remaining;
 
-  // Allocation events ahead of their queue
+  // Allocation events
   logic [1:0] fresh_valid;
   logic [1:0][SlotW-1:0] fresh_slot;
 
-  // Eligible queues: allocations, done tags, successors
+  // Eligible slot queues
   logic [NumQueues-1:0][1:0] queue_push;
   logic [NumQueues-1:0][1:0][SlotW-1:0] queue_push_slot;
   logic [NumQueues-1:0][1:0] pop_count;
@@ -178,9 +178,8 @@ module arn_rsp_merger
     end
   end
 
-  // Read the sets of a lookup pair that has to look again, else of the held pair, else of the
-  // incoming pair. Every choice comes from flops, so the RAM address never waits on a lookup.
-  // A pair whose lane 0 was taken presents lane 1 alone.
+  // Select the pair to read from flops only, because the table RAM address must not wait on a
+  // lookup. A retried pair whose lane 0 was taken presents its lane 1 on both lanes.
   always_comb begin
     if (lookup_stale) begin
       read_pair = kept_shift ? {kept[1], kept[1]} : kept;
@@ -191,15 +190,15 @@ module arn_rsp_merger
     end
   end
 
-  // Look up the pair whose sets were read in the previous cycle. A stale pair decides nothing.
+  // Look up the registered pair
   assign request = lookup;
   assign request_valid = lookup_stale ? 2'b00 : lookup_valid;
   assign remaining = request_valid & ~taken;
   assign lookup_drained = !lookup_stale && (remaining == '0);
   assign alloc.ready = rst_n && (held_valid == '0);
 
-  // Load the pair read in this cycle once the lookup drains. A pair that keeps allocations is
-  // marked stale and reads its sets again, because its rows miss this cycle's decisions.
+  // Mark a pair with allocations left as stale and read its sets again, because its rows miss
+  // the decisions made in this cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lookup_valid <= '0;
@@ -217,14 +216,13 @@ module arn_rsp_merger
     end
   end
 
-  // Load the read pair in every cycle and keep the previous one for a stale lookup, so that
-  // the wide registers take no enable from the lookup.
+  // Register pairs without enable
   always_ff @(posedge clk) begin
     lookup <= read_pair;
     kept   <= lookup;
   end
 
-  // Hold an incoming pair while the lookup keeps its own
+  // Hold the incoming pair
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_valid <= '0;
@@ -369,9 +367,8 @@ module arn_rsp_merger
       .handoff_eligible_slot(handoff_eligible_slot)
   );
 
-  // Register allocation events, lane 0 first. They compete for the pick in the next cycle and
-  // join the tail of their queue only when they are not picked, so the lookup decision ends at
-  // a flop instead of running on into the queue pointers.
+  // Register allocation events with lane 0 first. An event joins its queue only when the next
+  // pick passes it over, which ends the lookup path at a flop instead of the queue pointers.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fresh_valid <= '0;
@@ -412,9 +409,8 @@ module arn_rsp_merger
     );
   end
 
-  // Register the room left beside the emissions in flight as thermometer flags, one copy per
-  // pattern. Pushes and pops of this cycle are left out, so the flags never exceed the room of
-  // the next cycle, and the pick starts from flops.
+  // Leave the pushes and pops of this cycle out of the room flags. The flags can then only
+  // understate the room of the next cycle, and the pick starts from flops.
   always_comb begin
     logic [RoomW:0] free_entries;
     free_entries = (RoomW + 1)'(room) - (RoomW + 1)'(emit_pending[0])
@@ -434,9 +430,8 @@ module arn_rsp_merger
     end
   end
 
-  // Spend the registered room less the picks of the last cycle, now in emission. Emissions
-  // still pending hold their room even when they are dropped, so the budget waits on no RAM
-  // read.
+  // Charge pending emissions for their room even when they are dropped, because the budget
+  // must not wait on the RAM read.
   always_comb begin
     for (int pattern = 0; pattern < NumPatterns; pattern++) begin
       logic [1:0] level;
@@ -447,19 +442,23 @@ module arn_rsp_merger
     end
   end
 
-  // The successor of a slot in the emission stage competes for the pick in that same cycle,
-  // so one list drains at one slot per cycle. Its done bit is checked in the emission stage,
-  // and it is queued only when it is done and not picked. Everything but the successors comes
-  // from flops, so the pick is worked out for every pattern of successors beside the RAM read,
-  // and the successors only choose among the results.
+  // A successor read in the emission stage competes for the pick in the same cycle, which lets
+  // one list drain at one slot per cycle. Its done bit is only known in the emission stage, so
+  // the pick is worked out for every pattern of successors beside the RAM read and the
+  // successors then select one result. A done successor that loses joins its queue.
   //
-  // Candidates are numbered by source: allocation queue 0-1, allocation events 2-3, done queue
-  // 4-5, successor queue 6-7, successors 8-9. Within a source a later entry is valid only with
-  // the earlier one, so the first two valid candidates in source order are the pick.
+  // Candidates are numbered by source as follows, and a later entry of a source is valid only
+  // with the earlier one:
+  //   0 and 1   allocation queue
+  //   2 and 3   allocation events
+  //   4 and 5   done queue
+  //   6 and 7   successor queue
+  //   8 and 9   successors
   //
-  // Allocation events go ahead of the successors in every rotation. The third and fourth header
-  // of a flit become eligible in the cycle the successor of the first header is picked, and
-  // their stage budget leaves them no cycle to wait. A done successor that loses joins its queue.
+  // Allocation events rank ahead of the successors in every rotation. The third and fourth
+  // header of a flit become eligible in the cycle the successor of the first is picked, and
+  // their stage budget leaves them no cycle to wait.
+  // Candidates of each source
   function automatic int candidate_first(int source);
     case (source)
       0: return 0;
@@ -487,8 +486,7 @@ module arn_rsp_merger
     candidate_slot[7] = queue_slot[2][1];
   end
 
-  // Find the first and second valid candidate for every pattern and rotation. Each test is a
-  // flat AND-OR of the valid bits ahead, so no count ripples through the sources.
+  // Find first and second candidates
   always_comb begin
     for (int pattern = 0; pattern < NumPatterns; pattern++) begin
       logic [NumCandidates-1:0] valid;
@@ -547,7 +545,7 @@ module arn_rsp_merger
     end
   end
 
-  // Take the rotation of this cycle and spend the budget
+  // Apply rotation and budget
   always_comb begin
     for (int pattern = 0; pattern < NumPatterns; pattern++) begin
       logic [NumCandidates-1:0] picked;
@@ -570,7 +568,7 @@ module arn_rsp_merger
             & candidate_slot[candidate];
       end
 
-      // Allocation events follow the older entries of their queue
+      // Count pops of each queue
       for (int queue = 0; queue < NumQueues; queue++) begin
         option_pop_count[pattern][queue] = 2'(picked[candidate_first(queue)]) +
             2'(picked[candidate_first(queue)+1]);
@@ -580,7 +578,7 @@ module arn_rsp_merger
     end
   end
 
-  // Choose the result of the successors present
+  // Select by successors present
   always_comb begin
     pick_valid = option_valid[handoff_valid];
     pick_successor = option_successor[handoff_valid];
@@ -593,6 +591,7 @@ module arn_rsp_merger
     end
   end
 
+  // Rotate the first source
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       first_source <= '0;
@@ -601,6 +600,7 @@ module arn_rsp_merger
     end
   end
 
+  // Register the picks
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       emit_pending <= '0;
@@ -613,13 +613,14 @@ module arn_rsp_merger
     end
   end
 
+  // Register slots and links
   always_ff @(posedge clk) begin
     emit_slot <= pick_slot;
     last_link_slot <= link_slot;
     last_link_next <= request_slot;
   end
 
-  // Forward a next pointer written in the pick cycle, which the RAM read misses
+  // Forward a next pointer written in the pick cycle, because the RAM read misses it
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       forward_valid[port] = 1'b0;
@@ -633,11 +634,11 @@ module arn_rsp_merger
     end
   end
 
-  // Drop a successor that was picked before its done. Its head bit, set by the hand-off, lets
-  // its done queue it later.
+  // Drop a successor picked before its done. The head bit set by the hand-off lets the done
+  // queue it later.
   assign emit_valid = emit_pending & (~emit_successor | emit_done);
 
-  // Emit: free the list at its tail, pass the head on, or release an unlisted fault
+  // Free, hand off or release
   always_comb begin
     for (int port = 0; port < 2; port++) begin
       logic ordered;
@@ -670,7 +671,7 @@ module arn_rsp_merger
     end
   end
 
-  // Move a response on port 1 to lane 0 when port 0 dropped its successor
+  // Compact responses onto lane 0
   always_comb begin
     push_valid = {emit_valid[0] && emit_valid[1], emit_valid[0] || emit_valid[1]};
     push_header = emit_header;

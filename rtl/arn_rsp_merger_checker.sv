@@ -61,7 +61,7 @@ module arn_rsp_merger_checker
     input logic [2:0][1:0] queue_valid
 );
 
-  // Allocation handshake
+  // Check the allocation handshake
   assert property (@(posedge clk) disable iff (!rst_n) (alloc_valid != '0) |-> alloc_ready)
   else $error("arn_rsp_merger: allocation while not ready");
 
@@ -78,7 +78,7 @@ module arn_rsp_merger_checker
   assert property (@(posedge clk) disable iff (!rst_n) taken[1] |-> taken[0])
   else $error("arn_rsp_merger: allocation taken out of order");
 
-  // Lookup stage
+  // Check the lookup stage
   assert property (@(posedge clk) disable iff (!rst_n) lookup_stale |-> (taken == '0))
   else $error("arn_rsp_merger: allocation taken on a stale order-list row");
 
@@ -96,7 +96,7 @@ module arn_rsp_merger_checker
       (lookup_valid != '0 && !lookup_drained) |=> (lookup_valid != '0))
   else $error("arn_rsp_merger: lookup stage lost allocations that were not taken");
 
-  // A stale pair reads its own sets again and then looks up the allocations it kept
+  // Check stale rereads
   for (genvar lane = 0; lane < 2; lane++) begin : g_lookup
     assert property (@(posedge clk) disable iff (!rst_n)
         (lookup_stale && !kept_shift && lookup_valid[lane])
@@ -108,6 +108,7 @@ module arn_rsp_merger_checker
       (lookup_stale && kept_shift) |-> (read_set[0] == $past(lookup_set[1])))
   else $error("arn_rsp_merger: stale lookup did not read the set of its lane 1 again");
 
+  // Check kept allocations
   assert property (@(posedge clk) disable iff (!rst_n)
       ($past(rst_n) && $past(rst_n, 2) && $past(!lookup_stale && remaining[0], 2))
       |-> (request_slot[0] == $past(request_slot[0], 2)))
@@ -118,7 +119,7 @@ module arn_rsp_merger_checker
       |-> (request_slot[0] == $past(request_slot[1], 2)))
   else $error("arn_rsp_merger: lane 1 that was not taken did not move to lane 0");
 
-  // Unlisted faults
+  // Check unlisted faults
   for (genvar lane = 0; lane < 2; lane++) begin : g_bypass
     assert property (@(posedge clk) disable iff (!rst_n)
         list_bypass[lane] |-> (taken[lane] && request_fault[lane] && request_ordered[lane]))
@@ -127,11 +128,12 @@ module arn_rsp_merger_checker
     assert property (@(posedge clk) disable iff (!rst_n) list_bypass[lane] |-> list_head[lane])
     else $error("arn_rsp_merger: unlisted fault not eligible at once");
 
-    // Lane 1 can find the last free entry taken by lane 0 in the same cycle
+    // Allow one free entry on lane 1, because lane 0 can take the last one in the same cycle.
     assert property (@(posedge clk) disable iff (!rst_n)
         list_bypass[lane] |-> ($countones(~overflow_valid) <= lane))
     else $error("arn_rsp_merger: fault taken without a list while an overflow entry was free");
 
+    // Check hand-offs and releases
     assert property (@(posedge clk) disable iff (!rst_n)
         successor_picked[lane] |-> handoff_valid[lane])
     else $error("arn_rsp_merger: successor picked without a hand-off");
@@ -141,7 +143,7 @@ module arn_rsp_merger_checker
     else $error("arn_rsp_merger: tag released as an unlisted fault");
   end
 
-  // Successors picked before their done
+  // Check early successor drops
   for (genvar port = 0; port < 2; port++) begin : g_drop
     assert property (@(posedge clk) disable iff (!rst_n)
         (emit_pending[port] && !emit_successor[port]) |-> emit_done[port])
@@ -158,7 +160,7 @@ module arn_rsp_merger_checker
     else $error("arn_rsp_merger: dropped successor %0d picked again at once", emit_slot[port]);
   end
 
-  // Allocation events ahead of their queue
+  // Check allocation events
   assert property (@(posedge clk) disable iff (!rst_n) fresh_valid[1] |-> fresh_valid[0])
   else $error("arn_rsp_merger: allocation event in lane 1 without lane 0");
 
@@ -177,6 +179,7 @@ module arn_rsp_merger_checker
       (successor_picked != '0) |-> ((fresh_valid & ~fresh_taken) == '0))
   else $error("arn_rsp_merger: successor picked ahead of an allocation event");
 
+  // Check response pushes
   assert property (@(posedge clk) disable iff (!rst_n) push_valid[1] |-> push_valid[0])
   else $error("arn_rsp_merger: response lane 1 pushed without lane 0");
 
@@ -185,12 +188,12 @@ module arn_rsp_merger_checker
       == (RoomW + 2)'(emit_valid[0]) + (RoomW + 2)'(emit_valid[1]))
   else $error("arn_rsp_merger: response count changed on the way to the packer");
 
-  // Done events
+  // Check done events
   assert property (@(posedge clk) disable iff (!rst_n)
       (done_valid == 2'b11) |-> (done_tag[0] != done_tag[1]))
   else $error("arn_rsp_merger: one tag done twice in a cycle");
 
-  // Link handshake
+  // Check the link handshake
   assert property (@(posedge clk) disable iff (!rst_n)
       (tx_valid && !tx_ready) |=> (tx_valid && $stable(
       tx_flit
@@ -200,7 +203,7 @@ module arn_rsp_merger_checker
   assert property (@(posedge clk) !rst_n |=> !tx_valid)
   else $error("arn_rsp_merger: response flit valid after reset");
 
-  // Retirement
+  // Check retirement
   for (genvar lane = 0; lane < 2; lane++) begin : g_retire
     assert property (@(posedge clk) disable iff (!rst_n)
         !(retire_tag_valid[lane] && retire_fault_valid[lane]))
@@ -217,7 +220,7 @@ module arn_rsp_merger_checker
   assert property (@(posedge clk) disable iff (!rst_n) retire_line_valid |-> (tx_valid && tx_ready))
   else $error("arn_rsp_merger: line retired without a flit handshake");
 
-  // Emission never outruns the response queue
+  // Check response queue room
   assert property (@(posedge clk) disable iff (!rst_n)
       (RoomW + 2)'(pick_valid[0]) + (RoomW + 2)'(pick_valid[1])
       + (RoomW + 2)'(emit_pending[0]) + (RoomW + 2)'(emit_pending[1])
@@ -227,7 +230,7 @@ module arn_rsp_merger_checker
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid[1] |-> pick_valid[0])
   else $error("arn_rsp_merger: pick lane 1 without lane 0");
 
-  // Registered budget
+  // Check the registered budget
   for (genvar pattern = 0; pattern < NumPatterns; pattern++) begin : g_budget
     assert property (@(posedge clk) disable iff (!rst_n)
         (RoomW + 2)'(budget[pattern]) + (RoomW + 2)'(emit_pending[0])
@@ -242,14 +245,14 @@ module arn_rsp_merger_checker
       2'(pick_valid[0]) + 2'(pick_valid[1]) <= budget[0])
   else $error("arn_rsp_merger: pick overspent its budget");
 
-  // The pick takes the second entry of a source only behind its first
+  // Check queue head order
   for (genvar queue = 0; queue < 3; queue++) begin : g_queue_head
     assert property (@(posedge clk) disable iff (!rst_n)
         queue_valid[queue][1] |-> queue_valid[queue][0])
     else $error("arn_rsp_merger: event queue %0d has its second head without the first", queue);
   end
 
-  // Every slot in emission is the head of its list
+  // Check emitted slots are heads
   for (genvar port = 0; port < 2; port++) begin : g_head
     assert property (@(posedge clk) disable iff (!rst_n)
         (emit_pending[port] && (emit_slot[port] < SlotW'(NumTags)))
