@@ -20,7 +20,7 @@ module arn_owner_track #(
     output logic frees_distinct
 );
 
-  // Free on retire, then take on allocation
+  // Free, then take
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owned <= '0;
@@ -38,7 +38,7 @@ module arn_owner_track #(
     end
   end
 
-  // Take only free entries and free only owned ones
+  // Check event legality
   always_comb begin
     for (int event_index = 0; event_index < Takes; event_index++) begin
       take_legal[event_index] = !take_valid[event_index]
@@ -49,8 +49,7 @@ module arn_owner_track #(
     end
   end
 
-  // Compare the events of one cycle pairwise. A take index can be wider than an entry number
-  // and is compared whole.
+  // Compare a take index whole, because it can be wider than an entry number
   always_comb begin
     takes_distinct = 1'b1;
     for (int first = 0; first < Takes; first++) begin

@@ -35,7 +35,7 @@ module arn_req_tracker
   localparam int unsigned LineNeedW = $clog2(MAX_LINES + 1);
   localparam int unsigned PairCountW = 2;
   localparam int unsigned RspCountW = 2;
-  // Credits bound the check pipeline and the decision queue together by DqDepth
+  // Credits bound the check pipeline and the decision queue together by DqDepth.
   localparam int unsigned MaxOutstanding = DqDepth + NumTags + NumFaultSlots;
   localparam int unsigned EpochCountW = $clog2(MaxOutstanding + 1);
 
@@ -131,7 +131,7 @@ module arn_req_tracker
   logic [1:0] fault_odd_free;
   logic [1:0][FaultListW-1:0] fault_free_index;
 
-  // Slot heads on offer to each lane by parity, and the parity each lane takes
+  // Slot offers and parity
   logic [1:0][1:0] slot_ready;
   logic [1:0] slot_odd;
 
@@ -167,7 +167,7 @@ module arn_req_tracker
     return '0;
   endfunction
 
-  // Interleave the queue over two FIFOs to allow two pushes and two pops a cycle
+  // Interleave two queue FIFOs
   for (genvar bank = 0; bank < Banks; bank++) begin : g_queue_bank
     logic [$clog2(QueueBankDepth+1)-1:0] unused_count;
     logic unused_full;
@@ -188,7 +188,7 @@ module arn_req_tracker
     );
   end
 
-  // Pick the two oldest decisions, queue first
+  // Pick the two oldest
   always_comb begin
     queue_valid[0] = !queue_empty[queue_read_bank];
     queue_valid[1] = !queue_empty[!queue_read_bank];
@@ -220,7 +220,7 @@ module arn_req_tracker
     end
   end
 
-  // Offer each lane the tag or fault slot heads it can take
+  // Offer slot heads per lane
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       slot_ready[lane] = need_tag[lane] ? {tag_odd_head_count, tag_even_head_count}
@@ -228,15 +228,15 @@ module arn_req_tracker
     end
   end
 
-  // Give the two slots of one cycle opposite parity so the merger can bank its context by parity.
-  // Lane 0 prefers even, and takes odd when lane 1 could then only get an even slot.
+  // Give the two slots of one cycle opposite parity, because the merger banks its context by
+  // parity. Lane 0 prefers even and takes odd when lane 1 could then only get an even slot.
   always_comb begin
     slot_odd[0] = !slot_ready[0][0]
         || (candidate_valid[1] && slot_ready[0][1] && slot_ready[1][0] && !slot_ready[1][1]);
     slot_odd[1] = !slot_odd[0];
   end
 
-  // Take in order, lane 1 only behind lane 0
+  // Take decisions in order
   always_comb begin
     logic slot_ok;
     logic line_ok;
@@ -253,7 +253,7 @@ module arn_req_tracker
     take_count = PairCountW'(take[0]) + PairCountW'(take[1]);
   end
 
-  // Hand out tags and fault slots of the chosen parity
+  // Hand out tags and faults
   always_comb begin
     tag_even_take = 1'b0;
     tag_odd_take = 1'b0;
@@ -279,7 +279,7 @@ module arn_req_tracker
     end
   end
 
-  // Hand out lines from the heads
+  // Hand out lines
   always_comb begin
     lane_line[0] = line_head;
     lane_line[1] = '0;
@@ -298,7 +298,7 @@ module arn_req_tracker
     end
   end
 
-  // Pop taken decisions and queue the incoming ones left over
+  // Pop taken, queue leftovers
   always_comb begin
     queue_pop_count = PairCountW'(take[0] && queue_valid[0])
         + PairCountW'(take[1] && queue_valid[1]);
@@ -323,6 +323,7 @@ module arn_req_tracker
     queue_push_data[!queue_write_bank] = incoming_push[1];
   end
 
+  // Toggle the queue banks
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_read_bank  <= 1'b0;
@@ -333,7 +334,7 @@ module arn_req_tracker
     end
   end
 
-  // Return credits a cycle after the decisions leave
+  // Return credits a cycle later
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dec_in.release_count <= '0;
@@ -342,7 +343,7 @@ module arn_req_tracker
     end
   end
 
-  // Register retires before they reach the free lists
+  // Register the retires
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       retire_tag_valid   <= '0;
@@ -361,7 +362,7 @@ module arn_req_tracker
     retire_line  <= retire.line;
   end
 
-  // Split returned tags and fault slots by parity
+  // Split frees by parity
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       tag_even_free[lane] = retire_tag_valid[lane] && !retire_tag[lane][0];
@@ -373,6 +374,7 @@ module arn_req_tracker
     end
   end
 
+  // Keep free tags by parity
   arn_tracker_free_list #(
       .Depth(TagListDepth),
       .Heads(1),
@@ -401,6 +403,7 @@ module arn_req_tracker
       .free_index(tag_free_index)
   );
 
+  // Keep free lines
   arn_tracker_free_list #(
       .Depth(NumReadLines),
       .Heads(LineHeads),
@@ -415,6 +418,7 @@ module arn_req_tracker
       .free_index(retire_line)
   );
 
+  // Keep fault slots by parity
   arn_tracker_free_list #(
       .Depth(FaultListDepth),
       .Heads(1),
@@ -443,7 +447,7 @@ module arn_req_tracker
       .free_index(fault_free_index)
   );
 
-  // Build the records of the taken decisions
+  // Build the records
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       line_set_t lines;
@@ -501,8 +505,8 @@ module arn_req_tracker
     end
   end
 
-  // Send alloc and issue records in one cycle. A done must never reach the merger ahead of
-  // its alloc record.
+  // Advance the alloc and issue records together, because a done must not reach the merger
+  // ahead of its alloc record.
   assign record_advance = alloc.ready && (issue.ready || (record_out.issue_valid == '0));
 
   arn_tracker_out_stage #(
@@ -542,7 +546,7 @@ module arn_req_tracker
     end
   end
 
-  // Set the expected responses of new tags
+  // Set expected tag responses
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       logic straddle;
@@ -595,6 +599,7 @@ module arn_req_tracker
     end
   end
 
+  // Register counts and busy flags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       epoch_count <= '0;

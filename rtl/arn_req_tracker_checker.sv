@@ -68,7 +68,7 @@ module arn_req_tracker_checker
   localparam int unsigned CreditW = $clog2(DqDepth + 1) + 1;
   localparam int unsigned MaxOutstanding = DqDepth + NumTags + NumFaultSlots;
 
-  // Shadow ownership, kept for checking only
+  // Shadow ownership
   logic [NumTags-1:0] tag_owned;
   logic [NumTags-1:0] tag_done;
   logic [NumFaultSlots-1:0] fault_owned;
@@ -77,7 +77,7 @@ module arn_req_tracker_checker
   int epoch_outstanding[NUM_EPOCHS];
   int epoch_next[NUM_EPOCHS];
 
-  // Track tags and fault slots from intake to retire
+  // Track tags and fault slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_owned   <= '0;
@@ -107,7 +107,7 @@ module arn_req_tracker_checker
     end
   end
 
-  // Track lines from the alloc record to retire
+  // Track read lines
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       line_owned <= '0;
@@ -127,7 +127,7 @@ module arn_req_tracker_checker
     end
   end
 
-  // Decisions held between arrival and release
+  // Count held decisions
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       decisions_held <= '0;
@@ -137,7 +137,7 @@ module arn_req_tracker_checker
     end
   end
 
-  // Outstanding requests per epoch
+  // Count outstanding per epoch
   always_comb begin
     for (int e = 0; e < NUM_EPOCHS; e++) begin
       epoch_next[e] = epoch_outstanding[e];
@@ -158,6 +158,7 @@ module arn_req_tracker_checker
     end
   end
 
+  // Test line sets
   function automatic logic lines_free(logic [MAX_LINES-1:0][LineIdxW-1:0] lines,
                                       logic [DCOUNT_W-1:0] count, logic [NumReadLines-1:0] owned);
     for (int line = 0; line < MAX_LINES; line++) begin
@@ -188,7 +189,7 @@ module arn_req_tracker_checker
     return 1'b1;
   endfunction
 
-  // Lane order
+  // Check lane order
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid[1] |-> dec_valid[0])
   else $error("arn_req_tracker: decision lane 1 without lane 0");
 
@@ -204,14 +205,14 @@ module arn_req_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n) take[1] |-> take[0])
   else $error("arn_req_tracker: intake out of order");
 
-  // Decision queue credits
+  // Check decision queue credits
   assert property (@(posedge clk) disable iff (!rst_n) decisions_held <= CreditW'(DqDepth))
   else $error("arn_req_tracker: more decisions held than the queue has entries");
 
   assert property (@(posedge clk) disable iff (!rst_n) queue_valid[1] |-> queue_valid[0])
   else $error("arn_req_tracker: decision queue banks out of step");
 
-  // Record handshakes
+  // Check record handshakes
   assert property (@(posedge clk) disable iff (!rst_n) (alloc_valid != '0) |-> alloc_ready)
   else $error("arn_req_tracker: alloc record sent without ready");
 
@@ -227,7 +228,7 @@ module arn_req_tracker_checker
   )))
   else $error("arn_req_tracker: held record changed");
 
-  // Exclusive ownership
+  // Check exclusive tags
   assert property (@(posedge clk) disable iff (!rst_n)
       (take[0] && need_tag[0]) |-> !tag_owned[lane_tag[0]])
   else $error("arn_req_tracker: tag %0d handed out twice", lane_tag[0]);
@@ -236,7 +237,7 @@ module arn_req_tracker_checker
       (take[1] && need_tag[1]) |-> !tag_owned[lane_tag[1]])
   else $error("arn_req_tracker: tag %0d handed out twice", lane_tag[1]);
 
-  // Slots of one cycle, tag or fault slot, fall in opposite parity banks of the merger
+  // Check opposite slot parity
   assert property (@(posedge clk) disable iff (!rst_n)
       (take == 2'b11) |-> ((need_tag[0] ? lane_tag[0][0] : lane_fault[0][0])
       != (need_tag[1] ? lane_tag[1][0] : lane_fault[1][0])))
@@ -246,6 +247,7 @@ module arn_req_tracker_checker
       (alloc_valid == 2'b11) |-> (alloc_index[0][0] != alloc_index[1][0]))
   else $error("arn_req_tracker: alloc record pair with slots of one parity");
 
+  // Check exclusive fault slots
   assert property (@(posedge clk) disable iff (!rst_n)
       (take[0] && need_fault[0]) |-> !fault_owned[lane_fault[0]])
   else $error("arn_req_tracker: fault slot %0d handed out twice", lane_fault[0]);
@@ -258,6 +260,7 @@ module arn_req_tracker_checker
       (take == 2'b11 && need_fault == 2'b11) |-> (lane_fault[0] != lane_fault[1]))
   else $error("arn_req_tracker: one fault slot to both lanes");
 
+  // Check exclusive lines
   assert property (@(posedge clk) disable iff (!rst_n) lines_free(
       alloc_line[0], (alloc_valid[0] && !alloc_fault[0]) ? alloc_dcount[0] : '0, line_owned
   ) && lines_free(
@@ -267,13 +270,14 @@ module arn_req_tracker_checker
   ))
   else $error("arn_req_tracker: read line handed out twice");
 
+  // Check tag record status
   for (genvar lane = 0; lane < 2; lane++) begin : g_alloc_status
     assert property (@(posedge clk) disable iff (!rst_n)
         (alloc_valid[lane] && !alloc_fault[lane]) |-> (alloc_status[lane] == ST_OK))
     else $error("arn_req_tracker: tag record with a final status");
   end
 
-  // Retires free owned resources only
+  // Check retires
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_tag_valid[0] |-> (tag_owned[retire_tag[0]] && tag_done[retire_tag[0]]))
   else $error("arn_req_tracker: tag %0d retired before done", retire_tag[0]);
@@ -294,7 +298,7 @@ module arn_req_tracker_checker
       retire_line_valid |-> line_owned[retire_line])
   else $error("arn_req_tracker: free line %0d retired", retire_line);
 
-  // Responses only for live tags, never in their allocation write cycle
+  // Check responses for live tags
   assert property (@(posedge clk) disable iff (!rst_n)
       r_valid |-> (tag_owned[r_tag] && !tag_done[r_tag]))
   else $error("arn_req_tracker: R beat for idle tag %0d", r_tag);
@@ -303,6 +307,7 @@ module arn_req_tracker_checker
       b_valid |-> (tag_owned[b_tag] && !tag_done[b_tag]))
   else $error("arn_req_tracker: B response for idle tag %0d", b_tag);
 
+  // Check no response at allocation
   for (genvar lane = 0; lane < 2; lane++) begin : g_alloc_write
     assert property (@(posedge clk) disable iff (!rst_n)
         state_alloc_valid[lane] |=> !(r_valid && r_tag == $past(
@@ -313,7 +318,7 @@ module arn_req_tracker_checker
     else $error("arn_req_tracker: response in the allocation write cycle of its tag");
   end
 
-  // Done once per allocation
+  // Check done once
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid[0] |-> (tag_owned[done_tag[0]] && !tag_done[done_tag[0]]))
   else $error("arn_req_tracker: done for tag %0d not in flight", done_tag[0]);
@@ -323,7 +328,7 @@ module arn_req_tracker_checker
       && done_tag[1] != done_tag[0]))
   else $error("arn_req_tracker: done for tag %0d not in flight", done_tag[1]);
 
-  // Epoch counters stay in range and busy follows them
+  // Check epoch counters
   for (genvar e = 0; e < NUM_EPOCHS; e++) begin : g_epoch
     assert property (@(posedge clk) disable iff (!rst_n)
         epoch_outstanding[e] >= 0 && epoch_outstanding[e] <= int'(MaxOutstanding))

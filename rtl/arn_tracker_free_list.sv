@@ -36,7 +36,7 @@ module arn_tracker_free_list #(
   logic [StoreCountW-1:0] fresh_next;
   logic [StoreCountW-1:0] fresh_left;
 
-  // Recycled indices, interleaved over two RAM banks
+  // Recycled indices in two banks
   logic [IndexW-1:0] write_ptr;
   logic [IndexW-1:0] read_ptr;
   logic [StoreCountW-1:0] supply_count;
@@ -47,7 +47,7 @@ module arn_tracker_free_list #(
   logic [Banks-1:0][BankAddrW-1:0] bank_read_addr;
   index_t [Banks-1:0] bank_read_data;
 
-  // Fills in flight, one cycle behind their request
+  // Fills in flight
   logic [FillCountW-1:0] pending_count;
   logic [FillLanes-1:0] pending_fresh;
   index_t [FillLanes-1:0] pending_value;
@@ -120,7 +120,7 @@ module arn_tracker_free_list #(
     stored_fill = fill_count - fresh_fill;
   end
 
-  // Issue bank reads for the stored part
+  // Read the stored part
   always_comb begin
     bank_read_enable = '0;
     bank_read_addr   = '0;
@@ -134,6 +134,7 @@ module arn_tracker_free_list #(
     end
   end
 
+  // Store recycled indices
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     arn_ram_1r1w #(
         .Width(IndexW),
@@ -175,7 +176,7 @@ module arn_tracker_free_list #(
     end
   end
 
-  // Remember where each fill comes from
+  // Register fill sources
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < FillLanes; lane++) begin
       pending_fresh[lane] <= FillCountW'(lane) < fresh_fill;
@@ -184,7 +185,7 @@ module arn_tracker_free_list #(
     end
   end
 
-  // Move arriving fills into the ring
+  // Fill the ring
   always_comb begin
     for (int lane = 0; lane < FillLanes; lane++) begin
       fill_value[lane] = pending_fresh[lane] ? pending_value[lane]

@@ -43,7 +43,7 @@ module arn_tracker_inputs_checker
   owed_t [NumTags-1:0] owed_b;
   logic  [NumTags-1:0] tag_done;
 
-  // A straddling READ or WRITE is split into two bursts with one ID
+  // A straddling READ or WRITE is split into two bursts with one ID.
   function automatic owed_t read_bursts(logic [OPCODE_W-1:0] opcode, logic straddle);
     case (opcode_e'(opcode))
       OP_READ: return straddle ? owed_t'(2) : owed_t'(1);
@@ -60,7 +60,7 @@ module arn_tracker_inputs_checker
     endcase
   endfunction
 
-  // Count decisions held by the tracker
+  // Count held decisions
   assign decisions_next = decisions_held + CreditW'(dec_valid[0]) + CreditW'(dec_valid[1])
       - CreditW'(release_count);
 
@@ -72,7 +72,7 @@ module arn_tracker_inputs_checker
     end
   end
 
-  // Count the bursts and write responses each AXI ID still expects
+  // Count owed responses per ID
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owed_r <= '0;
@@ -93,7 +93,7 @@ module arn_tracker_inputs_checker
     end
   end
 
-  // Follow done tags until they retire
+  // Track done tags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_done <= '0;
@@ -109,19 +109,19 @@ module arn_tracker_inputs_checker
     end
   end
 
-  // Decisions from the range matcher. Lane order is checked by arn_req_tracker_checker.
+  // Check decision credits. Lane order is checked in arn_req_tracker_checker.
   assert property (@(posedge clk) disable iff (!rst_n) decisions_next <= CreditW'(DqDepth))
   else $error("arn_tracker_inputs: %0d decisions held, over the credits", decisions_next);
 
-  // Fabric responses from the bridge
+  // Check fabric responses
   assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> owed_r[r_tag] != '0)
   else $error("arn_tracker_inputs: R beat for tag %0d, which expects no burst", r_tag);
 
   assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> owed_b[b_tag] != '0)
   else $error("arn_tracker_inputs: B response for tag %0d, which expects none", b_tag);
 
-  // Retires from the merger. Ownership of retired tags, fault slots and read lines, and two
-  // lanes retiring one index, are checked by arn_port_checker on the same interfaces.
+  // Check that tags retire after done. Ownership of retired tags, fault slots and read lines,
+  // and two lanes retiring one index, are checked by arn_port_checker on the same interfaces.
   for (genvar lane = 0; lane < 2; lane++) begin : g_retire
     assert property (@(posedge clk) disable iff (!rst_n)
         retire_tag_valid[lane] |-> tag_done[retire_tag[lane]])

@@ -19,7 +19,7 @@ module arn_tracker_out_stage #(
   logic [Width-1:0] skid_data;
   logic out_free;
 
-  // Take the room flag from a flop to keep out_ready out of the producer's logic
+  // Take the room flag from a flop to keep out_ready out of the producer logic
   assign in_room  = !skid_valid;
   assign out_free = !out_valid || out_ready;
 

@@ -34,7 +34,7 @@ module arn_tracker_tag_state
   typedef logic [RspCountW-1:0] rsp_count_t;
   typedef logic [MAX_LINES-1:0][LineIdxW-1:0] line_set_t;
 
-  // Allocation writes, one cycle after intake
+  // Registered allocation writes
   logic [1:0] write_valid;
   tag_t [1:0] write_tag;
   rsp_count_t [1:0] write_r_bursts;
@@ -51,7 +51,7 @@ module arn_tracker_tag_state
   logic [BeatW-1:0] beat_index[NumTags];
   logic [AXI_RESP_W-1:0] worst[NumTags];
 
-  // Line sets, banked by tag parity
+  // Line sets by tag parity
   logic [Banks-1:0] line_write_enable;
   logic [Banks-1:0][BankAddrW-1:0] line_write_addr;
   line_set_t [Banks-1:0] line_write_data;
@@ -59,6 +59,7 @@ module arn_tracker_tag_state
   logic [BankAddrW-1:0] line_read_addr;
   line_set_t [Banks-1:0] line_read_data;
 
+  // Merged response state
   tag_t r_tag;
   tag_t b_tag;
   logic r_same_b;
@@ -82,6 +83,7 @@ module arn_tracker_tag_state
   logic [AXI_DATA_W-1:0] data_stage_data;
   line_set_t data_stage_lines;
 
+  // Rank and map responses
   function automatic logic [AXI_RESP_W-1:0] severity(axi_resp_e resp);
     return (resp == AXI_EXOKAY) ? AXI_OKAY : resp;
   endfunction
@@ -122,7 +124,7 @@ module arn_tracker_tag_state
     write_line <= alloc_line;
   end
 
-  // Merge same-tag R and B of one cycle
+  // Merge same-tag R and B
   always_comb begin
     r_tag = fabric_rsp.r_tag;
     b_tag = fabric_rsp.b_tag;
@@ -146,7 +148,7 @@ module arn_tracker_tag_state
     b_received_b = received_b[b_tag] + 1'b1;
     b_received_r = received_r[b_tag] + rsp_count_t'(b_with_rlast);
 
-    // A tag completed by R and B together is reported once, on the R side
+    // Report a tag completed by R and B together once, on the R side
     r_complete = fabric_rsp.r_valid && fabric_rsp.r_last && (r_received_r == expected_r[r_tag])
         && (r_received_b == expected_b[r_tag]);
     b_complete = fabric_rsp.b_valid && !b_with_rlast && (b_received_b == expected_b[b_tag])
@@ -190,13 +192,14 @@ module arn_tracker_tag_state
     end
   end
 
-  // Read the line set of every R beat
+  // Read line sets per beat
   always_comb begin
     line_read_enable = '0;
     line_read_enable[r_tag[0]] = fabric_rsp.r_valid;
     line_read_addr = BankAddrW'(r_tag >> 1);
   end
 
+  // Store line sets
   for (genvar bank = 0; bank < Banks; bank++) begin : g_line_bank
     arn_ram_1r1w #(
         .Width(LineSetW),
@@ -212,7 +215,7 @@ module arn_tracker_tag_state
     );
   end
 
-  // Stage the beat while its line set is read
+  // Stage the beat
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       data_stage_valid <= 1'b0;
@@ -229,13 +232,13 @@ module arn_tracker_tag_state
     end
   end
 
-  // Write the beat into the read data buffer
+  // Write the read buffer
   assign data_stage_lines = line_read_data[data_stage_bank];
   assign done.data_valid = data_stage_valid;
   assign done.data_line = data_stage_lines[data_stage_beat];
   assign done.data = data_stage_data;
 
-  // Report completions with the beat stage, so done never leads its last data beat
+  // Report completions with the beat stage, because done must not lead its last data beat
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done.valid <= '0;
