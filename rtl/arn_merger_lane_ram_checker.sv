@@ -44,7 +44,7 @@ module arn_merger_lane_ram_checker #(
   end
 
   // Sample the shadow as it stood before the read cycle. An entry written in its own read
-  // cycle is undefined and left to the overlay in the user.
+  // cycle returns undefined data and is not checked.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       expected_valid <= '0;

@@ -458,6 +458,7 @@ module arn_rsp_merger
   // Allocation events rank ahead of the successors in every rotation. The third and fourth
   // header of a flit become eligible in the cycle the successor of the first is picked, and
   // their stage budget leaves them no cycle to wait.
+
   // Candidates of each source
   function automatic int candidate_first(int source);
     case (source)
@@ -568,7 +569,7 @@ module arn_rsp_merger
             & candidate_slot[candidate];
       end
 
-      // Count pops of each queue
+      // Count pops, leaving out events
       for (int queue = 0; queue < NumQueues; queue++) begin
         option_pop_count[pattern][queue] = 2'(picked[candidate_first(queue)]) +
             2'(picked[candidate_first(queue)+1]);
