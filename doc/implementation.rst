@@ -142,13 +142,13 @@ with estimated wires.
      - +966.3 ps
      - +822.1 ps
      - +392.9 ps
-     - +375.8 ps
+     - +350.0 ps
      - +907.1 ps
    * - Worst setup slack as synthesized
      - +1,047.3 ps
      - +830.0 ps
      - -6,684.6 ps
-     - -6,685.2 ps
+     - -6,681.3 ps
      - +941.3 ps
    * - Failing endpoints after buffering
      - 0
@@ -160,13 +160,13 @@ with estimated wires.
      - 132,101
      - 186,117
      - 225,990
-     - 666,630
+     - 727,905
      - 19,042
    * - Flops
      - 2,046
      - 39,548
      - 21,153
-     - 68,670
+     - 70,247
      - 2,657
    * - Register files
      - 0
@@ -178,7 +178,7 @@ with estimated wires.
      - 14,800 um2
      - 38,444 um2
      - 96,749 um2
-     - 160,298 um2
+     - 167,003 um2
      - 11,400 um2
    * - Worst endpoints
      - Compare-stage registers (``first_grant``, ``first_hit``), from a
@@ -187,10 +187,15 @@ with estimated wires.
        shadow bank of the region table
      - Write address pins of the context RAM's register files, from the
        registered context write through the fan-out to the macros
-     - Write address pins of the merger's context RAM register files, as in
-       ``make synth-merger``
+     - Write enable pins of the merger's context RAM register files, from
+       the registered context write through the fan-out to the macros
      - The free entry count, from the valid input of a violation record
        through the record count and the fit compare
+
+The port column was measured on the RTL with address translation, whose
+translation stage adds 55,450 cells and 427 flops to each port, and its worst
+endpoints are still those of the merger's context RAM. The other columns and
+the block totals below were measured on the release 1.0 RTL.
 
 The block is four ports and the shared units. Added from the unit runs above,
 it is 2,852,637 cells, 314,228 flops,
@@ -204,10 +209,11 @@ Layout
 after synthesis and each at reduced sizes where its full size is larger. It
 runs them in the order of the table below, and ``make pnr-<unit>`` runs one.
 It is not part of CI. The cell counts are those printed by the synthesis step
-of ``make pnr-<unit>``. Every layout and synthesis figure in this guide was
-measured on the release 1.0 RTL, before address translation was added. No
-layout unit holds the translation stage yet, and the region table, the range
-matcher and the logger have changed since those runs.
+of ``make pnr-<unit>``. Every layout figure in this guide, and every
+synthesis figure but those of ``make synth-port``, was measured on the release
+1.0 RTL, before address translation was added. No layout unit holds the
+translation stage yet, and the region table, the range matcher and the logger
+have changed since those runs.
 
 .. list-table::
    :header-rows: 1

@@ -87,7 +87,7 @@ Every figure in this table was measured on the release 1.0 RTL, before address t
 | Worst setup slack of the range matcher after synthesis and buffering, slow corner | 300 ps or more (wire allowance) | +966.3 ps | `make synth-range_matcher` |
 | Worst setup slack of the response merger, as above | 300 ps or more | +392.9 ps | `make synth-merger` |
 | Worst setup slack of the shared units, as above | 300 ps or more | +822.1 ps | `make synth-shared` |
-| Worst setup slack of one port, as above | 300 ps or more | +375.8 ps | `make synth-port` |
+| Worst setup slack of one port, as above, measured on the RTL with translation | 300 ps or more | +350.0 ps (727,905 cells, the translation stage 55,450 of them, worst endpoints in the merger's context RAM) | `make synth-port` |
 | Layout of every unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | All seven units meet every condition, each laid out with the 40 ps hold margin and timed at each corner alone by one signoff script, with worst slacks over the seven of +178.1 ps setup and +71.6 ps hold at WC and +858.6 ps setup and +32.4 ps hold at BC (each unit in the implementation guide) | `make pnr-merger_small`, `make pnr-logger`, `make pnr-receive`, `make pnr-matcher_small`, `make pnr-table_small`, `make pnr-tracker_small`, `make pnr-bridge` |
 | Line coverage of the shipped RTL | 90% | 99.1% (2,069 of 2,087 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.2% (649 of 668 branches) | `make coverage` |
