@@ -1014,16 +1014,38 @@ class arn_tb_xlat_tests;
     end
   endtask
 
+  // Read the old table in or before the COMMIT access cycle and the new one after it. The
+  // windows load at the edge that ends the access cycle, so the access cycle itself is old.
+  function bit old_table(longint unsigned translation, longint unsigned access);
+    return translation <= access;
+  endfunction
+
+  // Translation cycle at zero load, one cycle later for the third and fourth headers
+  function longint unsigned translation_cycle(longint unsigned handshake, int unsigned ordinal);
+    return handshake + TranslationStage + (ordinal >= 2);
+  endfunction
+
   // COMMIT in each cycle around the translation cycle of a lone read, or of a third header. The
-  // two tables move its window and the region behind it together, so a request that took its
-  // window from one table and its regions from the other is denied NO_MATCH.
+  // two tables move its window, the region behind it and the range of port 0 together. The probe
+  // source lies in the range of the table it must read only, so a request that took its window
+  // from one table and its identity or regions from the other is denied.
   task commit_sweep();
     arn_tb_flit_source source = env.sources[0];
     region_t regions[$];
+    ident_t idents[2];
     arn_tb_request probe;
     arn_tb_request group[$];
+    arn_tb_xlat_bank old_bank;
+    arn_tb_xlat_bank new_bank;
     xlat_sample_t samples[$];
+    xlat_transfer_t seen[$];
+    xlat_outcome_t old_outcome;
+    xlat_outcome_t new_outcome;
+    xlat_outcome_t expected;
+    xlat_outcome_t other;
     longint unsigned out_pages[2] = '{64'h2000, 64'h2100};
+    bit [SRC_W-1:0] probe_sources[2] = '{12'h010, 12'h020};
+    bit [SRC_W-1:0] shared_source = 12'h018;
     longint unsigned handshake;
     longint unsigned translation;
     longint unsigned access;
@@ -1032,20 +1054,31 @@ class arn_tb_xlat_tests;
     longint unsigned expected_addr;
     longint unsigned first_set;
     int unsigned current = 0;
+    int unsigned expected_table;
     int unsigned first;
-    int unsigned probe_ars;
+    int unsigned old_samples;
+    int unsigned old_requests;
     int offset;
     bit second_pair;
-    bit any_old;
     bit old_used;
-    bit covered[int];
-    $display("[%0d] COMMIT around the translation cycle of a lone request", env.now());
+    string seen_table;
+    bit covered[2][int];
+    $display("[%0d] COMMIT around the translation cycle of a lone header and of a third header",
+             env.now());
+
+    // Set up table 0 on port 0
     clear_windows();
     write_window(0, make_window(1, 0, 0, 64'h300, out_pages[0]));
     write_window(1, make_window(1, 0, 0, 64'h310, 64'h2200));
     regions.push_back(env.make_region(out_pages[0], out_pages[0], 1, 0, 0, 1, 0));
     regions.push_back(env.make_region(64'h2200, 64'h2200, 1, 1, 1, 1, 0));
     program_regions(regions);
+    foreach (idents[t]) idents[t] = banks[0].idents[0];
+    idents[0].source_low = probe_sources[0];
+    idents[0].source_high = shared_source;
+    idents[1].source_low = shared_source;
+    idents[1].source_high = probe_sources[1];
+    write_ident(0, idents[0]);
     foreach (env.sources[p]) set_translate(p, 1'b1);
     commit();
     env.drain();
@@ -1053,26 +1086,32 @@ class arn_tb_xlat_tests;
 
     for (int round = 0; round < 28; round++) begin
       offset = round % 7 - 3;
-      second_pair = (round / 7) % 2;
+      second_pair = round >= 14;
 
       // Load the other table into the shadow bank
       write_window_word(0, 8, out_pages[1-current][31:0]);
       regions[0] = env.make_region(out_pages[1-current], out_pages[1-current], 1, 0, 0, 1, 0);
       write_region(0, regions[0]);
+      env.apb.write(REG_IDENT_BASE, {4'b0, idents[1-current].source_high, 4'b0,
+                                     idents[1-current].source_low});
+      shadow.idents[0] = idents[1-current];
 
       // Place the header flit and the COMMIT access cycle
+      handshake = env.now() + 12;
+      translation = translation_cycle(handshake, second_pair ? 2 : 0);
+      access = translation + longint'(offset);
+      old_used = old_table(translation, access);
+      expected_table = old_used ? current : 1 - current;
       group.delete();
       if (second_pair) begin
-        group.push_back(source.build(OP_READ, 64'h310000 + round * 64'h80, 64, 12'h010, 2));
-        group.push_back(source.build(OP_READ, 64'h310040 + round * 64'h80, 32, 12'h010, 3));
+        group.push_back(source.build(OP_READ, 64'h310000 + round * 64'h80, 64, shared_source, 2));
+        group.push_back(source.build(OP_READ, 64'h310040 + round * 64'h80, 32, shared_source, 3));
       end
-      probe = source.build(OP_READ, 64'h300000 + round * 64'h80, 64, 12'h010, 1);
+      probe = source.build(OP_READ, 64'h300000 + round * 64'h80, 64, probe_sources[expected_table],
+                           1);
       probe.expected_reason = RSN_NONE;
       group.push_back(probe);
       first = transfers[0].size();
-      handshake = env.now() + 12;
-      translation = handshake + TranslationStage + second_pair;
-      access = translation + longint'(offset);
       source.hold_until = handshake;
       source.send(group, 0, 0, second_pair ? 0 : round % SLOTS_PER_FLIT);
       test.wait_until(access - 3);
@@ -1083,54 +1122,77 @@ class arn_tb_xlat_tests;
       poll_commit_done(group, samples);
       env.drain();
       source.hold_until = 0;
-
-      // Check the table of the probe from its AR
       check(probe.header_cycle == handshake, $sformatf(
             "round %0d: header flit taken in cycle %0d, wanted %0d", round, probe.header_cycle,
             handshake));
-      old_used = translation <= env.apb.last_access_cycle;
-      expected_addr = out_pages[old_used ? current : 1 - current] * PAGE_BYTES +
-          probe.hdr.addr % PAGE_BYTES;
-      probe_ars = 0;
+
+      // Check the page of every AR on the two probe pages
+      expected_addr = out_pages[expected_table] * PAGE_BYTES + probe.hdr.addr % PAGE_BYTES;
       for (int i = first; i < transfers[0].size(); i++)
-        if (transfers[0][i].addr / PAGE_BYTES inside {out_pages[0], out_pages[1]}) begin
-          probe_ars++;
+        if (transfers[0][i].addr / PAGE_BYTES inside {out_pages[0], out_pages[1]})
           check(transfers[0][i].addr == expected_addr, $sformatf(
                 "round %0d: COMMIT %0d cycles after the translation cycle, AR at 0x%0h, expected 0x%0h from the %s table",
                 round, offset, transfers[0][i].addr, expected_addr, old_used ? "old" : "new"));
-        end
-      check(probe.responded && probe.response.status == ST_OK && probe_ars == 1, $sformatf(
-            "round %0d: probe answered status %0d reason %0d with %0d AR", round,
-            probe.response.status, probe.response.reason, probe_ars));
 
-      // COMMIT_DONE not before the last old-table response, and in time after it
-      any_old = 1'b0;
+      // Name the table whose outcome the probe shows
+      old_bank = banks[banks.size()-2];
+      new_bank = banks[$];
+      old_outcome = judge(0, probe.hdr, old_bank);
+      new_outcome = judge(0, probe.hdr, new_bank);
+      expected = old_used ? old_outcome : new_outcome;
+      other = old_used ? new_outcome : old_outcome;
+      check(expected.permit && expected.addr == expected_addr && !other.permit, $sformatf(
+            "round %0d: the tables do not permit the probe at 0x%0h under the %s table alone",
+            round, expected_addr, old_used ? "old" : "new"));
+      observed(probe, seen);
+      if (outcome_fits(probe, old_outcome, seen)) seen_table = "old";
+      else if (outcome_fits(probe, new_outcome, seen)) seen_table = "new";
+      else seen_table = "neither";
+      check(probe.responded && seen_table == (old_used ? "old" : "new"), $sformatf(
+            "round %0d: COMMIT %0d cycles after the translation cycle, probe answered status %0d reason %0d with AXI%s, which is the %s table, expected the %s table",
+            round, offset, probe.response.status, probe.response.reason, describe_transfers(seen),
+            seen_table, old_used ? "old" : "new"));
+
+      // COMMIT_DONE clear until the last old-epoch response has left
+      old_requests = 0;
       last_old = 0;
       foreach (group[i])
-        if (group[i].header_cycle + TranslationStage + (group[i].ordinal >= 2) <= access) begin
-          any_old = 1'b1;
+        if (old_table(translation_cycle(group[i].header_cycle, group[i].ordinal), access)) begin
+          old_requests++;
           if (group[i].response_cycle > last_old) last_old = group[i].response_cycle;
         end
-      bound = any_old ? last_old + DoneLag : access + IdleDoneLag;
+      bound = (old_requests != 0) ? last_old + DoneLag : access + IdleDoneLag;
       first_set = 0;
+      old_samples = 0;
       foreach (samples[i]) begin
-        if (any_old && samples[i].setup <= last_old)
+        if (old_requests != 0 && samples[i].setup <= last_old) begin
+          old_samples++;
           check(!samples[i].value, $sformatf(
-                "round %0d: COMMIT_DONE set in cycle %0d, the last old-table response left in cycle %0d",
+                "round %0d: COMMIT_DONE set in cycle %0d, the last old-epoch response left in cycle %0d",
                 round, samples[i].setup, last_old));
+        end
         if (samples[i].value && first_set == 0) first_set = samples[i].setup;
       end
+      check(old_requests == 0 || old_samples != 0, $sformatf(
+            "round %0d: no read of COMMIT_DONE before the last old-epoch response in cycle %0d",
+            round, last_old));
+
+      // Allow one read interval past the bound, because COMMIT_DONE is sampled every third cycle
       check(first_set != 0 && first_set <= bound + 3, $sformatf(
             "round %0d: COMMIT_DONE first read set in cycle %0d, due by cycle %0d", round,
             first_set, bound));
-      covered[offset] = 1'b1;
-      $display("[%0d] round %0d: %s, COMMIT %0d cycles after the translation cycle, %s table, COMMIT_DONE read set from cycle %0d (due by %0d)",
+      covered[second_pair][offset] = 1'b1;
+      $display("[%0d] round %0d: %s, COMMIT %0d cycles after the translation cycle, %s table expected, %s table seen, %0d old-epoch requests, COMMIT_DONE read clear %0d times before cycle %0d and set from cycle %0d (due by %0d)",
                env.now(), round, second_pair ? "third header" : "lone header", offset,
-               old_used ? "old" : "new", first_set, bound);
+               old_used ? "old" : "new", seen_table, old_requests, old_samples, last_old,
+               first_set, bound);
       current = 1 - current;
     end
-    for (int d = -3; d <= 3; d++)
-      check(covered.exists(d), $sformatf("no COMMIT %0d cycles after the translation cycle", d));
+    for (int pair = 0; pair < 2; pair++)
+      for (int d = -3; d <= 3; d++)
+        check(covered[pair].exists(d), $sformatf(
+              "no COMMIT %0d cycles after the translation cycle of a %s", d,
+              pair ? "third header" : "lone header"));
   endtask
 
   // Translation turned on and then off by commits under traffic on every port
