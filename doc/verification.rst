@@ -79,7 +79,8 @@ README.
    * - ``viol_logger``
      - The logger against a model in every cycle, with the 192-bit entries
        and their translation fields, TRANSLATE drops in one cycle beside
-       other reasons, first-error cases,
+       other reasons, SLVERR, DECERR and NONE records on the full log that
+       must count in no drop counter, first-error cases,
        pops and clears (also in the last cycle of the coalescing timer),
        beside a second logger with 5-bit drop counters (``DropCountW``) that
        must saturate and hold at their maximum

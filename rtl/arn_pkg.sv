@@ -136,7 +136,6 @@ package arn_pkg;
 
   // Drop counters, one per violation reason, TRANSLATE after PERMISSION
   localparam int unsigned NUM_VIOL_REASONS = 10;
-  localparam int unsigned DROP_INDEX_W = $clog2(NUM_VIOL_REASONS);
 
   // AXI response codes
   typedef enum logic [AXI_RESP_W-1:0] {
@@ -319,12 +318,28 @@ package arn_pkg;
     return opcode inside {OP_READ, OP_ATOMIC_LOAD, OP_ATOMIC_SWAP, OP_ATOMIC_COMPARE};
   endfunction
 
-  // Drop counter of a violation reason, OPCODE to PERMISSION first
-  function automatic logic [DROP_INDEX_W-1:0] drop_index(reason_e reason);
-    if (reason == RSN_TRANSLATE) begin
-      return DROP_INDEX_W'(NUM_VIOL_REASONS - 1);
-    end
-    return DROP_INDEX_W'(reason - 1'b1);
+  // Drop counter of a reason, one-hot. NONE and the fabric errors select no counter, so a
+  // caller cannot count a record that is not a violation.
+  function automatic logic [NUM_VIOL_REASONS-1:0] drop_select(reason_e reason);
+    logic [NUM_VIOL_REASONS-1:0] select;
+    select = '0;
+    case (reason)
+      RSN_NONE: select = '0;
+      RSN_OPCODE: select[0] = 1'b1;
+      RSN_LENGTH: select[1] = 1'b1;
+      RSN_ALIGN: select[2] = 1'b1;
+      RSN_DCOUNT: select[3] = 1'b1;
+      RSN_SOURCE: select[4] = 1'b1;
+      RSN_PARTITION: select[5] = 1'b1;
+      RSN_NO_MATCH: select[6] = 1'b1;
+      RSN_STRADDLE: select[7] = 1'b1;
+      RSN_PERMISSION: select[8] = 1'b1;
+      RSN_SLVERR: select = '0;
+      RSN_DECERR: select = '0;
+      RSN_TRANSLATE: select[9] = 1'b1;
+      default: select = '0;
+    endcase
+    return select;
   endfunction
 
   // Log entry of a port's violation record

@@ -51,8 +51,7 @@ module arn_viol_logger
   logic [LOG_BANKS-1:0][Records-1:0] place_select;
   logic [LOG_BANKS-1:0][BankAddrW-1:0] place_addr;
   log_entry_t [LOG_BANKS-1:0] place_data;
-  logic [Records-1:0] place_drop_counted;
-  logic [Records-1:0][DROP_INDEX_W-1:0] place_drop_counter;
+  logic [Records-1:0][NUM_VIOL_REASONS-1:0] place_drop_select;
   record_count_t [NUM_VIOL_REASONS-1:0] place_reason_drops;
 
   // Bank write
@@ -180,13 +179,10 @@ module arn_viol_logger
     end
   end
 
-  // Find the counter of each dropped record. Only violation codes are counted, because
-  // drop_index would put SLVERR on the TRANSLATE counter.
+  // Select the counter of each dropped record
   always_comb begin
     for (int index = 0; index < Records; index++) begin
-      place_drop_counted[index] = place_drop[index]
-          && (place_entry[index].reason inside {[RSN_OPCODE : RSN_PERMISSION], RSN_TRANSLATE});
-      place_drop_counter[index] = drop_index(place_entry[index].reason);
+      place_drop_select[index] = place_drop[index] ? drop_select(place_entry[index].reason) : '0;
     end
   end
 
@@ -195,10 +191,8 @@ module arn_viol_logger
     place_reason_drops = '0;
     for (int counter = 0; counter < NUM_VIOL_REASONS; counter++) begin
       for (int index = 0; index < Records; index++) begin
-        if (place_drop_counted[index] && (place_drop_counter[index] == DROP_INDEX_W'(counter)))
-        begin
-          place_reason_drops[counter] = place_reason_drops[counter] + 1'b1;
-        end
+        place_reason_drops[counter] = place_reason_drops[counter]
+            + record_count_t'(place_drop_select[index][counter]);
       end
     end
   end

@@ -11,6 +11,7 @@ localparam bit [15:0] REG_FIRST_ENTRY_HIGH = 16'h02B0;
 localparam bit [15:0] REG_COAL_THRESHOLD = 16'h0240;
 localparam bit [15:0] REG_COAL_TIMER = 16'h0244;
 localparam bit [15:0] REG_DROP_COUNT = 16'h0260;
+localparam bit [15:0] REG_DROP_COUNT_TRANSLATE = 16'h0284;
 
 localparam int unsigned IRQ_THRESHOLD = 0;
 localparam int unsigned IRQ_TIMER = 1;
@@ -50,6 +51,12 @@ endfunction
 // Drop counter of a drop index, TRANSLATE last
 function automatic bit [15:0] drop_count_address(int unsigned index);
   return REG_DROP_COUNT + 16'(4 * index);
+endfunction
+
+// Drop index of a violation reason, its counter's word offset from DROP_COUNT_1
+function automatic int unsigned drop_counter(reason_e reason);
+  if (reason == RSN_TRANSLATE) return (REG_DROP_COUNT_TRANSLATE - REG_DROP_COUNT) / 4;
+  return int'(reason) - 1;
 endfunction
 
 // Register write as the model needs it
@@ -310,7 +317,7 @@ class arn_tb_log_model;
         batch.entries.push_back(saved[i]);
       end else begin
         reason = saved[i].reason;
-        if (is_violation(reason)) batch.drops[drop_index(reason)]++;
+        if (is_violation(reason)) batch.drops[drop_counter(reason)]++;
         else report_error($sformatf("violation record with reason %0d in cycle %0d", reason, n));
         batch.dropped++;
         records_dropped++;
@@ -651,7 +658,7 @@ class arn_tb_log_model;
     foreach (counts[i]) counts[i] = 0;
     for (int i = from; i < sb.history.size(); i++) begin
       candidate_denials(sb.history[i], denials, may_permit);
-      if (denials.size() != 0 && !may_permit) counts[drop_index(denials[0].reason)]++;
+      if (denials.size() != 0 && !may_permit) counts[drop_counter(denials[0].reason)]++;
     end
   endfunction
 endclass

@@ -316,7 +316,7 @@
     $display("[%0d] %s: popping %0d entries", env.now(), label, count);
     for (int i = 0; i < count; i++) begin
       read_oldest(entry);
-      if (is_violation(entry.reason)) logged_by_reason[drop_index(entry.reason)]++;
+      if (is_violation(entry.reason)) logged_by_reason[drop_counter(entry.reason)]++;
       log_write(REG_LOG_POP, 32'h1);
       popped++;
       if (popped % 512 == 0) $display("[%0d] %s: %0d entries popped", env.now(), label, popped);
@@ -333,7 +333,7 @@
     int unsigned reason;
     env.log_model.predicted_by_reason(history_from, predicted);
     for (int i = 0; i < NUM_VIOL_REASONS; i++) begin
-      reason = (i == drop_index(RSN_TRANSLATE)) ? RSN_TRANSLATE : i + 1;
+      reason = (i == drop_counter(RSN_TRANSLATE)) ? RSN_TRANSLATE : i + 1;
       log_read(drop_count_address(i), dropped);
       $display("%s: reason %0d: %0d predicted, %0d logged, %0d dropped", label, reason,
                predicted[i], logged_by_reason[i], dropped);

@@ -305,12 +305,12 @@ module arn_region_table_env
     end
     for (int n = 1; n <= 9; n++) begin
       if (key == 16'(DropCountAddr + 4 * (n - 1))) begin
-        value = drop_value[drop_index(reason_e'(n))];
+        value = drop_value[n-1];
         return 1;
       end
     end
     if (key == DropTranslateAddr) begin
-      value = drop_value[drop_index(RSN_TRANSLATE)];
+      value = drop_value[9];
       return 1;
     end
     if (key == LogCountAddr) begin

@@ -378,8 +378,9 @@ module tb_viol_logger;
     cycle++;
   endtask
 
-  // One cycle of directed records, lanes in log order and RSN_NONE for an empty lane
-  task automatic record_reasons(reason_e reasons[NumLanes]);
+  // One cycle of directed records, lanes in log order and RSN_NONE for an empty lane unless
+  // send_none is set
+  task automatic record_reasons(reason_e reasons[NumLanes], bit send_none = 1'b0);
     @(posedge clk);
     #1;
     drive = '0;
@@ -388,11 +389,14 @@ module tb_viol_logger;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int l = 0; l < 2; l++) begin
         reason_e reason = reasons[2*p+l];
-        if (reason == RSN_NONE) continue;
+        if (reason == RSN_NONE && !send_none) continue;
         drive.valid[p][l] = 1'b1;
         drive.record[p][l] = random_record(reason);
-        if (directed_sent >= LOG_DEPTH) begin
-          directed_drops[(reason == RSN_TRANSLATE) ? NUM_VIOL_REASONS - 1 : reason - 1]++;
+        if (directed_sent >= LOG_DEPTH && reason inside {[RSN_OPCODE : RSN_PERMISSION]}) begin
+          directed_drops[reason-1]++;
+        end
+        if (directed_sent >= LOG_DEPTH && reason == RSN_TRANSLATE) begin
+          directed_drops[NUM_VIOL_REASONS-1]++;
         end
         directed_sent++;
       end
@@ -497,6 +501,51 @@ module tb_viol_logger;
     check_directed_drops("eight TRANSLATE records on the saturated narrow counter");
   endtask
 
+  // Send records without a violation reason to the full log, which must count none of them
+  task automatic non_violation_drops();
+    reason_e mixed[NumLanes] = '{
+        RSN_SLVERR,
+        RSN_OPCODE,
+        RSN_DECERR,
+        RSN_TRANSLATE,
+        RSN_NONE,
+        RSN_PERMISSION,
+        RSN_SLVERR,
+        RSN_DECERR
+    };
+    reason_e none_counted[NumLanes] = '{
+        RSN_NONE,
+        RSN_SLVERR,
+        RSN_DECERR,
+        RSN_SLVERR,
+        RSN_DECERR,
+        RSN_NONE,
+        RSN_SLVERR,
+        RSN_SLVERR
+    };
+
+    checking = "full log before the records without a violation reason";
+    check(log_bus.count == LOG_COUNT_W'(LOG_DEPTH), $sformatf(
+          "log holds %0d entries, not a full log", log_bus.count));
+
+    // Turn every assertion off over the one edge that samples each of these cycles. The checker
+    // rejects a record without a violation reason, and Verilator ignores the scope argument of
+    // $assertoff, so the one assertion cannot be turned off alone.
+    record_reasons(mixed, 1'b1);
+    $assertoff;
+    idle(1);
+    $asserton;
+    idle(4);
+    check_directed_drops("SLVERR, DECERR and NONE records among violations on the full log");
+
+    record_reasons(none_counted, 1'b1);
+    $assertoff;
+    idle(1);
+    $asserton;
+    idle(4);
+    check_directed_drops("eight records without a violation reason on the full log");
+  endtask
+
   // Sequence of phases
   initial begin
     model = new();
@@ -523,6 +572,7 @@ module tb_viol_logger;
     phase("sparse records with pops", 3000);
     directed_first_error();
     translate_drops();
+    non_violation_drops();
     pop_until_empty();
 
     // Fill the log in the middle of batches and keep it full

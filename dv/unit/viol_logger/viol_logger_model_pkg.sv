@@ -7,9 +7,16 @@ package viol_logger_model_pkg;
   localparam int unsigned AddLatency = 3;
   localparam int unsigned TranslateCounter = NUM_VIOL_REASONS - 1;
 
-  // Drop counter of a reason code, TRANSLATE after the nine codes below it
-  function automatic int unsigned counter_of(reason_e reason);
-    return (reason == RSN_TRANSLATE) ? TranslateCounter : int'(reason) - 1;
+  // Drop counter of a reason code, TRANSLATE after the nine codes below it and -1 for a code
+  // that has no counter
+  function automatic int counter_of(reason_e reason);
+    case (reason)
+      RSN_OPCODE, RSN_LENGTH, RSN_ALIGN, RSN_DCOUNT, RSN_SOURCE, RSN_PARTITION, RSN_NO_MATCH,
+      RSN_STRADDLE, RSN_PERMISSION:
+      return int'(reason) - 1;
+      RSN_TRANSLATE: return TranslateCounter;
+      default: return -1;
+    endcase
   endfunction
 
   // Place each field at its bit range, without relying on the struct layout
@@ -154,7 +161,11 @@ package viol_logger_model_pkg;
             batch.fitted.push_back(entry_of(p, in.record[p][l]));
             reserved++;
           end else begin
-            batch.drops[counter_of(in.record[p][l].reason)]++;
+            if (counter_of(in.record[p][l].reason) >= 0) begin
+              batch.drops[counter_of(in.record[p][l].reason)]++;
+            end
+            note("record without a violation reason dropped",
+                 counter_of(in.record[p][l].reason) < 0);
             batch.dropped = 1'b1;
           end
         end

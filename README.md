@@ -105,7 +105,6 @@ Each line is a limit of the block or of its verification as built, or work still
 - Address translation is not finished as a release feature. No mutant rows have been drawn yet over the lines that translation added or changed (the rows of the earlier table were only moved to their new lines). The port with translation has not been synthesized at full size, because both runs of `make synth-port` were stopped when the machine ran out of memory beside other builds, so the translation stage's slack against the 300 ps wire allowance is unknown. No layout unit holds the translation stage, and the region table, the range matcher and the logger have changed since their layouts, so every synthesis, layout and gate-level figure below is from the release 1.0 RTL. `make top-macros`, `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` and `make model` have not been run on the translation RTL.
 - The top-level test `xlat_commit` fails (listed in `dv/known_failures.txt`). Its own check of the AXI address of a lone read around a COMMIT expects the old table for a COMMIT before the read's translation cycle in some rounds, while the scoreboard's reference model, which follows the specification, accepts the address. Whether the fault lies in the test's choice of the COMMIT access cycle it compares with has not been settled. Until it is, the one-table rule around a commit is checked at the top level by the scoreboard in that test and in `commit_latency`, by the epoch assertions of the range matcher checker, by the `range_matcher` unit testbench and by the `matcher.decision` proof.
 - The run time of the test command has not been measured on the translation RTL. The check-pipeline unit testbench (`make unit-range_matcher`) now takes about ten CPU minutes to build, most of it in the compiler (1,235 s on a loaded machine), and every one of its three mutant rows rebuilds it, so the 30-minute aim on eight cores and the 75-minute limit on two may no longer hold. A run of `make coverage formal mutants` on this RTL passed coverage and all 19 proofs and had killed or proved equivalent every mutant it reached before the session ended, but it did not finish.
-- The package function `drop_index` is defined only for violation reasons (1 to 9 and TRANSLATE). It returns the TRANSLATE counter for SLVERR, so the logger counts a drop only for a violation reason.
 - The `table_small` layout unit sets 8 regions but keeps the default 64 windows, so it now carries about 14,700 more flops than in its release 1.0 layout and has not been synthesized since.
 
 - The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the three handshakes that cross a unit boundary without a register are timed only in two parts, because the block is laid out unit by unit.
