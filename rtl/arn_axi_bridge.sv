@@ -24,29 +24,16 @@ module arn_axi_bridge
 
   localparam int unsigned LinesPerPage = 1 << LINES_PER_PAGE_W;
   localparam int unsigned MaxAtomicSize = (1 << AXI_SIZE_W) - 1;
-
-  typedef struct packed {
-    logic [TagW-1:0] id;
-    logic [ADDR_W-1:0] addr;
-    logic [PAGE_W-1:0] next_page;
-    logic split;
-    logic [DCOUNT_W-1:0] first_len;
-    logic [DCOUNT_W-1:0] second_len;
-    logic [CACHE_W-1:0] cache;
-    logic [QOS_W-1:0] qos;
-  } burst_t;
-
-  typedef struct packed {
-    burst_t burst;
-    logic [AXI_SIZE_W-1:0] size;
-    logic [AXI_ATOP_W-1:0] atop;
-  } write_burst_t;
+  localparam int unsigned ArEntryW = TagW + $bits(bridge_burst_t);
+  localparam int unsigned AwEntryW = TagW + $bits(bridge_write_t);
 
   req_t [1:0] req;
   logic [1:0] ar_push;
   logic [1:0] aw_push;
-  burst_t [1:0] read_in;
-  write_burst_t [1:0] write_in;
+  bridge_burst_t [1:0] read_in;
+  bridge_write_t [1:0] write_in;
+  logic [1:0][ArEntryW-1:0] ar_entry_in;
+  logic [1:0][AwEntryW-1:0] aw_entry_in;
 
   logic [1:0] disposition_push;
   logic [1:0] disposition_forward;
@@ -56,7 +43,9 @@ module arn_axi_bridge
   logic [1:0][LINE_OFFSET_W-1:0] disposition_last_offset;
   logic write_room;
 
-  burst_t ar_head;
+  logic [ArEntryW-1:0] ar_head_entry;
+  logic [TagW-1:0] ar_head_id;
+  bridge_burst_t ar_head;
   logic ar_empty;
   logic ar_room;
   logic ar_valid_q;
@@ -65,7 +54,9 @@ module arn_axi_bridge
   logic ar_load;
   logic ar_pop;
 
-  write_burst_t aw_head;
+  logic [AwEntryW-1:0] aw_head_entry;
+  logic [TagW-1:0] aw_head_id;
+  bridge_write_t aw_head;
   logic aw_empty;
   logic aw_room;
   logic aw_valid_q;
@@ -122,7 +113,6 @@ module arn_axi_bridge
       end
 
       read_in[lane] = '{
-          id: issue.tag[lane],
           addr: req[lane].addr,
           next_page: req[lane].start_page + 1'b1,
           split: req[lane].straddle && !atomic,
@@ -136,6 +126,8 @@ module arn_axi_bridge
           size: atomic ? atomic_size(req[lane].length) : AXI_SIZE_LINE,
           atop: atomic_op(req[lane].opcode, req[lane].amo)
       };
+      ar_entry_in[lane] = {issue.tag[lane], read_in[lane]};
+      aw_entry_in[lane] = {issue.tag[lane], write_in[lane]};
 
       // Find the byte window in the first and last line
       window_offset = req[lane].addr[LINE_OFFSET_W-1:0];
@@ -153,18 +145,20 @@ module arn_axi_bridge
 
   // Queue read bursts
   arn_bridge_queue #(
-      .Width($bits(burst_t)),
+      .Width(ArEntryW),
       .Depth(ArDepth)
   ) ar_queue (
       .clk(clk),
       .rst_n(rst_n),
       .push(ar_push),
-      .push_data(read_in),
+      .push_data(ar_entry_in),
       .pop(ar_pop),
-      .head(ar_head),
+      .head(ar_head_entry),
       .empty(ar_empty),
       .room_for_two(ar_room)
   );
+
+  assign {ar_head_id, ar_head} = ar_head_entry;
 
   // Load the next read burst
   assign ar_advance = !ar_valid_q || axi.arready;
@@ -187,7 +181,7 @@ module arn_axi_bridge
 
   always_ff @(posedge clk) begin
     if (ar_load) begin
-      axi.arid <= ar_head.id;
+      axi.arid <= ar_head_id;
       if (ar_second) begin
         axi.araddr <= {ar_head.next_page, PAGE_OFFSET_W'(0)};
         axi.arlen  <= AXI_LEN_W'(ar_head.second_len);
@@ -207,18 +201,20 @@ module arn_axi_bridge
 
   // Queue write bursts
   arn_bridge_queue #(
-      .Width($bits(write_burst_t)),
+      .Width(AwEntryW),
       .Depth(AwDepth)
   ) aw_queue (
       .clk(clk),
       .rst_n(rst_n),
       .push(aw_push),
-      .push_data(write_in),
+      .push_data(aw_entry_in),
       .pop(aw_pop),
-      .head(aw_head),
+      .head(aw_head_entry),
       .empty(aw_empty),
       .room_for_two(aw_room)
   );
+
+  assign {aw_head_id, aw_head} = aw_head_entry;
 
   // Load the next write burst once its data is in
   assign aw_advance = !aw_valid_q || axi.awready;
@@ -245,7 +241,7 @@ module arn_axi_bridge
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      axi.awid <= aw_head.burst.id;
+      axi.awid <= aw_head_id;
       if (aw_second) begin
         axi.awaddr <= {aw_head.burst.next_page, PAGE_OFFSET_W'(0)};
         axi.awlen  <= AXI_LEN_W'(aw_head.burst.second_len);

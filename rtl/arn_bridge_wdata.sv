@@ -43,16 +43,8 @@ module arn_bridge_wdata
   ) + 2;
   localparam int unsigned LineBytes = FLIT_BYTES;
 
-  typedef struct packed {
-    logic forward;
-    logic [DCOUNT_W-1:0] dcount;
-    logic [DCOUNT_W-1:0] first_lines;
-    logic [LINE_OFFSET_W-1:0] first_offset;
-    logic [LINE_OFFSET_W-1:0] last_offset;
-  } disposition_t;
-
-  disposition_t [1:0] disposition_in;
-  disposition_t disposition_head;
+  bridge_disposition_t [1:0] disposition_in;
+  bridge_disposition_t disposition_head;
   logic disposition_empty;
   logic disposition_room;
   logic disposition_pop;
@@ -112,7 +104,7 @@ module arn_bridge_wdata
   end
 
   arn_bridge_queue #(
-      .Width($bits(disposition_t)),
+      .Width($bits(bridge_disposition_t)),
       .Depth(DispositionDepth)
   ) disposition_queue (
       .clk(clk),

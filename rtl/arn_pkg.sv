@@ -283,6 +283,32 @@ package arn_pkg;
     logic [RTAG_W-1:0] rtag;
   } log_entry_t;
 
+  // Burst of a request in the bridge's address queues, queued beside its tag
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [PAGE_W-1:0] next_page;
+    logic split;
+    logic [DCOUNT_W-1:0] first_len;
+    logic [DCOUNT_W-1:0] second_len;
+    logic [CACHE_W-1:0] cache;
+    logic [QOS_W-1:0] qos;
+  } bridge_burst_t;
+
+  typedef struct packed {
+    bridge_burst_t burst;
+    logic [AXI_SIZE_W-1:0] size;
+    logic [AXI_ATOP_W-1:0] atop;
+  } bridge_write_t;
+
+  // Write data disposition of an issued record
+  typedef struct packed {
+    logic forward;
+    logic [DCOUNT_W-1:0] dcount;
+    logic [DCOUNT_W-1:0] first_lines;
+    logic [LINE_OFFSET_W-1:0] first_offset;
+    logic [LINE_OFFSET_W-1:0] last_offset;
+  } bridge_disposition_t;
+
   // Per-port statistics counters, in register order
   typedef enum logic [2:0] {
     STAT_ACCEPTED     = 3'd0,

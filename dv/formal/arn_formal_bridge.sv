@@ -263,10 +263,12 @@ module arn_formal_bridge
   end
 
 `ifdef BRIDGE_INVARIANTS
-  queued_burst_t [1:0] ar_entry;
-  queued_write_t [1:0] aw_entry;
-  queued_disposition_t [1:0] disposition_bank;
-  queued_disposition_t [1:0] disposition;
+  logic [1:0][TagW-1:0] ar_id;
+  bridge_burst_t [1:0] ar_entry;
+  logic [1:0][TagW-1:0] aw_id;
+  bridge_write_t [1:0] aw_entry;
+  bridge_disposition_t [1:0] disposition_bank;
+  bridge_disposition_t [1:0] disposition;
   logic [1:0] ar_held;
   logic [1:0] aw_held;
   logic [1:0] disposition_bank_held;
@@ -274,11 +276,11 @@ module arn_formal_bridge
   logic ar_read_bank;
   logic aw_read_bank;
 
-  // Read the queued records, dispositions from the head
-  assign ar_entry[0] = bridge.ar_queue.gen_bank[0].fifo.entry[0];
-  assign ar_entry[1] = bridge.ar_queue.gen_bank[1].fifo.entry[0];
-  assign aw_entry[0] = bridge.aw_queue.gen_bank[0].fifo.entry[0];
-  assign aw_entry[1] = bridge.aw_queue.gen_bank[1].fifo.entry[0];
+  // Read the queued records, each burst below its tag, and the dispositions from the head
+  assign {ar_id[0], ar_entry[0]} = bridge.ar_queue.gen_bank[0].fifo.entry[0];
+  assign {ar_id[1], ar_entry[1]} = bridge.ar_queue.gen_bank[1].fifo.entry[0];
+  assign {aw_id[0], aw_entry[0]} = bridge.aw_queue.gen_bank[0].fifo.entry[0];
+  assign {aw_id[1], aw_entry[1]} = bridge.aw_queue.gen_bank[1].fifo.entry[0];
   assign disposition_bank[0] = bridge.write_data.disposition_queue.gen_bank[0].fifo.entry[0];
   assign disposition_bank[1] = bridge.write_data.disposition_queue.gen_bank[1].fifo.entry[0];
   assign ar_held = {bridge.ar_queue.gen_bank[1].fifo.count, bridge.ar_queue.gen_bank[0].fifo.count};
@@ -325,20 +327,20 @@ module arn_formal_bridge
   always_comb begin
     if (rst_n) begin
       assert (!bridge.ar_second || (bridge.ar_valid_q && ar_held[ar_read_bank]
-          && ar_entry[ar_read_bank].split && ar_entry[ar_read_bank].id == axi.arid));
+          && ar_entry[ar_read_bank].split && ar_id[ar_read_bank] == axi.arid));
       assert (!bridge.aw_second || (bridge.aw_valid_q && aw_held[aw_read_bank]
-          && aw_entry[aw_read_bank].burst.split && aw_entry[aw_read_bank].burst.id == axi.awid));
-      assert (ar_held != 2'b11 || ar_entry[0].id != ar_entry[1].id);
-      assert (aw_held != 2'b11 || aw_entry[0].burst.id != aw_entry[1].burst.id);
+          && aw_entry[aw_read_bank].burst.split && aw_id[aw_read_bank] == axi.awid));
+      assert (ar_held != 2'b11 || ar_id[0] != ar_id[1]);
+      assert (aw_held != 2'b11 || aw_id[0] != aw_id[1]);
     end
   end
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_queued_id
     always_comb begin
       if (rst_n) begin
-        assert (!ar_held[bank] || !bridge.ar_valid_q || ar_entry[bank].id != axi.arid
+        assert (!ar_held[bank] || !bridge.ar_valid_q || ar_id[bank] != axi.arid
             || (bank == int'(ar_read_bank) && bridge.ar_second));
-        assert (!aw_held[bank] || !bridge.aw_valid_q || aw_entry[bank].burst.id != axi.awid
+        assert (!aw_held[bank] || !bridge.aw_valid_q || aw_id[bank] != axi.awid
             || (bank == int'(aw_read_bank) && bridge.aw_second));
       end
     end
@@ -358,11 +360,11 @@ module arn_formal_bridge
     always_comb begin
       if (rst_n) begin
         assert (!ar_held[bank] || (bank == int'(ar_read_bank) && bridge.ar_second)
-            || (owed[ar_entry[bank].id].read
-            && owed[ar_entry[bank].id].bursts_left == (ar_entry[bank].split ? 2'd2 : 2'd1)));
+            || (owed[ar_id[bank]].read
+            && owed[ar_id[bank]].bursts_left == (ar_entry[bank].split ? 2'd2 : 2'd1)));
         assert (!aw_held[bank] || (bank == int'(aw_read_bank) && bridge.aw_second)
-            || (!owed[aw_entry[bank].burst.id].read
-            && owed[aw_entry[bank].burst.id].bursts_left
+            || (!owed[aw_id[bank]].read
+            && owed[aw_id[bank]].bursts_left
             == (aw_entry[bank].burst.split ? 2'd2 : 2'd1)));
       end
     end

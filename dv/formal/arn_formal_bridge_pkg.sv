@@ -48,32 +48,6 @@ package arn_formal_bridge_pkg;
     logic [QOS_W-1:0] qos;
   } burst_expect_t;
 
-  // Queue entries, laid out as the bridge packs them
-  typedef struct packed {
-    logic [BridgeTagW-1:0] id;
-    logic [ADDR_W-1:0] addr;
-    logic [PAGE_W-1:0] next_page;
-    logic split;
-    logic [DCOUNT_W-1:0] first_len;
-    logic [DCOUNT_W-1:0] second_len;
-    logic [CACHE_W-1:0] cache;
-    logic [QOS_W-1:0] qos;
-  } queued_burst_t;
-
-  typedef struct packed {
-    queued_burst_t burst;
-    logic [AXI_SIZE_W-1:0] size;
-    logic [AXI_ATOP_W-1:0] atop;
-  } queued_write_t;
-
-  typedef struct packed {
-    logic forward;
-    logic [DCOUNT_W-1:0] dcount;
-    logic [DCOUNT_W-1:0] first_lines;
-    logic [LINE_OFFSET_W-1:0] first_offset;
-    logic [LINE_OFFSET_W-1:0] last_offset;
-  } queued_disposition_t;
-
   function automatic req_hdr_t header_of(req_t req);
     req_hdr_t hdr;
     hdr = '0;
