@@ -7,9 +7,9 @@ module arn_axi_bridge
     parameter int unsigned WdbDepth = WDB_DEPTH,
     parameter int unsigned ArDepth = 16,
     parameter int unsigned AwDepth = 16,
-    // Size the disposition queue for a full write data buffer of one-line records, the headers
-    // of one flit whose data is still to come and the pair kept free for the tracker. A smaller
-    // queue holds decisions, and the faults behind them, on W beats.
+    // Size the disposition queue for a full write data buffer of one-line records, one flit of
+    // headers whose data is still to come and the pair kept free for the tracker. A smaller queue
+    // makes decisions, and the faults behind them, wait for W beats.
     parameter int unsigned DispositionDepth = WdbDepth + 2 * SLOTS_PER_FLIT,
     localparam int unsigned TagW = $clog2(NumTags)
 ) (
@@ -67,6 +67,7 @@ module arn_axi_bridge
   logic aw_pop;
   logic aw_data_in;
 
+  // Size of an atomic
   function automatic logic [AXI_SIZE_W-1:0] atomic_size(logic [LEN_W-1:0] length);
     logic [AXI_SIZE_W-1:0] size;
     size = '0;
@@ -78,6 +79,7 @@ module arn_axi_bridge
     return size;
   endfunction
 
+  // AWATOP of an atomic
   function automatic logic [AXI_ATOP_W-1:0] atomic_op(opcode_e opcode, amo_e amo);
     case (opcode)
       OP_ATOMIC_STORE: return ATOP_STORE | AXI_ATOP_W'(amo);
@@ -88,7 +90,7 @@ module arn_axi_bridge
     endcase
   endfunction
 
-  // Sort issued records into the queues and form their bursts
+  // Form bursts of issued records
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       logic atomic;
@@ -129,7 +131,7 @@ module arn_axi_bridge
       ar_entry_in[lane] = {issue.tag[lane], read_in[lane]};
       aw_entry_in[lane] = {issue.tag[lane], write_in[lane]};
 
-      // Find the byte window in the first and last line
+      // Find the byte window
       window_offset = req[lane].addr[LINE_OFFSET_W-1:0];
       if (req[lane].opcode == OP_ATOMIC_COMPARE) begin
         window_offset = window_offset & ~LINE_OFFSET_W'(req[lane].length - 1'b1);
@@ -141,6 +143,7 @@ module arn_axi_bridge
     end
   end
 
+  // Take records with room
   assign issue.ready = rst_n && ar_room && aw_room && write_room;
 
   // Queue read bursts
@@ -194,6 +197,7 @@ module arn_axi_bridge
     end
   end
 
+  // Drive the AR channel
   assign axi.arvalid = ar_valid_q && rst_n;
   assign axi.arsize  = AXI_SIZE_LINE;
   assign axi.arburst = AXI_BURST_INCR;
@@ -216,7 +220,7 @@ module arn_axi_bridge
 
   assign {aw_head_id, aw_head} = aw_head_entry;
 
-  // Load the next write burst once its data is in
+  // Load writes with data in
   assign aw_advance = !aw_valid_q || axi.awready;
   assign aw_load = aw_advance && !aw_empty && (aw_second || aw_data_in);
   assign aw_pop = aw_load && (aw_second || !aw_head.burst.split);
@@ -235,7 +239,7 @@ module arn_axi_bridge
     end
   end
 
-  // Wrap an AtomicCompare whose address is aligned only to half its size
+  // Wrap a half-aligned AtomicCompare
   assign aw_wrap = aw_head.atop == ATOP_COMPARE
       && (aw_head.burst.addr[LINE_OFFSET_W-1:0] & ~({LINE_OFFSET_W{1'b1}} << aw_head.size)) != '0;
 
@@ -257,6 +261,7 @@ module arn_axi_bridge
     end
   end
 
+  // Drive AWVALID and AWPROT
   assign axi.awvalid = aw_valid_q && rst_n;
   assign axi.awprot  = AXI_PROT_DEFAULT;
 
@@ -285,7 +290,7 @@ module arn_axi_bridge
       .wlast(axi.wlast)
   );
 
-  // Take every R and B beat and register it
+  // Register R and B beats
   assign axi.rready = rst_n;
   assign axi.bready = rst_n;
 

@@ -103,7 +103,7 @@ module arn_axi_bridge_checker
 );
 
   localparam int unsigned LinesPerPage = 1 << LINES_PER_PAGE_W;
-  // Largest atomic is a 32-byte compare
+  // The largest atomic is a 32-byte AtomicCompare.
   localparam int unsigned MaxAtomicSize = 5;
 
   logic aw_compare_wraps;
@@ -177,7 +177,7 @@ module arn_axi_bridge_checker
   ))
   else $error("arn_axi_bridge: AW payload changed before AWREADY");
 
-  // Only an AtomicCompare off its own size wraps
+  // Find wrapping AtomicCompare bursts
   assign aw_compare_wraps = awatop == ATOP_COMPARE
       && (awaddr[LINE_OFFSET_W-1:0] >> awsize) << awsize != awaddr[LINE_OFFSET_W-1:0];
 
@@ -244,7 +244,7 @@ module arn_axi_bridge_checker
   assert property (@(posedge clk) disable iff (!rst_n) !(bvalid && bready) |=> !b_valid)
   else $error("arn_axi_bridge: B response passed on twice");
 
-  // Check the address queues and output registers
+  // Check address queues and registers
   assert property (@(posedge clk) disable iff (!rst_n) ar_pop |-> ar_load && !ar_empty)
   else $error("arn_axi_bridge: AR queue popped without a load");
 
@@ -265,7 +265,7 @@ module arn_axi_bridge_checker
       aw_second |-> aw_head_split && aw_head_id == awid)
   else $error("arn_axi_bridge: second write burst pending for another record");
 
-  // Release writes only with their data in
+  // Check write release
   assert property (@(posedge clk) disable iff (!rst_n) aw_load && !aw_second |-> aw_data_in)
   else $error("arn_axi_bridge: AW loaded before its data is in");
 
@@ -278,7 +278,7 @@ module arn_axi_bridge_checker
   assert property (@(posedge clk) disable iff (!rst_n) aw_empty |-> writes_released == '0)
   else $error("arn_axi_bridge: released writes counted with the AW queue empty");
 
-  // Check the write data buffer and disposition queue
+  // Check write buffer and dispositions
   assert property (@(posedge clk) disable iff (!rst_n) wdb_count <= WdbCountW'(WdbDepth))
   else $error("arn_axi_bridge: write data buffer past its depth");
 

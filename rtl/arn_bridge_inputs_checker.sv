@@ -37,10 +37,10 @@ module arn_bridge_inputs_checker
   logic [TagW-1:0] write_tail;
   logic [TagW-1:0] w_tag;
 
-  // Check each permitted record as the malformed checks and the request geometry define it
+  // Check permitted record rules
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      // The waiver covers the fields the rules do not read
+      // Waive the fields that the rules do not read.
       /* verilator lint_off UNUSEDSIGNAL */
       req_t req;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -92,7 +92,7 @@ module arn_bridge_inputs_checker
                               != last_byte[ADDR_W-1:PAGE_OFFSET_W])
           && req.lines == lines;
 
-      // Count the bursts and W beats the request owes
+      // Count owed bursts and beats
       if (req.opcode == OP_READ || req.opcode == OP_WRITE) begin
         bursts_of[lane] = req.straddle ? 2'd2 : 2'd1;
         beats_of[lane]  = (req.opcode == OP_WRITE) ? req.lines : 2'd0;
@@ -105,13 +105,14 @@ module arn_bridge_inputs_checker
 
   assign permitted = issue_valid & issue_permit;
 
-  // Follow the traffic each tag owes, with W beats in AW order
+  // Track traffic owed per tag
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
       busy[t] = bursts_owed[t] != '0 || beats_owed[t] != '0;
     end
   end
 
+  // Next W beat tag
   assign w_tag = write_order[write_head];
 
   always_ff @(posedge clk) begin
@@ -151,7 +152,7 @@ module arn_bridge_inputs_checker
     end
   end
 
-  // Records from the tracker. Lane order is checked by arn_axi_bridge_checker.
+  // Lane order of the tracker records is checked in arn_axi_bridge_checker.
   assert property (@(posedge clk) issue_valid != '0 |-> issue_ready)
   else $error("arn_bridge_inputs: record issued without room");
 

@@ -30,7 +30,7 @@ module arn_bridge_queue #(
   logic [NumBanks-1:0] bank_empty;
   logic [NumBanks-1:0] bank_full;
 
-  // Bank occupancy is not needed beside the full flags
+  // Waive the unused bank counts, because the full flags suffice and only the checker reads them.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumBanks-1:0][CountW-1:0] bank_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -39,10 +39,10 @@ module arn_bridge_queue #(
     $error("arn_bridge_queue: Depth must be a nonzero multiple of two");
   end
 
-  // Close up a lone lane 1 record into the first place
+  // Close up lone lane 1
   assign first_data = push[0] ? push_data[0] : push_data[1];
 
-  // Alternate records between the banks, oldest in the write bank
+  // Alternate records between banks
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (write_bank == bank[0]) begin
@@ -56,7 +56,7 @@ module arn_bridge_queue #(
     end
   end
 
-  // Track the banks to write and read next
+  // Track write and read banks
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_bank <= 1'b0;
@@ -67,6 +67,7 @@ module arn_bridge_queue #(
     end
   end
 
+  // Bank FIFOs
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
     arn_fifo #(
         .Width(Width),
@@ -84,7 +85,7 @@ module arn_bridge_queue #(
     );
   end
 
-  // Read from the bank holding the oldest record
+  // Read the oldest bank
   assign head = bank_head[read_bank];
   assign empty = bank_empty[read_bank];
   assign room_for_two = !bank_full[0] && !bank_full[1];

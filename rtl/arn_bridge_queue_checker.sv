@@ -13,7 +13,7 @@ module arn_bridge_queue_checker #(
     input logic [NumBanks-1:0][CountW-1:0] bank_count
 );
 
-  // Banks fill in turn from the read bank, so it holds as many records as the other or one more
+  // The banks fill in turn, so the read bank holds as many records as the other or one more.
   assert property (@(posedge clk) disable iff (!rst_n)
       bank_count[read_bank] == bank_count[!read_bank] + CountW'(write_bank != read_bank))
   else $error("arn_bridge_queue: banks out of turn");

@@ -36,8 +36,8 @@ module arn_bridge_wdata
     output logic wlast
 );
 
-  // Flit counts are compared as signed distances, so they are sized for the widest gap: a full
-  // buffer of flits ahead of their records, or the flits of every queued record still to come.
+  // Flit counts are compared as signed distances. Size them for the widest gap, which is a full
+  // buffer of flits ahead of their records or the flits of every queued record still to come.
   localparam int unsigned FlitCountW = $clog2(
       WdbDepth + MAX_LINES * DispositionDepth + AwDepth
   ) + 2;
@@ -79,6 +79,7 @@ module arn_bridge_wdata
   logic pending_pop;
   logic [AwCountW-1:0] writes_released;
 
+  // Compare flit counts
   function automatic logic flits_reached(logic [FlitCountW-1:0] received,
                                          logic [FlitCountW-1:0] target);
     logic [FlitCountW-1:0] distance;
@@ -86,6 +87,7 @@ module arn_bridge_wdata
     return !distance[FlitCountW-1];
   endfunction
 
+  // Advance a buffer pointer
   function automatic logic [WdbPtrW-1:0] next_ptr(logic [WdbPtrW-1:0] ptr);
     return (ptr == WdbPtrW'(WdbDepth - 1)) ? '0 : ptr + 1'b1;
   endfunction
@@ -117,12 +119,12 @@ module arn_bridge_wdata
       .room_for_two(disposition_room)
   );
 
-  // Accept data flits while the buffer has room
+  // Accept flits into the buffer
   assign data_in.ready = rst_n && (wdb_count != WdbCountW'(WdbDepth));
   assign flit_accept = data_in.valid && data_in.ready;
   assign flit_present = (wdb_count != '0);
 
-  // Take the flit at the buffer head when its record is known
+  // Take the head flit
   assign last_flit = (beat == disposition_head.dcount - 1'b1);
   assign burst_end = last_flit || (beat == disposition_head.first_lines - 1'b1);
   assign w_advance = !w_valid_q || wready;
@@ -148,8 +150,10 @@ module arn_bridge_wdata
     end
   end
 
-  // Store flits and read them straight into the W payload. The payload must hold between reads,
-  // which the RAM wrapper's read register does.
+  // Read flits straight into the W payload, which must hold while WREADY is low. The flop array
+  // holds it in its read register. With ARN_ASAP7_MACROS the full-size buffer is a register file
+  // and the wrapper registers only the row and field read, so the hold relies on the macro
+  // keeping its read data between reads, which its LIB does not state.
   arn_ram_1r1w #(
       .Width(FLIT_W),
       .Depth(WdbDepth)
@@ -163,7 +167,7 @@ module arn_bridge_wdata
       .read_data(wdata)
   );
 
-  // Build the strobe of this line from the first and last byte offsets
+  // Build the line strobe
   assign strobe_low  = (beat == '0) ? disposition_head.first_offset : '0;
   assign strobe_high = last_flit ? disposition_head.last_offset : LINE_OFFSET_W'(LineBytes - 1);
 
@@ -174,7 +178,7 @@ module arn_bridge_wdata
     end
   end
 
-  // Hold the W beat until it is taken
+  // Hold W until taken
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       w_valid_q <= 1'b0;
@@ -185,7 +189,7 @@ module arn_bridge_wdata
     end
   end
 
-  // Capture strobe and WLAST with the read
+  // Capture WSTRB and WLAST
   always_ff @(posedge clk) begin
     if (forward_beat) begin
       wstrb <= strobe;
@@ -195,7 +199,7 @@ module arn_bridge_wdata
 
   assign wvalid = w_valid_q && rst_n;
 
-  // Count flits received and flits declared by issued records
+  // Count received and declared flits
   always_comb begin
     flit_end[0] = declared_flits + FlitCountW'(disposition_push[0] ? disposition_dcount[0] : '0);
     flit_end[1] = flit_end[0] + FlitCountW'(disposition_push[1] ? disposition_dcount[1] : '0);
@@ -211,8 +215,8 @@ module arn_bridge_wdata
     end
   end
 
-  // Release writes in order. A write whose data is already in is released at once when no
-  // older write waits, and the others wait in the pending queue for their last flit.
+  // Release writes in order. A write whose data is already in bypasses the pending queue when
+  // no older write waits.
   assign forward_push = disposition_push & disposition_forward;
 
   always_comb begin
@@ -239,6 +243,7 @@ module arn_bridge_wdata
       .room_for_two(pending_room)
   );
 
+  // Release the pending head
   assign pending_pop = !pending_empty && flits_reached(received_flits, pending_head);
 
   always_ff @(posedge clk) begin

@@ -73,7 +73,7 @@ package arn_pkg;
   localparam logic [AXI_BURST_W-1:0] AXI_BURST_WRAP = 2'b10;
   localparam logic [AXI_PROT_W-1:0] AXI_PROT_DEFAULT = 3'b010;
 
-  // APB4
+  // APB4 widths
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
   localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
@@ -89,7 +89,7 @@ package arn_pkg;
     OP_ATOMIC_COMPARE = 4'd6
   } opcode_e;
 
-  // Atomic operations, encoded as the low bits of AWATOP
+  // Atomic operations in AWATOP[2:0]
   typedef enum logic [AMO_W-1:0] {
     AMO_ADD  = 3'd0,
     AMO_CLR  = 3'd1,
@@ -101,7 +101,7 @@ package arn_pkg;
     AMO_UMIN = 3'd7
   } amo_e;
 
-  // AWATOP upper bits per atomic type
+  // AWATOP per atomic type
   localparam logic [AXI_ATOP_W-1:0] ATOP_NONE = 6'b00_0000;
   localparam logic [AXI_ATOP_W-1:0] ATOP_STORE = 6'b01_0000;
   localparam logic [AXI_ATOP_W-1:0] ATOP_LOAD = 6'b10_0000;
@@ -116,8 +116,8 @@ package arn_pkg;
     ST_FABRIC_ERROR = 2'd3
   } status_e;
 
-  // Reasons. TRANSLATE was added after the response codes, so the order of the codes is not
-  // the decision precedence.
+  // Reason codes. Their order is not the decision precedence, because TRANSLATE was added
+  // after the response codes.
   typedef enum logic [3:0] {
     RSN_NONE       = 4'd0,
     RSN_OPCODE     = 4'd1,
@@ -134,7 +134,7 @@ package arn_pkg;
     RSN_TRANSLATE  = 4'd12
   } reason_e;
 
-  // Drop counters, one per violation reason, TRANSLATE after PERMISSION
+  // Drop counters, TRANSLATE last
   localparam int unsigned NUM_VIOL_REASONS = 10;
 
   // AXI response codes
@@ -145,7 +145,7 @@ package arn_pkg;
     AXI_DECERR = 2'b11
   } axi_resp_e;
 
-  // Request header slot, bit 0 first
+  // Request header slot
   typedef struct packed {
     logic [119:0] reserved2;
     logic [QOS_W-1:0] qos;
@@ -164,7 +164,7 @@ package arn_pkg;
     opcode_e opcode;
   } req_hdr_t;
 
-  // Response header slot, bit 0 first
+  // Response header slot
   typedef struct packed {
     logic [213:0] reserved;
     logic [STREAM_W-1:0] stream;
@@ -176,7 +176,7 @@ package arn_pkg;
     opcode_e opcode;
   } rsp_hdr_t;
 
-  // Unpacked request, carried down the check pipeline
+  // Request in the check pipeline
   typedef struct packed {
     opcode_e opcode;
     amo_e amo;
@@ -196,16 +196,16 @@ package arn_pkg;
     logic [1:0] lines;
   } req_t;
 
-  // Translation result of one request. The request beside it already carries the translated
-  // address and start page, and this keeps the page as received.
+  // Translation result
   typedef struct packed {
+    // Keep the page as received, because the request carries the translated one.
     logic [PAGE_W-1:0] received_page;
     logic enabled;
     logic window_hit;
     logic [WINDOW_IDX_W-1:0] window;
   } xlat_t;
 
-  // Decision out of the range matcher
+  // Range matcher decision
   typedef struct packed {
     req_t req;
     xlat_t xlat;
@@ -230,7 +230,7 @@ package arn_pkg;
     logic [PAGE_W-1:0] limit_page;
   } region_t;
 
-  // Translation window, as written in the shadow bank
+  // Shadow bank translation window
   typedef struct packed {
     logic enable;
     logic [PART_W-1:0] partition;
@@ -246,7 +246,7 @@ package arn_pkg;
     logic [NUM_PARTITIONS-1:0] partition_mask;
   } ident_t;
 
-  // Violation record as a port reports it
+  // Port violation record
   typedef struct packed {
     logic window_hit;
     logic [WINDOW_IDX_W-1:0] window;
@@ -263,7 +263,7 @@ package arn_pkg;
     logic [RTAG_W-1:0] rtag;
   } viol_t;
 
-  // Violation log entry, the release 1.0 fields in the low 128 bits
+  // Violation log entry. The release 1.0 fields stay in the low 128 bits.
   typedef struct packed {
     logic [16:0] reserved_high;
     logic window_hit;
@@ -283,7 +283,7 @@ package arn_pkg;
     logic [RTAG_W-1:0] rtag;
   } log_entry_t;
 
-  // Burst of a request in the bridge's address queues, queued beside its tag
+  // Bridge address queue burst
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
     logic [PAGE_W-1:0] next_page;
@@ -294,13 +294,14 @@ package arn_pkg;
     logic [QOS_W-1:0] qos;
   } bridge_burst_t;
 
+  // Bridge write queue burst
   typedef struct packed {
     bridge_burst_t burst;
     logic [AXI_SIZE_W-1:0] size;
     logic [AXI_ATOP_W-1:0] atop;
   } bridge_write_t;
 
-  // Write data disposition of an issued record
+  // Bridge write data disposition
   typedef struct packed {
     logic forward;
     logic [DCOUNT_W-1:0] dcount;
@@ -309,7 +310,7 @@ package arn_pkg;
     logic [LINE_OFFSET_W-1:0] last_offset;
   } bridge_disposition_t;
 
-  // Per-port statistics counters, in register order
+  // Statistics counters, register order
   typedef enum logic [2:0] {
     STAT_ACCEPTED     = 3'd0,
     STAT_PERMITTED    = 3'd1,
@@ -321,7 +322,7 @@ package arn_pkg;
 
   localparam int unsigned NUM_STATS = 6;
 
-  // Per-port statistics events of one cycle, each a count of 0 to 2
+  // Statistics events of one cycle
   typedef struct packed {
     logic [1:0] accepted;
     logic [1:0] permitted;
@@ -344,8 +345,7 @@ package arn_pkg;
     return opcode inside {OP_READ, OP_ATOMIC_LOAD, OP_ATOMIC_SWAP, OP_ATOMIC_COMPARE};
   endfunction
 
-  // Drop counter of a reason, one-hot. NONE and the fabric errors select no counter, so a
-  // caller cannot count a record that is not a violation.
+  // One-hot drop counter select
   function automatic logic [NUM_VIOL_REASONS-1:0] drop_select(reason_e reason);
     logic [NUM_VIOL_REASONS-1:0] select;
     select = '0;
@@ -368,7 +368,7 @@ package arn_pkg;
     return select;
   endfunction
 
-  // Log entry of a port's violation record
+  // Log entry of a record
   function automatic log_entry_t log_entry(logic [1:0] port, viol_t record);
     log_entry_t entry;
     entry = '0;
@@ -389,7 +389,7 @@ package arn_pkg;
     return entry;
   endfunction
 
-  // Resolve groups of the range matcher
+  // Range matcher resolve groups
   function automatic int unsigned resolve_levels(int unsigned regions);
     return (regions > 2) ? $clog2(regions) : 1;
   endfunction
@@ -406,7 +406,7 @@ package arn_pkg;
     return resolve_group_size(regions) * (resolve_group_size(regions) - 1) / 2;
   endfunction
 
-  // Bit of the pair (first, second) in a group's order word, first below second
+  // Bit of a pair in a group order word. The first index must be below the second.
   function automatic int unsigned resolve_pair(int unsigned first, int unsigned second,
                                                int unsigned group_size);
     return first * group_size - first * (first + 1) / 2 + second - first - 1;

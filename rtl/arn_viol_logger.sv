@@ -28,7 +28,7 @@ module arn_viol_logger
     $error("arn_viol_logger: DropCountW must hold one cycle of drops and fit DROP_COUNT_W");
   end
 
-  // Intake, records at the port boundary
+  // Intake at the port boundary
   logic [Records-1:0] intake_valid;
   viol_t [Records-1:0] intake_record;
   log_entry_t [Records-1:0] intake_entry;
@@ -40,7 +40,7 @@ module arn_viol_logger
   logic [LOG_COUNT_W-1:0] free_count;
   logic [EntryIndexW-1:0] write_ptr;
 
-  // Placement onto banks
+  // Bank placement
   logic [Records-1:0] place_fit;
   logic [Records-1:0] place_drop;
   logic place_drop_any;
@@ -54,7 +54,7 @@ module arn_viol_logger
   logic [Records-1:0][NUM_VIOL_REASONS-1:0] place_drop_select;
   record_count_t [NUM_VIOL_REASONS-1:0] place_reason_drops;
 
-  // Bank write
+  // Bank writes
   logic [LOG_BANKS-1:0] write_enable;
   logic [LOG_BANKS-1:0][BankAddrW-1:0] write_addr;
   log_entry_t [LOG_BANKS-1:0] write_data;
@@ -80,7 +80,7 @@ module arn_viol_logger
   log_entry_t first_entry;
   drop_count_t [NUM_VIOL_REASONS-1:0] drop_count;
 
-  // Coalescing
+  // Interrupt coalescing
   logic [LOG_COUNT_W-1:0] level;
   logic level_reached;
   logic threshold_event;
@@ -89,7 +89,7 @@ module arn_viol_logger
   logic timer_event;
   logic timer_start;
 
-  // Gather the records in log order
+  // Gather records in log order
   for (genvar port = 0; port < NumPorts; port++) begin : g_intake
     assign intake_valid[2*port+:2]  = viol[port].valid;
     assign intake_record[2*port+:2] = viol[port].record;
@@ -97,7 +97,7 @@ module arn_viol_logger
 
   assign pop_taken = log.pop && (log_count != '0);
 
-  // Offset each record and decide which fit
+  // Offset and fit each record
   always_comb begin
     for (int index = 0; index < Records; index++) begin
       logic [Records-1:0] ahead;
@@ -112,7 +112,7 @@ module arn_viol_logger
                                                            : record_count_t'(free_count);
   end
 
-  // Reserve entries for the fitted records
+  // Reserve the fitted entries
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_count <= LOG_COUNT_W'(LOG_DEPTH);
@@ -135,15 +135,17 @@ module arn_viol_logger
       end
       place_drop <= log.clear_drops ? '0 : intake_drop;
 
-      // The drop event survives both clears because the records still did not fit.
+      // Keep the drop event through both clears, because the records still did not fit.
       place_drop_any <= |intake_drop;
     end
   end
 
-  // Form the entries, clearing the index of a region or window that was not hit
+  // Form the log entries
   always_comb begin
     for (int index = 0; index < Records; index++) begin
       intake_entry[index] = log_entry(PortW'(index / 2), intake_record[index]);
+
+      // Clear indexes of misses
       if (!intake_record[index].region_hit) begin
         intake_entry[index].region = '0;
       end
@@ -163,7 +165,7 @@ module arn_viol_logger
     end
   end
 
-  // Rotate the entries onto the banks
+  // Rotate entries onto the banks
   always_comb begin
     for (int bank = 0; bank < LOG_BANKS; bank++) begin
       place_data[bank] = '0;
@@ -179,14 +181,14 @@ module arn_viol_logger
     end
   end
 
-  // Select the counter of each dropped record
+  // Select the drop counters
   always_comb begin
     for (int index = 0; index < Records; index++) begin
       place_drop_select[index] = place_drop[index] ? drop_select(place_entry[index].reason) : '0;
     end
   end
 
-  // Count the drops of each reason
+  // Count drops per reason
   always_comb begin
     place_reason_drops = '0;
     for (int counter = 0; counter < NUM_VIOL_REASONS; counter++) begin
@@ -220,8 +222,8 @@ module arn_viol_logger
     write_first_bank <= place_base[BankSelectW-1:0];
   end
 
-  // Read the banks of the oldest entry and the one after it, so that the oldest entry is ready in
-  // the cycle after a pop without the pop strobe reaching the read address.
+  // Read the banks of the oldest entry and the next one. The entry after a pop is then ready
+  // a cycle later without the pop strobe reaching the read address.
   always_comb begin
     for (int bank = 0; bank < LOG_BANKS; bank++) begin
       bank_read_enable[bank] = (BankSelectW'(bank) == read_ptr[BankSelectW-1:0])
@@ -231,8 +233,8 @@ module arn_viol_logger
     end
   end
 
-  // A clear lets the bank writes already registered go ahead. They land in entries that the
-  // emptied log no longer counts and that are written again before they are read.
+  // Let registered bank writes complete on a clear. They land in entries that the emptied log
+  // no longer counts and that are written again before any read.
   for (genvar bank = 0; bank < LOG_BANKS; bank++) begin : g_bank
     arn_ram_1r1w #(
         .Width(LOG_ENTRY_W),
@@ -248,7 +250,7 @@ module arn_viol_logger
     );
   end
 
-  // Register the batch to be added
+  // Register the added batch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       add_count <= '0;
@@ -261,12 +263,12 @@ module arn_viol_logger
     end
   end
 
-  // Keep the first entry of the batch
+  // Hold the first batch entry
   always_ff @(posedge clk) begin
     add_first <= write_data[write_first_bank];
   end
 
-  // Add the entries and apply pops
+  // Add entries and apply pops
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       log_count <= '0;
@@ -304,7 +306,8 @@ module arn_viol_logger
     end
   end
 
-  // Compare the count after this cycle with the threshold, with the pop taken off late
+  // Compare the count after this cycle with the threshold. A pop is taken off late, in the
+  // comparison, to keep it out of the sum.
   assign level = log_count + LOG_COUNT_W'(add_count);
   assign level_reached = pop_taken ? (level > log.threshold) : (level >= log.threshold);
   assign threshold_event = (add_count != '0) && !log.clear_log && (log.threshold != '0)

@@ -49,7 +49,7 @@ module arn_viol_logger_checker
   log_entry_t [Records-1:0] expected_entry;
   logic expected_drop;
 
-  // Fitted records as they should reach the banks, two cycles later
+  // Expected writes, two cycles later
   record_count_t fitted_delay1;
   record_count_t fitted_delay2;
   log_entry_t [Records-1:0] entry_delay1;
@@ -62,7 +62,7 @@ module arn_viol_logger_checker
   logic [Records-1:0] select_count_bad;
   logic [Records-1:0] reason_bad;
 
-  // Drops of each counter as they should reach it, three cycles later
+  // Expected drops, three cycles later
   record_count_t [NUM_VIOL_REASONS-1:0] expected_drops;
   record_count_t [NUM_VIOL_REASONS-1:0] drops_delay1;
   record_count_t [NUM_VIOL_REASONS-1:0] drops_delay2;
@@ -70,7 +70,7 @@ module arn_viol_logger_checker
   logic [NUM_VIOL_REASONS-1:0][DROP_COUNT_W:0] drop_sum;
   logic [NUM_VIOL_REASONS-1:0][DROP_COUNT_W-1:0] drop_next;
 
-  // Fit and compact the records independently
+  // Fit and compact independently
   always_comb begin
     record_count_t ahead;
     ahead = '0;
@@ -108,7 +108,7 @@ module arn_viol_logger_checker
     end
   end
 
-  // Follow the fitted records, dropping those a clear discards
+  // Follow records through clears
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settled <= 1'b0;
@@ -138,7 +138,7 @@ module arn_viol_logger_checker
     entry_delay2 <= entry_delay1;
   end
 
-  // Check every bank write against the next entry index
+  // Check bank write order
   always_comb begin
     written = '0;
     for (int bank = 0; bank < LOG_BANKS; bank++) begin
@@ -161,7 +161,7 @@ module arn_viol_logger_checker
     end
   end
 
-  // Find fitted records taken by no bank or by several
+  // Count banks per record
   always_comb begin
     for (int index = 0; index < Records; index++) begin
       record_count_t takers;
@@ -173,7 +173,7 @@ module arn_viol_logger_checker
     end
   end
 
-  // Flag records without a violation reason
+  // Flag non-violation records
   always_comb begin
     for (int index = 0; index < Records; index++) begin
       reason_bad[index] = intake_valid[index] && !(intake_record[index].reason
@@ -181,7 +181,7 @@ module arn_viol_logger_checker
     end
   end
 
-  // Add the due drops to each counter, saturating
+  // Predict saturating drop counts
   always_comb begin
     for (int counter = 0; counter < NUM_VIOL_REASONS; counter++) begin
       drop_sum[counter] = {1'b0, drop_count[counter]} + (DROP_COUNT_W + 1)'(drops_delay3[counter]);
@@ -190,7 +190,7 @@ module arn_viol_logger_checker
     end
   end
 
-  // Records
+  // Record reasons
   assert property (@(posedge clk) disable iff (!rst_n) reason_bad == '0)
   else $error("arn_viol_logger: record with reason code outside 1 to 9 and 12");
 
@@ -198,7 +198,7 @@ module arn_viol_logger_checker
   assert property (@(posedge clk) disable iff (!rst_n) intake_fit == expected_fit)
   else $error("arn_viol_logger: fit decision wrong");
 
-  // Occupancy
+  // Log occupancy
   assert property (@(posedge clk) disable iff (!rst_n) log_count <= LOG_COUNT_W'(LOG_DEPTH))
   else $error("arn_viol_logger: count %0d past the log depth", log_count);
 
@@ -211,7 +211,7 @@ module arn_viol_logger_checker
   assert property (@(posedge clk) disable iff (!rst_n) place_count == $countones(place_fit))
   else $error("arn_viol_logger: placement count disagrees with its fit flags");
 
-  // One record per bank and one bank per record
+  // One record per bank
   for (genvar bank = 0; bank < LOG_BANKS; bank++) begin : g_bank
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(place_select[bank]))
     else $error("arn_viol_logger: two records placed on bank %0d", bank);
@@ -220,7 +220,7 @@ module arn_viol_logger_checker
   assert property (@(posedge clk) disable iff (!rst_n) select_count_bad == '0)
   else $error("arn_viol_logger: fitted record placed on no bank or on several");
 
-  // Nothing lost or duplicated between fit and add
+  // No record lost or duplicated
   assert property (@(posedge clk) disable iff (!rst_n) written == fitted_delay2)
   else $error("arn_viol_logger: %0d bank writes for %0d fitted records", written, fitted_delay2);
 
