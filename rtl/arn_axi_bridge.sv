@@ -7,9 +7,9 @@ module arn_axi_bridge
     parameter int unsigned WdbDepth = WDB_DEPTH,
     parameter int unsigned ArDepth = 16,
     parameter int unsigned AwDepth = 16,
-    // Size the disposition queue for a full write data buffer of one-line records, the headers
-    // of one flit whose data is still to come and the pair kept free for the tracker. A smaller
-    // queue holds decisions, and the faults behind them, on W beats.
+    // Size the disposition queue for a full write data buffer of one-line records, one flit of
+    // headers whose data is still to come and the pair kept free for the tracker. A smaller queue
+    // makes decisions, and the faults behind them, wait for W beats.
     parameter int unsigned DispositionDepth = WdbDepth + 2 * SLOTS_PER_FLIT,
     localparam int unsigned TagW = $clog2(NumTags)
 ) (
@@ -24,29 +24,16 @@ module arn_axi_bridge
 
   localparam int unsigned LinesPerPage = 1 << LINES_PER_PAGE_W;
   localparam int unsigned MaxAtomicSize = (1 << AXI_SIZE_W) - 1;
-
-  typedef struct packed {
-    logic [TagW-1:0] id;
-    logic [ADDR_W-1:0] addr;
-    logic [PAGE_W-1:0] next_page;
-    logic split;
-    logic [DCOUNT_W-1:0] first_len;
-    logic [DCOUNT_W-1:0] second_len;
-    logic [CACHE_W-1:0] cache;
-    logic [QOS_W-1:0] qos;
-  } burst_t;
-
-  typedef struct packed {
-    burst_t burst;
-    logic [AXI_SIZE_W-1:0] size;
-    logic [AXI_ATOP_W-1:0] atop;
-  } write_burst_t;
+  localparam int unsigned ArEntryW = TagW + $bits(bridge_burst_t);
+  localparam int unsigned AwEntryW = TagW + $bits(bridge_write_t);
 
   req_t [1:0] req;
   logic [1:0] ar_push;
   logic [1:0] aw_push;
-  burst_t [1:0] read_in;
-  write_burst_t [1:0] write_in;
+  bridge_burst_t [1:0] read_in;
+  bridge_write_t [1:0] write_in;
+  logic [1:0][ArEntryW-1:0] ar_entry_in;
+  logic [1:0][AwEntryW-1:0] aw_entry_in;
 
   logic [1:0] disposition_push;
   logic [1:0] disposition_forward;
@@ -56,7 +43,9 @@ module arn_axi_bridge
   logic [1:0][LINE_OFFSET_W-1:0] disposition_last_offset;
   logic write_room;
 
-  burst_t ar_head;
+  logic [ArEntryW-1:0] ar_head_entry;
+  logic [TagW-1:0] ar_head_id;
+  bridge_burst_t ar_head;
   logic ar_empty;
   logic ar_room;
   logic ar_valid_q;
@@ -65,7 +54,9 @@ module arn_axi_bridge
   logic ar_load;
   logic ar_pop;
 
-  write_burst_t aw_head;
+  logic [AwEntryW-1:0] aw_head_entry;
+  logic [TagW-1:0] aw_head_id;
+  bridge_write_t aw_head;
   logic aw_empty;
   logic aw_room;
   logic aw_valid_q;
@@ -76,6 +67,7 @@ module arn_axi_bridge
   logic aw_pop;
   logic aw_data_in;
 
+  // Size of an atomic
   function automatic logic [AXI_SIZE_W-1:0] atomic_size(logic [LEN_W-1:0] length);
     logic [AXI_SIZE_W-1:0] size;
     size = '0;
@@ -87,6 +79,7 @@ module arn_axi_bridge
     return size;
   endfunction
 
+  // AWATOP of an atomic
   function automatic logic [AXI_ATOP_W-1:0] atomic_op(opcode_e opcode, amo_e amo);
     case (opcode)
       OP_ATOMIC_STORE: return ATOP_STORE | AXI_ATOP_W'(amo);
@@ -97,7 +90,7 @@ module arn_axi_bridge
     endcase
   endfunction
 
-  // Sort issued records into the queues and form their bursts
+  // Form bursts of issued records
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       logic atomic;
@@ -122,7 +115,6 @@ module arn_axi_bridge
       end
 
       read_in[lane] = '{
-          id: issue.tag[lane],
           addr: req[lane].addr,
           next_page: req[lane].start_page + 1'b1,
           split: req[lane].straddle && !atomic,
@@ -136,8 +128,10 @@ module arn_axi_bridge
           size: atomic ? atomic_size(req[lane].length) : AXI_SIZE_LINE,
           atop: atomic_op(req[lane].opcode, req[lane].amo)
       };
+      ar_entry_in[lane] = {issue.tag[lane], read_in[lane]};
+      aw_entry_in[lane] = {issue.tag[lane], write_in[lane]};
 
-      // Find the byte window in the first and last line
+      // Find the byte window
       window_offset = req[lane].addr[LINE_OFFSET_W-1:0];
       if (req[lane].opcode == OP_ATOMIC_COMPARE) begin
         window_offset = window_offset & ~LINE_OFFSET_W'(req[lane].length - 1'b1);
@@ -149,22 +143,25 @@ module arn_axi_bridge
     end
   end
 
+  // Take records with room
   assign issue.ready = rst_n && ar_room && aw_room && write_room;
 
   // Queue read bursts
   arn_bridge_queue #(
-      .Width($bits(burst_t)),
+      .Width(ArEntryW),
       .Depth(ArDepth)
   ) ar_queue (
       .clk(clk),
       .rst_n(rst_n),
       .push(ar_push),
-      .push_data(read_in),
+      .push_data(ar_entry_in),
       .pop(ar_pop),
-      .head(ar_head),
+      .head(ar_head_entry),
       .empty(ar_empty),
       .room_for_two(ar_room)
   );
+
+  assign {ar_head_id, ar_head} = ar_head_entry;
 
   // Load the next read burst
   assign ar_advance = !ar_valid_q || axi.arready;
@@ -187,7 +184,7 @@ module arn_axi_bridge
 
   always_ff @(posedge clk) begin
     if (ar_load) begin
-      axi.arid <= ar_head.id;
+      axi.arid <= ar_head_id;
       if (ar_second) begin
         axi.araddr <= {ar_head.next_page, PAGE_OFFSET_W'(0)};
         axi.arlen  <= AXI_LEN_W'(ar_head.second_len);
@@ -200,6 +197,7 @@ module arn_axi_bridge
     end
   end
 
+  // Drive the AR channel
   assign axi.arvalid = ar_valid_q && rst_n;
   assign axi.arsize  = AXI_SIZE_LINE;
   assign axi.arburst = AXI_BURST_INCR;
@@ -207,20 +205,22 @@ module arn_axi_bridge
 
   // Queue write bursts
   arn_bridge_queue #(
-      .Width($bits(write_burst_t)),
+      .Width(AwEntryW),
       .Depth(AwDepth)
   ) aw_queue (
       .clk(clk),
       .rst_n(rst_n),
       .push(aw_push),
-      .push_data(write_in),
+      .push_data(aw_entry_in),
       .pop(aw_pop),
-      .head(aw_head),
+      .head(aw_head_entry),
       .empty(aw_empty),
       .room_for_two(aw_room)
   );
 
-  // Load the next write burst once its data is in
+  assign {aw_head_id, aw_head} = aw_head_entry;
+
+  // Load writes with data in
   assign aw_advance = !aw_valid_q || axi.awready;
   assign aw_load = aw_advance && !aw_empty && (aw_second || aw_data_in);
   assign aw_pop = aw_load && (aw_second || !aw_head.burst.split);
@@ -239,13 +239,13 @@ module arn_axi_bridge
     end
   end
 
-  // Wrap an AtomicCompare whose address is aligned only to half its size
+  // Wrap a half-aligned AtomicCompare
   assign aw_wrap = aw_head.atop == ATOP_COMPARE
       && (aw_head.burst.addr[LINE_OFFSET_W-1:0] & ~({LINE_OFFSET_W{1'b1}} << aw_head.size)) != '0;
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      axi.awid <= aw_head.burst.id;
+      axi.awid <= aw_head_id;
       if (aw_second) begin
         axi.awaddr <= {aw_head.burst.next_page, PAGE_OFFSET_W'(0)};
         axi.awlen  <= AXI_LEN_W'(aw_head.burst.second_len);
@@ -261,6 +261,7 @@ module arn_axi_bridge
     end
   end
 
+  // Drive AWVALID and AWPROT
   assign axi.awvalid = aw_valid_q && rst_n;
   assign axi.awprot  = AXI_PROT_DEFAULT;
 
@@ -289,7 +290,7 @@ module arn_axi_bridge
       .wlast(axi.wlast)
   );
 
-  // Take every R and B beat and register it
+  // Register R and B beats
   assign axi.rready = rst_n;
   assign axi.bready = rst_n;
 

@@ -73,7 +73,7 @@ package arn_pkg;
   localparam logic [AXI_BURST_W-1:0] AXI_BURST_WRAP = 2'b10;
   localparam logic [AXI_PROT_W-1:0] AXI_PROT_DEFAULT = 3'b010;
 
-  // APB4
+  // APB4 widths
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
   localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
@@ -89,7 +89,7 @@ package arn_pkg;
     OP_ATOMIC_COMPARE = 4'd6
   } opcode_e;
 
-  // Atomic operations, encoded as the low bits of AWATOP
+  // Atomic operations in AWATOP[2:0]
   typedef enum logic [AMO_W-1:0] {
     AMO_ADD  = 3'd0,
     AMO_CLR  = 3'd1,
@@ -101,7 +101,7 @@ package arn_pkg;
     AMO_UMIN = 3'd7
   } amo_e;
 
-  // AWATOP upper bits per atomic type
+  // AWATOP per atomic type
   localparam logic [AXI_ATOP_W-1:0] ATOP_NONE = 6'b00_0000;
   localparam logic [AXI_ATOP_W-1:0] ATOP_STORE = 6'b01_0000;
   localparam logic [AXI_ATOP_W-1:0] ATOP_LOAD = 6'b10_0000;
@@ -116,8 +116,8 @@ package arn_pkg;
     ST_FABRIC_ERROR = 2'd3
   } status_e;
 
-  // Reasons. TRANSLATE was added after the response codes, so the order of the codes is not
-  // the decision precedence.
+  // Reason codes. Their order is not the decision precedence, because TRANSLATE was added
+  // after the response codes.
   typedef enum logic [3:0] {
     RSN_NONE       = 4'd0,
     RSN_OPCODE     = 4'd1,
@@ -134,9 +134,8 @@ package arn_pkg;
     RSN_TRANSLATE  = 4'd12
   } reason_e;
 
-  // Drop counters, one per violation reason, TRANSLATE after PERMISSION
+  // Drop counters, TRANSLATE last
   localparam int unsigned NUM_VIOL_REASONS = 10;
-  localparam int unsigned DROP_INDEX_W = $clog2(NUM_VIOL_REASONS);
 
   // AXI response codes
   typedef enum logic [AXI_RESP_W-1:0] {
@@ -146,7 +145,7 @@ package arn_pkg;
     AXI_DECERR = 2'b11
   } axi_resp_e;
 
-  // Request header slot, bit 0 first
+  // Request header slot
   typedef struct packed {
     logic [119:0] reserved2;
     logic [QOS_W-1:0] qos;
@@ -165,7 +164,7 @@ package arn_pkg;
     opcode_e opcode;
   } req_hdr_t;
 
-  // Response header slot, bit 0 first
+  // Response header slot
   typedef struct packed {
     logic [213:0] reserved;
     logic [STREAM_W-1:0] stream;
@@ -177,7 +176,7 @@ package arn_pkg;
     opcode_e opcode;
   } rsp_hdr_t;
 
-  // Unpacked request, carried down the check pipeline
+  // Request in the check pipeline
   typedef struct packed {
     opcode_e opcode;
     amo_e amo;
@@ -197,16 +196,16 @@ package arn_pkg;
     logic [1:0] lines;
   } req_t;
 
-  // Translation result of one request. The request beside it already carries the translated
-  // address and start page, and this keeps the page as received.
+  // Translation result
   typedef struct packed {
+    // Keep the page as received, because the request carries the translated one.
     logic [PAGE_W-1:0] received_page;
     logic enabled;
     logic window_hit;
     logic [WINDOW_IDX_W-1:0] window;
   } xlat_t;
 
-  // Decision out of the range matcher
+  // Range matcher decision
   typedef struct packed {
     req_t req;
     xlat_t xlat;
@@ -231,7 +230,7 @@ package arn_pkg;
     logic [PAGE_W-1:0] limit_page;
   } region_t;
 
-  // Translation window, as written in the shadow bank
+  // Shadow bank translation window
   typedef struct packed {
     logic enable;
     logic [PART_W-1:0] partition;
@@ -247,7 +246,7 @@ package arn_pkg;
     logic [NUM_PARTITIONS-1:0] partition_mask;
   } ident_t;
 
-  // Violation record as a port reports it
+  // Port violation record
   typedef struct packed {
     logic window_hit;
     logic [WINDOW_IDX_W-1:0] window;
@@ -264,7 +263,7 @@ package arn_pkg;
     logic [RTAG_W-1:0] rtag;
   } viol_t;
 
-  // Violation log entry, the release 1.0 fields in the low 128 bits
+  // Violation log entry. The release 1.0 fields stay in the low 128 bits.
   typedef struct packed {
     logic [16:0] reserved_high;
     logic window_hit;
@@ -284,7 +283,34 @@ package arn_pkg;
     logic [RTAG_W-1:0] rtag;
   } log_entry_t;
 
-  // Per-port statistics counters, in register order
+  // Bridge address queue burst
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [PAGE_W-1:0] next_page;
+    logic split;
+    logic [DCOUNT_W-1:0] first_len;
+    logic [DCOUNT_W-1:0] second_len;
+    logic [CACHE_W-1:0] cache;
+    logic [QOS_W-1:0] qos;
+  } bridge_burst_t;
+
+  // Bridge write queue burst
+  typedef struct packed {
+    bridge_burst_t burst;
+    logic [AXI_SIZE_W-1:0] size;
+    logic [AXI_ATOP_W-1:0] atop;
+  } bridge_write_t;
+
+  // Bridge write data disposition
+  typedef struct packed {
+    logic forward;
+    logic [DCOUNT_W-1:0] dcount;
+    logic [DCOUNT_W-1:0] first_lines;
+    logic [LINE_OFFSET_W-1:0] first_offset;
+    logic [LINE_OFFSET_W-1:0] last_offset;
+  } bridge_disposition_t;
+
+  // Statistics counters, register order
   typedef enum logic [2:0] {
     STAT_ACCEPTED     = 3'd0,
     STAT_PERMITTED    = 3'd1,
@@ -296,7 +322,7 @@ package arn_pkg;
 
   localparam int unsigned NUM_STATS = 6;
 
-  // Per-port statistics events of one cycle, each a count of 0 to 2
+  // Statistics events of one cycle
   typedef struct packed {
     logic [1:0] accepted;
     logic [1:0] permitted;
@@ -319,15 +345,30 @@ package arn_pkg;
     return opcode inside {OP_READ, OP_ATOMIC_LOAD, OP_ATOMIC_SWAP, OP_ATOMIC_COMPARE};
   endfunction
 
-  // Drop counter of a violation reason, OPCODE to PERMISSION first
-  function automatic logic [DROP_INDEX_W-1:0] drop_index(reason_e reason);
-    if (reason == RSN_TRANSLATE) begin
-      return DROP_INDEX_W'(NUM_VIOL_REASONS - 1);
-    end
-    return DROP_INDEX_W'(reason - 1'b1);
+  // One-hot drop counter select
+  function automatic logic [NUM_VIOL_REASONS-1:0] drop_select(reason_e reason);
+    logic [NUM_VIOL_REASONS-1:0] select;
+    select = '0;
+    case (reason)
+      RSN_NONE: select = '0;
+      RSN_OPCODE: select[0] = 1'b1;
+      RSN_LENGTH: select[1] = 1'b1;
+      RSN_ALIGN: select[2] = 1'b1;
+      RSN_DCOUNT: select[3] = 1'b1;
+      RSN_SOURCE: select[4] = 1'b1;
+      RSN_PARTITION: select[5] = 1'b1;
+      RSN_NO_MATCH: select[6] = 1'b1;
+      RSN_STRADDLE: select[7] = 1'b1;
+      RSN_PERMISSION: select[8] = 1'b1;
+      RSN_SLVERR: select = '0;
+      RSN_DECERR: select = '0;
+      RSN_TRANSLATE: select[9] = 1'b1;
+      default: select = '0;
+    endcase
+    return select;
   endfunction
 
-  // Log entry of a port's violation record
+  // Log entry of a record
   function automatic log_entry_t log_entry(logic [1:0] port, viol_t record);
     log_entry_t entry;
     entry = '0;
@@ -348,7 +389,7 @@ package arn_pkg;
     return entry;
   endfunction
 
-  // Resolve groups of the range matcher
+  // Range matcher resolve groups
   function automatic int unsigned resolve_levels(int unsigned regions);
     return (regions > 2) ? $clog2(regions) : 1;
   endfunction
@@ -365,7 +406,7 @@ package arn_pkg;
     return resolve_group_size(regions) * (resolve_group_size(regions) - 1) / 2;
   endfunction
 
-  // Bit of the pair (first, second) in a group's order word, first below second
+  // Bit of a pair in a group order word. The first index must be below the second.
   function automatic int unsigned resolve_pair(int unsigned first, int unsigned second,
                                                int unsigned group_size);
     return first * group_size - first * (first + 1) / 2 + second - first - 1;
