@@ -457,8 +457,10 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - High (isolation)
      - A request is counted in its translation cycle, the first in which it
        reads the table.
-     - Top-level test ``xlat_commit`` (COMMIT in each cycle around a lone
-       request's translation stage, COMMIT_DONE only after its response)
+     - Top-level test ``xlat_commit`` (COMMIT in each cycle from three before
+       to three after the translation stage of a lone header and of a third
+       header, COMMIT_DONE only after the response of every request counted
+       under the old epoch)
    * - 39
      - A base-limit window compare with a 40-bit magnitude compare, a 64-way
        one-hot, an AND-OR and a 40-bit add in two cycles of 2.08 ns, estimated
@@ -467,7 +469,8 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - High (timing, latency)
      - Power-of-two windows make the compare a masked equality and the
        translation a multiplexer, in one stage.
-     - ``make synth-port`` and top-level test ``xlat_latency``
+     - ``make synth-port`` (+350.0 ps after buffering at the slow corner,
+       against the 300 ps wire allowance) and top-level test ``xlat_latency``
    * - 40
      - The log entry holds the received address and the window index only.
        After a later commit moves the window, software cannot tell which
