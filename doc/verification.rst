@@ -807,27 +807,46 @@ machine, so every unit build groups them in two (``--output-groups 2``).
 
 A survivor listed in ``dv/mutants/equivalent.tsv`` is compared with the
 design in the mutated module of port 0 alone, flattened below it, at the proof
-size. eqy proves all bits of a net together in one partition (``join *``),
-each partition by SAT-based temporal induction of up to five steps.
+size with 4 windows. eqy proves all bits of a net together in one partition
+(``join *``), each partition by SAT-based temporal induction of up to five
+steps.
 
-The table holds 40 rows, 22 in control logic and 18 in data paths. These rows
-need a note:
+Note that this eqy run passes a one-flop module whose next state is inverted
+(``q <= d`` against ``q <= !d``), while it fails the same change on a
+combinational output. An eqy pass is therefore accepted only for a fault that
+changes no register, and a fault that changes a register must be killed by a
+test or waived.
+
+The table holds 52 rows, 28 in control logic and 24 in data paths. M51 to M62
+were drawn only from the lines that address translation added or changed since
+release 1.0 (``draw.py --since b06347b``), six in control logic and six in data
+paths. These rows need a note:
 
 - M03 and M40 apply the same fault to the same line of ``arn_regs.sv`` (the
-  reset test of its register process), so the table holds 39 distinct faults.
+  reset test of its register process), so the table holds 51 distinct faults.
   Both rows stay, because a row leaves only when it does not build or its line
   is gone.
 - M16 (``arn_bridge_wdata``) and M18 (``arn_req_tracker``) survive their tests
   and are proved equivalent by eqy.
 - M43 (one more read-line index copied into the allocation record) survives
   and is waived, because the response flit packer reads only as many line
-  entries as the data count. It is the only waiver.
+  entries as the data count.
 - M47 (the reset value of the matcher's decision valid set to one) gives a
   decision in the cycle after reset ends that no request made. The
   ``range_matcher`` unit testbench of the check pipeline now checks that no
   decision is valid in the first cycle after reset, beside the assertion of
   ``arn_range_matcher_checker`` that every decision follows a request on its
   lane.
+- M56 (the size check of ``arn_addr_translate`` with ``&&`` for ``||``)
+  survives, because no legal ``NumWindows`` reaches the check. It is proved
+  equivalent by eqy, and the netlists that eqy reads for the design and the
+  mutant differ only in their source locations.
+- M59 (the load flag of the regions and identities set in reset) survives and
+  is waived, so both waivers are now used. In the first cycle after reset the
+  active regions and identities copy the shadow bank, which still holds its
+  reset values, and these equal the reset values of the active copies. No
+  output changes, but eqy cannot prove it, because the flag itself differs in
+  that cycle.
 
 Protocol models
 ===============

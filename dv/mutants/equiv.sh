@@ -6,7 +6,7 @@ id=$1
 module=$2
 build=$(realpath -m "${BUILD:-build}")/mutants
 gate_dir=$build/$id
-sizes="-G NumRegions=8 -G NumTags=8 -G NumFaultSlots=8 -G NumReadLines=8 -G NumOrderSets=2 -G NumOrderWays=2 -G RxDepth=4 -G WdbDepth=4 -G DqDepth=8"
+sizes="-G NumRegions=8 -G NumWindows=4 -G NumTags=8 -G NumFaultSlots=8 -G NumReadLines=8 -G NumOrderSets=2 -G NumOrderWays=2 -G RxDepth=4 -G WdbDepth=4 -G DqDepth=8"
 gold=$(sed "s#^#$PWD/#" rtl/arn_firewall.f | tr '\n' ' ')
 gate=$(sed "s#^#$gate_dir/#" rtl/arn_firewall.f | tr '\n' ' ')
 
