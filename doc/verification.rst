@@ -827,7 +827,8 @@ paths. These rows need a note:
   Both rows stay, because a row leaves only when it does not build or its line
   is gone.
 - M16 (``arn_bridge_wdata``) and M18 (``arn_req_tracker``) survive their tests
-  and are proved equivalent by eqy.
+  and are proved equivalent by eqy. Both change only the bound of a loop in
+  combinational logic.
 - M43 (one more read-line index copied into the allocation record) survives
   and is waived, because the response flit packer reads only as many line
   entries as the data count.
@@ -847,6 +848,10 @@ paths. These rows need a note:
   reset values, and these equal the reset values of the active copies. No
   output changes, but eqy cannot prove it, because the flag itself differs in
   that cycle.
+- M62 (one window too many in the compare loop of ``arn_addr_translate``) is
+  rejected by slang for its index out of range, but Verilator builds it with
+  warnings, and an assertion of ``arn_addr_translate_checker`` in the
+  ``range_matcher`` unit testbench kills it.
 
 Protocol models
 ===============
