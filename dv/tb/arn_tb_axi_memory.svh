@@ -77,10 +77,16 @@ class arn_tb_axi_memory;
   bit record_w;
   longint unsigned w_cycles[$];
 
+  // Pick number that last saw each ID, in place of a set of IDs built anew on every pick
+  int unsigned id_pick[1 << 16];
+  int unsigned pick_count;
+
   function new(int unsigned port, virtual arn_tb_axi_if vif, arn_tb_scoreboard sb);
     this.port = port;
     this.vif = vif;
     this.sb = sb;
+    foreach (id_pick[i]) id_pick[i] = 0;
+    pick_count = 0;
   endfunction
 
   function void clear();
@@ -189,10 +195,20 @@ class arn_tb_axi_memory;
   function arn_tb_axi_txn pick(ref arn_tb_axi_txn transactions[$], longint unsigned now,
                                input bit is_read);
     arn_tb_axi_txn eligible[$];
-    bit seen[bit [15:0]];
+    bit [15:0] id;
+    if (transactions.size() == 0) return null;
+
+    // Start a new pick number, clearing the marks when the count wraps
+    pick_count++;
+    if (pick_count == 0) begin
+      foreach (id_pick[i]) id_pick[i] = 0;
+      pick_count = 1;
+    end
+
     foreach (transactions[i]) begin
-      if (seen.exists(transactions[i].addr.id)) continue;
-      seen[transactions[i].addr.id] = 1'b1;
+      id = transactions[i].addr.id;
+      if (id_pick[id] == pick_count) continue;
+      id_pick[id] = pick_count;
       if (transactions[i].due <= now && !held(transactions[i], is_read, now))
         eligible.push_back(transactions[i]);
     end
@@ -236,6 +252,12 @@ class arn_tb_axi_memory;
       read_txn = null;
       write_txn = null;
     end
+  endfunction
+
+  // Remove a finished transaction in place, keeping the order of the rest
+  function void remove_txn(ref arn_tb_axi_txn transactions[$], input arn_tb_axi_txn txn);
+    for (int i = transactions.size() - 1; i >= 0; i--)
+      if (transactions[i] == txn) transactions.delete(i);
   endfunction
 
   function void pair_write_data(longint unsigned now);
@@ -350,7 +372,7 @@ class arn_tb_axi_memory;
           coverage.cg_axi_resp.sample(COV_R, resp);
           txn.beat_index++;
           if (txn.is_atomic || txn.beat_index == txn.addr.len + 1)
-            reads = reads.find(t) with (t != txn);
+            remove_txn(reads, txn);
         end
         if (b_current != null && vif.cb.bready) begin
           txn = b_current;
@@ -367,7 +389,7 @@ class arn_tb_axi_memory;
           owner = sb.on_b(port, txn.addr.id, txn.resp);
           note_fabric_end(owner, now);
           coverage.cg_axi_resp.sample(COV_B, txn.resp);
-          writes_done = writes_done.find(t) with (t != txn);
+          remove_txn(writes_done, txn);
           if (last_b_txn != null && last_b_txn != txn && last_b_txn.addr.id == txn.addr.id &&
               last_b_cycle + 1 == now)
             split_b_collisions++;

@@ -72,6 +72,9 @@ class arn_tb_request;
   int unsigned w_index[$];
   int unsigned w_checked;
 
+  // Group of the scoreboard's transfer index while outstanding
+  longint unsigned transfer_hash;
+
   // Response
   bit responded;
   rsp_hdr_t response;

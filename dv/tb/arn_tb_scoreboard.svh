@@ -30,6 +30,10 @@ class arn_tb_scoreboard;
 
   // Outstanding requests of each port
   arn_tb_request by_tag[NUM_PORTS][bit [23:0]];
+
+  // The same requests grouped by a hash of their transfers, so that a search for twins looks
+  // at one small group instead of every outstanding request
+  arn_tb_request by_transfer[NUM_PORTS][longint unsigned][$];
   arn_tb_request order_queue[NUM_PORTS][bit [17:0]][$];
   arn_tb_request ar_wait[NUM_PORTS][$];
   arn_tb_request aw_wait[NUM_PORTS][$];
@@ -73,6 +77,7 @@ class arn_tb_scoreboard;
   function void reset();
     foreach (by_tag[p]) begin
       by_tag[p].delete();
+      by_transfer[p].delete();
       order_queue[p].delete();
       ar_wait[p].delete();
       aw_wait[p].delete();
@@ -138,6 +143,29 @@ class arn_tb_scoreboard;
     end
   endfunction
 
+  // Hash of the fields that same_transfers compares
+  function longint unsigned hash_transfers(arn_tb_request req);
+    return req.hdr.addr ^ {req.hdr.qos, req.hdr.cache, req.hdr.length, req.hdr.amo,
+                           req.hdr.opcode, 40'b0};
+  endfunction
+
+  // Enter or remove a request under its tag, keeping the transfer groups in step
+  function void list_request(int unsigned port, bit [23:0] tag_key, arn_tb_request req);
+    if (by_tag[port].exists(tag_key)) unlist_request(port, tag_key);
+    by_tag[port][tag_key] = req;
+    req.transfer_hash = hash_transfers(req);
+    by_transfer[port][req.transfer_hash].push_back(req);
+  endfunction
+
+  function void unlist_request(int unsigned port, bit [23:0] tag_key);
+    arn_tb_request req = by_tag[port][tag_key];
+    longint unsigned hash = req.transfer_hash;
+    by_tag[port].delete(tag_key);
+    for (int i = by_transfer[port][hash].size() - 1; i >= 0; i--)
+      if (by_transfer[port][hash][i] == req) by_transfer[port][hash].delete(i);
+    if (by_transfer[port][hash].size() == 0) by_transfer[port].delete(hash);
+  endfunction
+
   function int unsigned total_outstanding();
     int unsigned total = 0;
     foreach (outstanding[p]) total += outstanding[p];
@@ -195,7 +223,7 @@ class arn_tb_scoreboard;
     if (by_tag[req.port].exists(tag_key))
       report_error($sformatf("testbench sent two outstanding requests with one tag: %s",
                              req.describe()));
-    by_tag[req.port][tag_key] = req;
+    list_request(req.port, tag_key, req);
     outstanding[req.port]++;
     if (!req.hdr.unordered) begin
       if (!order_queue[req.port].exists(req.key())) key_live(req.port, req.key());
@@ -494,10 +522,13 @@ class arn_tb_scoreboard;
 
   // Unanswered requests with the same transfers as req, in request order
   function void twins_of(arn_tb_request req, ref arn_tb_request twins[$]);
+    arn_tb_request group[$];
+    longint unsigned hash = hash_transfers(req);
     twins.delete();
-    foreach (by_tag[req.port][k])
-      if (by_tag[req.port][k] != req && same_transfers(req, by_tag[req.port][k]))
-        twins.push_back(by_tag[req.port][k]);
+    if (!by_transfer[req.port].exists(hash)) return;
+    group = by_transfer[req.port][hash];
+    foreach (group[i])
+      if (group[i] != req && same_transfers(req, group[i])) twins.push_back(group[i]);
     twins.sort(r) with (r.seq);
   endfunction
 
@@ -693,9 +724,9 @@ class arn_tb_scoreboard;
             !must_permit(twins[i]))
           first = twins[i];
       if (first == null) return;
-      if (!listed) by_tag[req.port][{req.hdr.source, req.hdr.rtag}] = req;
+      if (!listed) list_request(req.port, {req.hdr.source, req.hdr.rtag}, req);
       shift_binding(first);
-      if (!listed) by_tag[req.port].delete({req.hdr.source, req.hdr.rtag});
+      if (!listed) unlist_request(req.port, {req.hdr.source, req.hdr.rtag});
     end
   endfunction
 
@@ -722,7 +753,7 @@ class arn_tb_scoreboard;
       return;
     end
     req = by_tag[port][tag_key];
-    by_tag[port].delete(tag_key);
+    unlist_request(port, tag_key);
     outstanding[port]--;
     req.responded = 1'b1;
     req.response = rsp;
