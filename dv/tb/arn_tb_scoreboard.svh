@@ -736,7 +736,6 @@ class arn_tb_scoreboard;
     bit [23:0] tag_key = {rsp.source, rsp.rtag};
     arn_tb_request req;
     arn_tb_request head;
-    arn_tb_request stream_queue[$];
     bit [17:0] stream_key;
     int unsigned versions[$];
     decision_t candidate;
@@ -769,16 +768,20 @@ class arn_tb_scoreboard;
     // Stream order
     if (!req.hdr.unordered) begin
       stream_key = req.key();
-      stream_queue = order_queue[port][stream_key];
-      head = stream_queue[0];
+      head = order_queue[port][stream_key][0];
       check(head == req, $sformatf("port %0d: %s answered before older %s of its stream", port,
                                    req.describe(), head.describe()));
-      stream_queue = stream_queue.find(r) with (r != req);
-      if (stream_queue.size() == 0) begin
+
+      // Remove in place rather than copy, since one stream can hold a thousand requests
+      for (int i = 0; i < order_queue[port][stream_key].size(); i++)
+        if (order_queue[port][stream_key][i] == req) begin
+          order_queue[port][stream_key].delete(i);
+          break;
+        end
+      if (order_queue[port][stream_key].size() == 0) begin
         order_queue[port].delete(stream_key);
         key_free(port, stream_key);
       end
-      else order_queue[port][stream_key] = stream_queue;
     end
     remove_waiting(port, req);
 
