@@ -116,11 +116,11 @@ module arn_range_matcher
       // sum bit must be zero, so the carry into a bit equals its operand XOR and the carry
       // out of it is the operand OR.
       always_comb begin
-        next_bits[0] = table_in.region[r].base_page[0] != request.start_page[0];
-        for (int b = 1; b < PAGE_W; b++) begin
-          next_bits[b] = (table_in.region[r].base_page[b] == request.start_page[b])
-              == (table_in.region[r].base_page[b-1] || !request.start_page[b-1]);
-        end
+        logic [PAGE_W-1:0] same_bits;
+        logic [PAGE_W-1:0] carry_bits;
+        same_bits = ~(table_in.region[r].base_page ^ request.start_page);
+        carry_bits = (table_in.region[r].base_page | ~request.start_page) << 1;
+        next_bits = ~(same_bits ^ carry_bits);
       end
 
       assign base_is_next = &next_bits;
