@@ -83,8 +83,10 @@ unit-%: $(BUILD)/unit-%/sim
 # Top-level testbench. Build it without DFG, which folds the range matcher's region compare
 # into four functions of about 17 MB. Those take about half of the build's CPU time and need
 # nearly 3 GB per compiler job. Without DFG the long tests give the same checks and coverage
-# at about the same speed.
-TOP_SIM_FLAGS ?= -fno-dfg
+# at about the same speed. Split the generated functions at 4,000 statements, because the
+# evaluation functions otherwise reach 3 MB each and the compiler slows on them more than in
+# proportion. The split takes about 15% off the build's CPU time at the same test speed.
+TOP_SIM_FLAGS ?= -fno-dfg --output-split-cfuncs 4000
 
 $(BUILD)/top/sim: $(RTL_LIST) $(CHECKER_LIST) dv/tb/tb.f $(wildcard rtl/*.sv dv/tb/*.sv dv/tb/*.svh)
 	@echo "== build top-level testbench"
