@@ -366,6 +366,27 @@ against the reference model totals.
        in the first cycle after reset
      - A request after reset is translated or denied with TRANSLATE instead
        of NO_MATCH, or a register is not at its reset value
+   * - ``xlat_stage_timing`` (908)
+     - At zero load on every port, first with translation off and then on
+       through one window of 64 pages: a lone read and a lone write in every
+       slot, a flit of four reads and writes, and faults (a page without a
+       window, NO_MATCH and PERMISSION) alone in every slot and as third or
+       fourth header behind reads
+     - AR or AW is not valid exactly at cycle 9 (first pair) or 10 (second
+       pair) at the translated address, a fault's response is later than
+       cycle 12 or 13, or a fault takes a different number of cycles with
+       translation on than with it off
+   * - ``xlat_commit_edge`` (909)
+     - On port 0, COMMIT in each cycle from 3 before to 3 after the
+       translation cycle of a lone read and of a third header, each commit
+       switching between two tables that decide the read differently: the
+       translation enable turned on and off, a moved window together with a
+       partition mask that bars the read, and a window enabled together with
+       a moved region
+     - The response, AR address or log entry of the read is not that of the
+       table its translation cycle reads, or COMMIT_DONE is read as set
+       before the last response under the old table or later than the
+       specification allows
    * - ``write_behind_data`` (43)
      - At zero load, a permitted one-line write in slot 3 behind three denied
        writes of one to three lines (three lines each in the first of 12
