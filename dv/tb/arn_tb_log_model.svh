@@ -59,6 +59,26 @@ function automatic int unsigned drop_counter(reason_e reason);
   return int'(reason) - 1;
 endfunction
 
+// Log entry of a violation record at the bit places of the interface specification
+function automatic log_entry_t spec_entry(int unsigned port, viol_t record);
+  bit [LOG_ENTRY_W-1:0] bits = '0;
+  bits[11:0] = record.rtag;
+  bits[17:12] = record.stream;
+  bits[21:18] = record.reason;
+  bits[28:22] = record.region;
+  bits[29] = record.region_hit;
+  bits[38:30] = record.length;
+  bits[90:39] = record.addr;
+  bits[94:91] = record.opcode;
+  bits[102:95] = record.partition;
+  bits[114:103] = record.source;
+  bits[116:115] = 2'(port);
+  bits[167:128] = record.xlat_page;
+  bits[173:168] = record.window;
+  bits[174] = record.window_hit;
+  return log_entry_t'(bits);
+endfunction
+
 // Register write as the model needs it
 typedef struct {
   bit [15:0] addr;
@@ -244,7 +264,7 @@ class arn_tb_log_model;
       for (int lane = 0; lane < 2; lane++) begin
         if (!probe.cb.viol_valid[p][lane]) continue;
         record = probe.cb.viol_record[p][lane];
-        entry = log_entry(2'(p), record);
+        entry = spec_entry(p, record);
         saved.push_back(entry);
         count++;
         records_seen++;

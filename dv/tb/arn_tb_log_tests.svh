@@ -125,7 +125,7 @@
 
   // Expected entry of a request from the reference model
   function log_entry_t reference_entry(arn_tb_request req);
-    return log_entry(2'(req.port), env.log_model.expected_viol(
+    return spec_entry(req.port, env.log_model.expected_viol(
                      req, env.sb.decision(req, env.model.latest_version())));
   endfunction
 
