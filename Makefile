@@ -69,10 +69,15 @@ unit: $(addprefix unit-,$(UNITS))
 # with their own job count, find the objects of make test in the compiler cache
 UNIT_GROUPS := --output-groups 2
 
+# Build the check pipeline without DFG, which folds the region compare at 128 regions into
+# one function of 16 MB that takes most of the compile time
+UNIT_FLAGS_range_matcher := -fno-dfg
+
 .SECONDEXPANSION:
 $(BUILD)/unit-%/sim: $(wildcard rtl/*.sv) dv/unit/%/tb.f $$(wildcard dv/unit/$$*/*.sv dv/unit/$$*/*.svh)
 	@mkdir -p $(BUILD)/unit-$*
-	$(VERILATOR_SIM) $(UNIT_GROUPS) -Mdir $(BUILD)/unit-$* -o sim -f dv/unit/$*/tb.f > $(BUILD)/unit-$*/build.log 2>&1 \
+	$(VERILATOR_SIM) $(UNIT_GROUPS) $(UNIT_FLAGS_$*) -Mdir $(BUILD)/unit-$* -o sim -f dv/unit/$*/tb.f \
+		> $(BUILD)/unit-$*/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/unit-$*/build.log; exit 1)
 
 unit-%: $(BUILD)/unit-%/sim

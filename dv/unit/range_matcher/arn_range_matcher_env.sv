@@ -167,10 +167,13 @@ module arn_range_matcher_env
   task automatic advance_table();
     logic [NumGroups-1:0][GroupPairs-1:0] order;
 
-    // Copy the priorities of the cycle that ends
+    // Copy the priorities of the cycle that ends. Loops in this testbench stay rolled, because an
+    // unrolled loop gets its own copy of every task it calls in each pass.
     order = '0;
     for (int g = 0; g < NumGroups; g++) begin
+      /*verilator unroll_disable*/
       for (int i = 0; i < GroupSize; i++) begin
+        /*verilator unroll_disable*/
         for (int j = i + 1; j < GroupSize && g * GroupSize + j < NumRegions; j++) begin
           order[g][resolve_pair(i, j, GroupSize)] = table_bus.region[
               g*GroupSize+i].priority_level >= table_bus.region[g*GroupSize+j].priority_level;
@@ -179,14 +182,21 @@ module arn_range_matcher_env
     end
     table_bus.order_stage1 = order;
     for (int r = 0; r < NumRegions; r++) begin
+      /*verilator unroll_disable*/
       table_bus.priority_stage1[r] = table_bus.region[r].priority_level;
     end
     table_bus.stage1_epoch = table_bus.region_epoch;
 
     // Load regions and identities at the second edge of a commit
     if (region_load != null) begin
-      for (int r = 0; r < NumRegions; r++) table_bus.region[r] = region_load.regions[r];
-      for (int p = 0; p < NUM_PORTS; p++) table_bus.ident[p] = region_load.idents[p];
+      for (int r = 0; r < NumRegions; r++) begin
+        /*verilator unroll_disable*/
+        table_bus.region[r] = region_load.regions[r];
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        /*verilator unroll_disable*/
+        table_bus.ident[p] = region_load.idents[p];
+      end
       table_bus.region_epoch = table_bus.epoch;
       region_load = null;
     end
@@ -194,10 +204,12 @@ module arn_range_matcher_env
     // Load windows, enables and epoch at the first edge
     if (window_load != null) begin
       for (int w = 0; w < NumWindows; w++) begin
+        /*verilator unroll_disable*/
         table_bus.window[w] = window_load.windows[w];
         table_bus.window_keep[w] = arn_decision_model::keep_mask(window_load.windows[w]);
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
+        /*verilator unroll_disable*/
         table_bus.translate_enable[p] = window_load.translate_enable[p];
       end
       table_bus.epoch = table_bus.epoch + 1'b1;
@@ -215,6 +227,7 @@ module arn_range_matcher_env
     check(translated.epoch == entry.epoch, $sformatf(
           "translated epoch %0d, want %0d", translated.epoch, entry.epoch));
     for (int lane = 0; lane < 2; lane++) begin
+      /*verilator unroll_disable*/
       if (entry.valid[lane] && translated.valid[lane]) begin
         expect_t want = entry.expected[lane];
         check(translated.req[lane] == want.req && translated.xlat[lane] == want.xlat, $sformatf(
@@ -279,6 +292,7 @@ module arn_range_matcher_env
       check(decision.valid == entry.valid, $sformatf(
             "decision valid %b, want %b", decision.valid, entry.valid));
       for (int lane = 0; lane < 2; lane++) begin
+        /*verilator unroll_disable*/
         if (entry.valid[lane] && decision.valid[lane]) check_decision(lane, entry);
       end
     end else begin
@@ -356,7 +370,7 @@ module arn_range_matcher_env
   endfunction
 
   // Run one clock cycle of checks, traffic and an optional commit
-  task automatic cycle(input bit commit_now = 0);
+  task automatic run_cycle(bit commit_now);
     pending_t entry;
     pair_t pair;
     bit have_pair = 0;
@@ -413,6 +427,27 @@ module arn_range_matcher_env
       epoch_model++;
       last_access = int'(cycle_count);
     end
+  endtask
+
+  // Run every cycle in one process. Verilator copies a task into each place that calls it, and
+  // a copy of the cycle body at 128 regions is megabytes of C++.
+  bit cycle_requested;
+  bit cycle_commit;
+
+  initial begin
+    cycle_requested = 0;
+    forever begin
+      wait (cycle_requested);
+      run_cycle(cycle_commit);
+      cycle_requested = 0;
+    end
+  end
+
+  // Hand one cycle to that process and wait for it to finish
+  task automatic cycle(input bit commit_now = 0);
+    cycle_commit = commit_now;
+    cycle_requested = 1;
+    wait (!cycle_requested);
   endtask
 
   task automatic idle(int unsigned cycles);
@@ -647,6 +682,7 @@ module arn_range_matcher_env
     directed_case(image, make_request(pair_in + 4, 0, OP_READ), RSN_TRANSLATE, -1, pair_in + 4);
     foreach (wide_pages[k]) begin
       bit straddle = wide_pages[k] != longint'(LastPage);
+      /*verilator unroll_disable*/
       directed_case(image, make_request(wide_pages[k], straddle, OP_READ, 0, 5), RSN_NONE, 2,
                     wide_pages[k], 1);
       directed_case(image, make_request(wide_pages[k], 0, OP_WRITE, 0, 6), RSN_NONE, 3,
@@ -693,8 +729,13 @@ module arn_range_matcher_env
     traffic_percent = 0;
     commit(image);
     for (longint unsigned page = base + 5; page < base + 66; page++) begin
+      /*verilator unroll_disable*/
       for (int straddle = 0; straddle < 2; straddle++) begin
-        foreach (ops[k]) push_both_lanes(make_request(page, 1'(straddle), ops[k]));
+        /*verilator unroll_disable*/
+        foreach (ops[k]) begin
+          /*verilator unroll_disable*/
+          push_both_lanes(make_request(page, 1'(straddle), ops[k]));
+        end
       end
     end
     while (directed_q.size() > 0) cycle();
@@ -742,15 +783,22 @@ module arn_range_matcher_env
     traffic_percent = 0;
     commit(image);
     foreach (try_sources[s]) begin
+      /*verilator unroll_disable*/
       foreach (try_parts[k]) begin
+        /*verilator unroll_disable*/
         for (longint unsigned page = 99; page < 102; page++) begin
+          /*verilator unroll_disable*/
           push_both_lanes(make_request(page, 0, OP_READ, try_sources[s], try_parts[k]));
           push_both_lanes(make_request(page, 1, OP_WRITE, try_sources[s], try_parts[k]));
         end
       end
     end
-    foreach (other_sources[s]) push_both_lanes(make_request(100, 0, OP_READ, other_sources[s], 31));
+    foreach (other_sources[s]) begin
+      /*verilator unroll_disable*/
+      push_both_lanes(make_request(100, 0, OP_READ, other_sources[s], 31));
+    end
     for (longint unsigned page = 198; page < 202; page++) begin
+      /*verilator unroll_disable*/
       push_both_lanes(make_request(page, 0, OP_READ, 12'h100, 31));
       push_both_lanes(make_request(page, 1, OP_READ, 12'h100, 31));
     end
@@ -764,6 +812,7 @@ module arn_range_matcher_env
     longint unsigned outs [4] = '{64'h0, 64'h7F_0000_0000, 64'hFF_FFFF_FFC0, 64'h00_0123_4500};
     for (int t = 0; t < RandomTables; t++) begin
       arn_table_image image = new(NumRegions, NumWindows);
+      /*verilator unroll_disable*/
       page_base = bases[t%4];
       page_span = (t % 3 == 0) ? 16 : 64;
       out_bases[0] = outs[(t+1)%4];
@@ -796,6 +845,7 @@ module arn_range_matcher_env
       int offset = int'(entry.cycle) - access;
       if (offset < -RaceReach || offset > RaceReach) continue;
       for (int lane = 0; lane < 2; lane++) begin
+        /*verilator unroll_disable*/
         if (entry.valid[lane]) begin
           req_t req = entry.req[lane];
           expect_t old_result = arn_decision_model::decide(old_table, PortIndex, req);
@@ -846,6 +896,7 @@ module arn_range_matcher_env
     // Span the received and the translated pages with three regions in two or three groups
     // whose winner changes with every table
     foreach (race_table[k]) begin
+      /*verilator unroll_disable*/
       foreach (trio[m]) begin
         race_table[k].regions[trio[m]] =
             make_region(source - 2, target + 19, trio_level[k][m], m != 1, m != 0, 0);
@@ -881,6 +932,7 @@ module arn_range_matcher_env
     traffic_percent = 100;
     for (int k = 0; k < RaceCommits; k++) begin
       arn_table_image old_table = active_model;
+      /*verilator unroll_disable*/
       race_logging = 1;
       idle(RaceReach + 1);
       commit(race_table[k%3]);
@@ -914,6 +966,7 @@ module arn_range_matcher_env
     // Commit in every other cycle, as fast as APB allows
     $display("%s back-to-back commits", name());
     for (int k = 0; k < RaceCommits; k++) begin
+      /*verilator unroll_disable*/
       commit(race_table[(k+1)%3]);
       idle(1);
     end
