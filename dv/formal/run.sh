@@ -6,22 +6,26 @@ build=${BUILD:-build}/formal
 jobs=${JOBS:-2}
 mkdir -p "$build"
 
-# Simulate the matcher harness first, with its checks as concurrent assertions
+# Simulate the matcher harness with its checks as concurrent assertions. It runs beside the
+# proofs and leaves its verdict and time in files.
 sim_files="rtl/arn_pkg.sv rtl/arn_table_if.sv rtl/arn_req_if.sv rtl/arn_xlat_if.sv rtl/arn_epoch_if.sv
   rtl/arn_dec_if.sv rtl/arn_src_check.sv rtl/arn_addr_translate.sv rtl/arn_range_matcher.sv
   dv/formal/arn_formal_pkg.sv dv/formal/arn_formal_matcher_pkg.sv dv/formal/arn_formal_matcher.sv
   dv/formal/arn_formal_matcher_sim.sv"
-echo "-- matcher harness simulation started"
-sim_started=$SECONDS
-sim_result=FAIL
-if verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" +define+ARN_FORMAL_SIM \
-    -Mdir "$build/matcher_sim" -o sim --top-module arn_formal_matcher_sim $sim_files \
-    > "$build/matcher_sim.log" 2>&1 \
-    && "$build/matcher_sim/sim" +verilator+seed+1 +verilator+rand+reset+2 >> "$build/matcher_sim.log" 2>&1; then
-  sim_result=PASS
-fi
-sim_seconds=$((SECONDS - sim_started))
-echo "-- matcher harness simulation finished: $sim_result"
+run_sim() {
+  local started=$SECONDS result=FAIL
+  echo "-- matcher harness simulation started"
+  if verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style -j 1 +define+ARN_FORMAL_SIM \
+      -Mdir "$build/matcher_sim" -o sim --top-module arn_formal_matcher_sim $sim_files \
+      > "$build/matcher_sim.log" 2>&1 \
+      && "$build/matcher_sim/sim" +verilator+seed+1 +verilator+rand+reset+2 >> "$build/matcher_sim.log" 2>&1; then
+    result=PASS
+  fi
+  echo "$((SECONDS - started))" > "$build/matcher_sim.seconds"
+  echo "$result" > "$build/matcher_sim.result"
+  echo "-- matcher harness simulation finished: $result"
+}
+rm -f "$build/matcher_sim.seconds" "$build/matcher_sim.result"
 
 # Collect the tasks of every proof file, named file.task
 proofs=()
@@ -37,11 +41,12 @@ if [ "${#proofs[@]}" -eq 0 ]; then
   exit 1
 fi
 
-# Start the longest proofs first, so that none of them starts near the end. Keep this list
-# in the order of the times that the summary prints.
-long_proofs="tracker.line port.response merger.once bridge.bursts port.order merger.order
-  port.owner matcher.decision port.deny merger.fault_idle merger.answer merger.fault"
-declare -A known=()
+# Start the longest proofs first, so that none of them starts near the end, and the harness
+# simulation right after the longest. Keep this list in the order of the times that the
+# summary prints.
+long_proofs="port.response matcher.sim tracker.line merger.once bridge.bursts port.order
+  merger.fault_idle merger.fault merger.order merger.answer port.deny port.owner matcher.decision"
+declare -A known=([matcher.sim]=1)
 for proof in "${proofs[@]}"; do
   known[$proof]=1
 done
@@ -52,7 +57,7 @@ for proof in $long_proofs; do
     unset "known[$proof]"
   fi
 done
-for proof in "${proofs[@]}"; do
+for proof in "${proofs[@]}" matcher.sim; do
   [ -n "${known[$proof]:-}" ] && ordered+=("$proof")
 done
 
@@ -73,7 +78,11 @@ for proof in "${ordered[@]}"; do
     wait -n
     running=$((running - 1))
   fi
-  run_one "$proof" &
+  if [ "$proof" = matcher.sim ]; then
+    run_sim &
+  else
+    run_one "$proof" &
+  fi
   running=$((running + 1))
 done
 wait
@@ -108,6 +117,8 @@ for proof in "${proofs[@]}"; do
   fi
 done
 
+sim_result=$(cat "$build/matcher_sim.result" 2>/dev/null || echo FAIL)
+sim_seconds=$(cat "$build/matcher_sim.seconds" 2>/dev/null || echo "?")
 printf "%-22s %-8s %-18s %-12s %-6s %-8s %s\n" matcher.sim "$sim_result" verilator simulation - \
   "$sim_seconds" "$(grep -h "^matcher sim: [0-9]* decisions" "$build/matcher_sim.log" | tail -n 1)"
 if [ "$sim_result" != PASS ]; then
