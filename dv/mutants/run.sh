@@ -22,7 +22,7 @@ mkdir -p "$build/tmp"
 export TMPDIR="$build/tmp"
 
 # Share one compiler cache with the test step, so that a mutant build recompiles
-# only the C++ files that its changed line reaches
+# only the C++ groups that its changed line reaches
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache
   export CCACHE_DIR=${CCACHE_DIR:-$(dirname "$build")/ccache}
@@ -110,8 +110,7 @@ prove() {
   echo "   $id $(cat "$work/verdict"), $(tail -n 1 "$work/seconds")"
 }
 
-# Run a share of one test's mutants in sequence in one copied tree, putting the
-# source line back after each
+# Run mutants in sequence in one copied tree, putting the source line back after each
 run_tree() {
   local tree=$1
   shift
@@ -130,27 +129,29 @@ run_tree() {
   rm -rf "$tree/build"
 }
 
-# Split each test's rows into trees of at most share rows. Start the top-level trees
-# first, then the units whose mutants took the most CPU time in the last run (builds and
-# equivalence proofs), then the rest by their number of rows.
-long_units="unit-req_tracker unit-range_matcher unit-rsp_merger unit-axi_bridge unit-viol_logger"
+# Give every mutant its own tree, so that the rows of one long test build side by side. The
+# compiler cache makes a tree of one row cost no more than the next row of a shared tree.
+# Start the top-level rows first, then the units whose mutant builds took the most CPU time
+# per row in the last run, each in table order.
+long_units="unit-range_matcher unit-viol_logger unit-region_table unit-rsp_merger unit-axi_bridge
+  unit-req_tracker"
 mapfile -t rows < <(tail -n +2 "$table" | grep -v '^$')
-share=$(( (${#rows[@]} + workers - 1) / workers ))
-[ "$share" -ge 1 ] || share=1
-mapfile -t tests < <(printf '%s\n' "${rows[@]}" | cut -f 7 | sort | uniq -c \
-  | awk -v long="$long_units" 'BEGIN { count = split(long, names, " "); for (i = 1; i <= count; i++) rank[names[i]] = i }
-      { print ($2 ~ /^top-/ ? 0 : ($2 in rank ? rank[$2] : 100)), $1, $2 }' \
-  | sort -k1,1n -k2,2nr | awk '{ print $3 }')
-echo "== ${#rows[@]} mutants, $workers trees at a time, at most $share in a tree"
+mapfile -t ordered < <(printf '%s\n' "${rows[@]}" \
+  | awk -F'\t' -v long="$long_units" 'BEGIN { count = split(long, names, " "); for (i = 1; i <= count; i++) rank[names[i]] = i }
+      { print ($7 ~ /^top-/ ? 0 : ($7 in rank ? rank[$7] : 100)) "\t" NR "\t" $0 }' \
+  | sort -t $'\t' -k1,1n -k2,2n | cut -f 3-)
+echo "== ${#rows[@]} mutants, $workers at a time"
 
-for test in "${tests[@]}"; do
-  mapfile -t mine < <(printf '%s\n' "${rows[@]}" | awk -F'\t' -v test="$test" '$7 == test')
-  for ((first = 0; first < ${#mine[@]}; first += share)); do
-    while [ "$(jobs -rp | wc -l)" -ge "$workers" ]; do
-      wait -n
-    done
-    run_tree "$build/tree-$test-$first" "${mine[@]:first:share}" &
+# Count compiler cache hits from here on
+if [ -n "${OBJCACHE:-}" ]; then
+  ccache --zero-stats > /dev/null
+fi
+
+for row in "${ordered[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$workers" ]; do
+    wait -n
   done
+  run_tree "$build/tree-${row%%$'\t'*}" "$row" &
 done
 wait
 
@@ -199,6 +200,11 @@ for row in "${rows[@]}"; do
   sed 's/^/   /' "$build/$id/seconds" 2>/dev/null
 done
 
+# Show how many compilations the cache answered
+if [ -n "${OBJCACHE:-}" ]; then
+  echo "compiler cache: $(ccache --print-stats | awk '$1 == "direct_cache_hit" || $1 == "preprocessed_cache_hit" { hits += $2 }
+    $1 == "cache_miss" { misses = $2 } END { print hits + 0 " hits, " misses + 0 " misses" }')"
+fi
 echo "waived: $waived (at most 2 allowed)"
 [ "$waived" -le 2 ] || failed=$((failed + 1))
 echo "$killed passed, $failed failed"
