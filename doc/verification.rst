@@ -791,11 +791,13 @@ A fault counts as caught when its test fails. A build error or a run past
 (``dv/mutants/equivalent.tsv``) or waived with its reason
 (``dv/mutants/waivers.tsv``, at most two). Otherwise the target fails.
 
-The faults of one test are applied one after another to a shared copy, the
-line is put back after each, and through ccache each rebuild compiles only the
-C++ files that the changed line reaches. ``MUTANT_JOBS`` sets how many copies
+Each fault is applied to its own copy, and through ccache its build compiles
+only the groups of C++ files that the changed line reaches. The faults of the
+tests with the longest builds start first (``range_matcher`` leads), so that
+the rows of one test build side by side. ``MUTANT_JOBS`` sets how many copies
 run at a time (by default one per core, but at most one per 3 GB of available
-memory), and each fault reports its build, run and proof times. A fault whose
+memory). Each fault reports its build, run and proof times, and the summary
+gives the number of compilations that the cache answered. A fault whose
 copy does not build is built once more alone after the others, and its first
 build log is printed, so that a machine short of memory or disk is told apart
 from a fault that does not compile. A fault that fails both builds counts as
