@@ -144,8 +144,9 @@ Formal proofs
 
 ``make formal`` runs every task of every proof file ``dv/formal/*.sby``,
 ``JOBS`` at a time, and prints a line per proof with its result, engine, kind,
-depth, time and property. Before the proofs it simulates the harness of the
-matcher proof in Verilator (``matcher.sim``, see below). A proof that fails,
+depth, time and property. Beside the proofs it simulates the harness of the
+matcher proof in Verilator (``matcher.sim``, see below), started right after
+the longest proof. A proof that fails,
 errors or stays undecided fails the target, and so does a failing simulation.
 The four units that carry the requirements' invariants and the ownership of
 tags are proved alone, where a trace reaches far enough, and the port proofs
