@@ -807,16 +807,107 @@ which differs between ``make test`` and the mutant copies on a two-core
 machine, so every unit build groups them in two (``--output-groups 2``).
 
 A survivor listed in ``dv/mutants/equivalent.tsv`` is compared with the
-design in the mutated module of port 0 alone, flattened below it, at the proof
-size with 4 windows. eqy proves all bits of a net together in one partition
-(``join *``), each partition by SAT-based temporal induction of up to five
-steps.
+design by ``dv/mutants/equiv.sh`` in the mutated module of port 0 alone,
+flattened below it, at the proof size with 4 windows. eqy matches the
+registers and outputs of the two netlists by name and cuts the module into
+partitions at the matched nets, with all bits of a net in one partition
+(``join *``). Each partition is proved by k-induction of depth 5 in
+SymbiYosys (smtbmc with Yices) for any common value of its matched inputs. A
+pass therefore means that the mutant has the same outputs and matched
+registers as the design in every cycle after the same reset. Note that eqy
+does not compare a bit whose value in the design is undefined, such as a
+register without reset that has not been written since reset. A partition
+that is not proved within depth 5 and 300 s fails the mutant.
 
-Note that this eqy run passes a one-flop module whose next state is inverted
-(``q <= d`` against ``q <= !d``), while it fails the same change on a
-combinational output. An eqy pass is therefore accepted only for a fault that
-changes no register, and a fault that changes a register must be killed by a
-test or waived.
+Before the mutant is proved, the script runs the same proof on the probe
+module ``dv/mutants/arn_equiv_probe.sv`` against itself and against five
+faults of its own, each selected by a parameter set to one. The identical
+module must pass and every fault must give a counterexample. Otherwise the
+mutant is reported as not proved. The probe takes about 6 s and 11 CPU
+seconds.
+
+.. list-table:: Probe faults
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Parameter
+     - Change
+     - Expected
+   * - (none)
+     - identical module
+     - pass
+   * - ``HeldInverted``
+     - next state of the flop with reset and enable inverted
+     - fail
+   * - ``SampledInverted``
+     - next state of the flop without reset or enable inverted
+     - fail
+   * - ``ResetChanged``
+     - reset value of the held flop set to one
+     - fail
+   * - ``EnableChanged``
+     - enable of the held flop inverted
+     - fail
+   * - ``GatedInverted``
+     - combinational output inverted
+     - fail
+
+The ``sat`` strategy of eqy must not be used for these proofs. It calls the
+Yosys ``sat`` command with ``-set-init-undef`` and ``-set-def-formal``, and
+with Yosys 0.69 no trace of any length satisfies both options once the
+problem holds a register without an initial value. The base case and the
+induction step then hold for any property, so a partition with a register
+always passes, while a partition of combinational logic is still checked. An
+earlier version of the script used this strategy and passed the four register
+faults of the probe module. M16, M18 and M56 were proved again with the
+current script, each on its own copy of the sources with its fault applied.
+Two register faults were run as well and must fail: M26 (the reset value of
+``beat`` set to all ones, which its test kills) and the next state of
+``req_out.valid`` inverted in ``arn_addr_translate`` on a scratch copy. The
+earlier script passed the second one. For a failed partition the script
+prints the path of its counterexample trace. The times below include the
+probe.
+
+.. list-table:: Mutant proofs (two eqy jobs on a shared eight-core machine)
+   :header-rows: 1
+   :widths: 10 30 15 15 15 15
+
+   * - Mutant
+     - Module
+     - Partitions
+     - Result
+     - Wall time
+     - CPU time
+   * - M16
+     - ``arn_bridge_wdata``
+     - 158
+     - pass
+     - 148 s
+     - 260 s
+   * - M18
+     - ``arn_req_tracker``
+     - 552
+     - pass
+     - 225 s
+     - 354 s
+   * - M56
+     - ``arn_addr_translate``
+     - 42
+     - pass
+     - 30 s
+     - 46 s
+   * - M26
+     - ``arn_bridge_wdata``
+     - 158
+     - fail (``beat``)
+     - 136 s
+     - 294 s
+   * - ``req_out.valid`` inverted
+     - ``arn_addr_translate``
+     - 42
+     - fail (``req_out.valid``)
+     - 28 s
+     - 52 s
 
 The table holds 52 rows, 28 in control logic and 24 in data paths. M51 to M62
 were drawn only from the lines that address translation added or changed since
