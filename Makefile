@@ -40,6 +40,7 @@ all: lint test elab
 
 # Lint every shipped build
 lint:
+	@echo "== lint started at $$(date +%T)"
 	@echo "== lint: verilator full size"
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_LIST) --top-module $(TOP)
 	@echo "== lint: verilator proof size"
@@ -54,6 +55,7 @@ lint:
 
 # Elaborate in Yosys and reject latches, loops and bad drivers
 elab:
+	@echo "== elab started at $$(date +%T)"
 	@mkdir -p $(BUILD)
 	@echo "== elab: yosys full size"
 	yosys -q -l $(BUILD)/elab.log -p "read_slang -f $(RTL_LIST) --top $(TOP); \
@@ -126,19 +128,23 @@ top-macros: $(BUILD)/top-macros/sim
 
 # Every unit and top-level test, known failures excepted
 test:
+	@echo "== test started at $$(date +%T)"
 	BUILD=$(BUILD) JOBS=$(JOBS) bash dv/run_tests.sh
 
 # Line and branch coverage of the shipped RTL and the test plan's cover points, from make test
 coverage:
+	@echo "== coverage started at $$(date +%T)"
 	python3 dv/coverage/coverage.py $(BUILD)
 
 # One-line RTL faults against their tests. They are built with the flags of make test, so
 # that every C++ file a fault does not reach comes from the compiler cache of its unit build.
 mutants:
+	@echo "== mutants started at $$(date +%T)"
 	BUILD=$(BUILD) bash dv/mutants/run.sh
 
 # SymbiYosys proofs of one port at the proof size
 formal:
+	@echo "== formal started at $$(date +%T)"
 	BUILD=$(BUILD) JOBS=$(JOBS) bash dv/formal/run.sh
 
 # Synthesis of each unit at full size on ASAP7 with slow-corner timing, outside CI
