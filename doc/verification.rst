@@ -820,7 +820,11 @@ pass therefore means that the mutant has the same outputs and matched
 registers as the design in every cycle after the same reset. Note that eqy
 does not compare a bit whose value in the design is undefined, such as a
 register without reset that has not been written since reset. A partition
-that is not proved within depth 5 and 300 s fails the mutant.
+that is not proved within depth 5 and 300 s fails the mutant. A row of
+``dv/mutants/equivalent.tsv`` may name, in a third column, modules that stay
+black boxes on both sides. Their inputs are still compared, so the row's line
+must lie outside them. M35 keeps the log RAMs of the logger as black boxes,
+because each of their 2,048 words would otherwise be a partition of its own.
 
 Before the mutant is proved, the script runs the same proof on the probe
 module ``dv/mutants/arn_equiv_probe.sv`` against itself and against five
@@ -899,6 +903,12 @@ probe.
      - pass
      - 30 s
      - 46 s
+   * - M35
+     - ``arn_viol_logger``, log RAMs as black boxes
+     - 56
+     - pass
+     - 110 s
+     - 188 s
    * - M26
      - ``arn_bridge_wdata``
      - 158
@@ -924,6 +934,11 @@ paths. These rows need a note:
 - M16 (``arn_bridge_wdata``) and M18 (``arn_req_tracker``) survive their tests
   and are proved equivalent by eqy. Both change only the bound of a loop in
   combinational logic.
+- M35 (one more pass of the loop that selects the drop counter of each
+  record) was killed before the drop counter select was given a case over
+  every reason code. It now survives its test, because the extra pass writes
+  past the end of the select array, which changes nothing, and it is proved
+  equivalent by eqy with the log RAMs as black boxes.
 - M43 (one more read-line index copied into the allocation record) survives
   and is waived, because the response flit packer reads only as many line
   entries as the data count.

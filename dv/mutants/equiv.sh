@@ -12,11 +12,16 @@ gold=$(sed "s#^#$PWD/#" rtl/arn_firewall.f | tr '\n' ' ')
 gate=$(sed "s#^#$gate_dir/#" rtl/arn_firewall.f | tr '\n' ' ')
 probe=$PWD/dv/mutants/arn_equiv_probe.sv
 
+# Modules of the row kept as black boxes on both sides. Their inputs are still compared,
+# and only a row whose line lies outside them may name them.
+black_boxes=$(awk -F'\t' -v id="$id" '$1 == id { print $3 }' dv/mutants/equivalent.tsv 2>/dev/null)
+
 # Read one side and flatten the compared module below it
 side() {
-  local name=$1 top=$2 module=$3 sources=$4
-  printf '[%s]\nread_slang %s --top %s --keep-hierarchy\nhierarchy -top \\%s\nrename \\%s dut\nprep -flatten -top dut\nmemory_map\n\n' \
-    "$name" "$sources" "$top" "$module" "$module"
+  local name=$1 top=$2 module=$3 sources=$4 boxes=${5:-}
+  printf '[%s]\nread_slang %s --top %s --keep-hierarchy\nhierarchy -top \\%s\n' "$name" "$sources" "$top" "$module"
+  [ -z "$boxes" ] || printf 'blackbox %s\n' "$boxes"
+  printf 'rename \\%s dut\nprep -flatten -top dut\nmemory_map\n\n' "$module"
 }
 
 # Prove all bits of a net in one partition, because a Yosys process per bit (several
@@ -78,8 +83,8 @@ fi
 # Compare the mutated module of port 0 alone
 echo "proving $id equivalent in $module"
 {
-  side gold arn_firewall "$module" "$gold $sizes"
-  side gate arn_firewall "$module" "$gate $sizes"
+  side gold arn_firewall "$module" "$gold $sizes" "$black_boxes"
+  side gate arn_firewall "$module" "$gate $sizes" "$black_boxes"
   strategy
 } > "$job/equiv.eqy"
 verdict=$(run_eqy "$job")
