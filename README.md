@@ -64,47 +64,56 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 
 ## Measured results
 
-Every figure in this table was measured on the release 1.0 RTL, before address translation was added. With the translation stage every zero-load latency is one cycle longer: the stage budget of the specification puts AR or AW valid at cycle 9 for the first two headers of a flit and at cycle 10 for the third and fourth, and a fault's response header flit valid by cycle 12 and 13. The top-level tests `latency`, `xlat_latency`, `second_pair_fault_latency` and `full_set_fault_latency` check those budgets and the 10 and 14-cycle targets on the RTL with translation in `make test`. On that RTL, `make coverage` measured 99.3% of lines (2,205 of 2,220) and 97.6% of branches (690 of 707) with every cover point of the test plan hit, and `latency` measured AR or AW valid 9 cycles after the flit for a lone request in each slot, 10 cycles for a read in slot 2 or 3 behind denied headers, and a fault's response valid after 12 cycles in each slot. The other figures of the table, and the test command's run time, have not been measured again on it.
+The figures below were measured on the RTL with address translation, with translation disabled unless a row says otherwise, except where a row names the release 1.0 RTL. Every zero-load latency of the RTL with translation is one cycle longer than in release 1.0, because the translation stage is always present.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Flit to AR or AW valid, permitted request alone in any slot | 10 cycles | 8 cycles | `make test` (`latency`) |
-| Flit to AR or AW valid, third or fourth header behind denied ones | 10 cycles | 9 cycles | `make test` (`latency`) |
-| Flit to response valid, fault with nothing pending on its stream | 14 cycles | 11 cycles | `make test` (`latency`, `fault_bypass`, `fault_bypass_same_set`) |
-| Flit to response valid, three faults in one flit on idle keys whose order-list set is full | 14 cycles | 11 to 12 cycles | `make test` (`full_set_fault_latency`) |
-| Flit to response valid, fault on an idle key as the third or fourth header, behind two permitted or two denied headers on two other keys | 14 cycles (12 by the specification's stage budget) | 12 cycles at most over 40 faults | `make test` (`second_pair_fault_latency`) |
-| The same with both headers ahead of the faults on one key | 14 cycles (12 by the specification's stage budget) | 12 cycles at most | `make test` (`second_pair_fault_chain`) |
-| Throughput per port over 100,000 cycles at 0.81 flits per cycle offered, random 64 to 256-byte mix with 20% violating, 400-cycle mean AXI latency with reordering, a commit every 5,000 cycles. Keys drawn at random, one source and stream per port, 64-byte writes on one stream, keys over the whole key space, and four headers in every header flit | 97% of offered load | 100% on every port in each test (4.2 data flits per header flit with four headers) | `make test` (`throughput`, `throughput_one_stream`, `throughput_one_stream_writes`, `throughput_key_space`, `throughput_full_flits`) |
+| Flit to AR or AW valid, permitted request alone in any slot | 10 cycles | 9 cycles | `make test` (`latency`, `xlat_stage_timing`) |
+| Flit to AR or AW valid, third or fourth header behind denied ones | 10 cycles | 10 cycles | `make test` (`latency`) |
+| Flit to response valid, fault with nothing pending on its stream | 14 cycles | 12 cycles | `make test` (`latency`, `fault_bypass`, `fault_bypass_same_set`) |
+| Flit to response valid, three faults in one flit on idle keys whose order-list set is full | 14 cycles | 12 to 13 cycles | `make test` (`full_set_fault_latency`) |
+| Flit to response valid, fault on an idle key as the third or fourth header, behind two permitted or two denied headers on two other keys | 14 cycles (13 by the specification's stage budget) | 13 cycles at most over 40 faults | `make test` (`second_pair_fault_latency`) |
+| The same with both headers ahead of the faults on one key | 14 cycles (13 by the specification's stage budget) | 13 cycles at most | `make test` (`second_pair_fault_chain`) |
+| Latency with translation on every port, the same cases | 10 and 14 cycles | 9 and 10 cycles to AR or AW, faults valid within 12 and 13 cycles | `make test` (`xlat_latency`, `xlat_stage_timing`) |
+| Throughput per port over 100,000 cycles at 0.81 flits per cycle offered, random 64 to 256-byte mix with 20% violating, 400-cycle mean AXI latency with reordering, a commit every 5,000 cycles. Keys drawn at random, one source and stream per port, 64-byte writes on one stream, keys over the whole key space, and four headers in every header flit | 97% of offered load | 100% on every port in each test | `make test` (`throughput`, `throughput_one_stream`, `throughput_one_stream_writes`, `throughput_key_space`, `throughput_full_flits`) |
+| The same throughput conditions with translation on every port, random windows, TRANSLATE misses among the violating requests and a commit every 5,000 cycles that moves windows | 97% of offered load | 100% on every port | `make test` (`xlat_throughput`) |
 | The same conditions with 64-byte reads and writes, two of each in every header flit, responses taken in every cycle | 97% of offered load | 100% on ports 0 and 1 | `make test` (`intake_one_line`) |
 | The same traffic with a flit offered in every cycle | 0.97 flits per cycle | 1.000 flits per cycle on ports 2 and 3 | `make test` (`intake_one_line`) |
-| 64-byte reads and writes drawn at random, four per header flit, a flit offered in every cycle on every port for 20,000 cycles | 0.98 flits per cycle by the specification | 0.978 to 0.981 flits per cycle by credit returns (0.979 to 0.981 by the specification's count for the flits drawn) | `make test` (`intake_random_mix`) |
+| 64-byte reads and writes drawn at random, four per header flit, a flit offered in every cycle on every port for 20,000 cycles | 0.98 flits per cycle by the specification | 0.979 to 0.981 flits per cycle through the receive buffer (0.979 to 0.981 by the specification's count for the flits drawn) | `make test` (`intake_random_mix`) |
 | Header flits of four 64-byte headers, two of them writes, with their data flits offered in every cycle | 1 flit per cycle by the specification | 1.000 flits per cycle | `make unit-hdr_unpack` (`intake_rate_4h_2w`), `make unit-flit_rx` (`unpacker_rate_4h_2w`) |
-| Faults behind a full write data buffer, with WREADY low until the link is held off and for 400 cycles more, 115 headers queued behind 72 write data flits, then high | Responses after the first W beat, each fault on an idle key within the stage budget from the cycle its header flit can leave the receive buffer | No flit taken and nothing answered while WREADY was low. 86 faults and poisons on idle keys valid 18 to 118 cycles after the first W beat, each at least 2 cycles inside its bound | `make test` (`wdb_full_faults`) |
-| Key space at scale, 30,000 cycles of the throughput mix with four headers per flit over all source and stream pairs, fabric latency 1,400 to 2,200 cycles | no target | 1,108 to 1,113 requests in flight at most per port, 1,000 or more in 85% to 92% of cycles, up to 15 live keys in one order-list set, 30 to 32 of the 32 overflow entries in use at the peak, 91% to 95% of offered load (tags and read lines run out at this latency) | `make test` (`key_space_scale`) |
-| Commit to the first decision under the new table | 8 cycles | 3 cycles, taken from the stage budget (the first ARVALID under the new table 7 cycles after the COMMIT access) | `make test` (`commit_latency`) |
-| COMMIT_DONE with 1,024 reads in flight at the commit | after the last response of the old table | 2 cycles after it | `make test` (`commit_inflight`) |
-| Violation flood over 100,000 cycles, port 0 violating on every request, ports 1 to 3 on the throughput mix | 97% of offered load on ports 1 to 3, no entry lost before the log fills | Ports 1 to 3 at 100%. All 2,048 entries logged in order, every later record counted in its reason's drop counter, also with all four ports flooding at up to eight records per cycle. Port 0, offered a flit in every cycle, takes 0.809 flits per cycle and gives 1.797 records per cycle, bound by its two header checks per cycle | `make test` (`log_flood`) |
-| Worst setup slack of the range matcher after synthesis and buffering, slow corner | 300 ps or more (wire allowance) | +966.3 ps | `make synth-range_matcher` |
-| Worst setup slack of the response merger, as above | 300 ps or more | +392.9 ps | `make synth-merger` |
-| Worst setup slack of the shared units, as above | 300 ps or more | +822.1 ps | `make synth-shared` |
-| Worst setup slack of one port, as above, measured on the RTL with translation | 300 ps or more | +350.0 ps (727,905 cells, the translation stage 55,450 of them, worst endpoints in the merger's context RAM) | `make synth-port` |
-| Layout of every unit | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | All seven units meet every condition, each laid out with the 40 ps hold margin and timed at each corner alone by one signoff script, with worst slacks over the seven of +178.1 ps setup and +71.6 ps hold at WC and +858.6 ps setup and +32.4 ps hold at BC (each unit in the implementation guide) | `make pnr-merger_small`, `make pnr-logger`, `make pnr-receive`, `make pnr-matcher_small`, `make pnr-table_small`, `make pnr-tracker_small`, `make pnr-bridge` |
-| Line coverage of the shipped RTL | 90% | 99.1% (2,069 of 2,087 lines) | `make coverage` |
-| Branch coverage of the shipped RTL | 90% | 97.2% (649 of 668 branches) | `make coverage` |
-| Cover points of the test plan | every bin hit or listed with its reason | 212 of 212 bins hit | `make coverage` |
-| Proofs at 8 regions and 8 tags | every proof passes | 19 proofs pass: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound (every cycle counted at zero load, and idle link cycles counted under backpressure) on the merger bounded at 10 to 16 cycles, no denied request or its data on AXI on the bridge by k-induction and its burst order bounded at 10, and the four port proofs bounded at 10 to 15. | `make formal` |
-| Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed (5,306, 75,557 and 334 checks), with the same latency as the default build (8, 9 and 11 cycles) | `make top-macros` |
-| Control outputs of the proof-size netlist after reset from X | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
-| Top-level test `smoke` on the proof-size netlist | the run passes | Passed, 6,122 checks, 300 of 300 requests answered (280 OK, 20 FAULT), 291 AXI transfers checked | `make gate-smoke` |
-| Run time of the test command | 30 minutes on eight cores, within 75 minutes on two | 15 min 23 s on eight cores and 46 min 20 s pinned to two cores (`taskset -c 0,1`), each on a fresh clone with an empty HOME and nothing else running. Every step passed (76 tests, 19 proofs, 39 mutants killed or proved equivalent and 1 waived) | `.ci/run` |
+| Faults behind a full write data buffer, with WREADY low until the link is held off and for 400 cycles more, 115 headers queued behind 72 write data flits, then high | Responses after the first W beat, each fault on an idle key within the stage budget from the cycle its header flit can leave the receive buffer | No flit taken and nothing answered while WREADY was low. 86 faults and poisons on idle keys valid 19 to 124 cycles after the first W beat, each at least 2 cycles inside its bound | `make test` (`wdb_full_faults`) |
+| Key space at scale, 30,000 cycles of the throughput mix with four headers per flit over all source and stream pairs, fabric latency 1,400 to 2,200 cycles | no target | 1,110 to 1,113 requests in flight at most per port, 1,000 or more in 84% to 90% of cycles on ports 1 to 3, up to 15 live keys in one order-list set, 31 or 32 of the 32 overflow entries in use at the peak, 93% to 95% of offered load (tags and read lines run out at this latency) | `make test` (`key_space_scale`) |
+| Commit to the first decision under the new table | 8 cycles | 4 cycles, taken from the stage budget (the first ARVALID under the new table 8 cycles after the COMMIT access) | `make test` (`commit_latency`) |
+| COMMIT_DONE with 1,024 reads in flight at the commit | after the last response of the old table | 3 cycles after it | `make test` (`commit_inflight`) |
+| Violation flood over 100,000 cycles, port 0 violating on every request, ports 1 to 3 on the throughput mix | 97% of offered load on ports 1 to 3, no entry lost before the log fills | Ports 1 to 3 at 100%. All 2,048 entries logged in order, every later record counted in its reason's drop counter, also with all four ports flooding at up to eight records per cycle. Port 0, offered a flit in every cycle, takes 0.810 flits per cycle and gives 1.798 records per cycle, bound by its two header checks per cycle. With translation on and TRANSLATE misses among the violations the other ports also stay at 100% with exact drop counts | `make test` (`log_flood`, `xlat_flood`) |
+| Worst setup slack of the range matcher after synthesis and buffering, slow corner, release 1.0 RTL | 300 ps or more (wire allowance) | +966.3 ps | `make synth-range_matcher` |
+| Worst setup slack of the response merger, as above, release 1.0 RTL | 300 ps or more | +392.9 ps | `make synth-merger` |
+| Worst setup slack of the shared units, as above, release 1.0 RTL | 300 ps or more | +822.1 ps | `make synth-shared` |
+| Worst setup slack of one port, as above | 300 ps or more | +350.0 ps (727,905 cells, the translation stage 55,450 of them, worst endpoints in the merger's context RAM) | `make synth-port` |
+| Layout of every unit, release 1.0 RTL | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | All seven units meet every condition, each laid out with the 40 ps hold margin and timed at each corner alone by one signoff script, with worst slacks over the seven of +178.1 ps setup and +71.6 ps hold at WC and +858.6 ps setup and +32.4 ps hold at BC (each unit in the implementation guide) | `make pnr-merger_small`, `make pnr-logger`, `make pnr-receive`, `make pnr-matcher_small`, `make pnr-table_small`, `make pnr-tracker_small`, `make pnr-bridge` |
+| Line coverage of the shipped RTL | 90% | 99.3% (2,203 of 2,218 lines) | `make coverage` |
+| Branch coverage of the shipped RTL | 90% | 97.6% (690 of 707 branches) | `make coverage` |
+| Cover points of the test plan | every bin hit or listed with its reason | 235 of 235 bins hit | `make coverage` |
+| Proofs at 8 regions, 4 windows and 8 tags | every proof passes | 19 proofs pass, and the matcher harness simulation beside them: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision through the translation stage on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound (every cycle counted at zero load, and idle link cycles counted under backpressure) on the merger bounded at 10 to 16 cycles, no denied request or its data on AXI on the bridge by k-induction and its burst order bounded at 10, and the four port proofs bounded at 11 to 16. | `make formal` |
+| Top-level tests `smoke`, `random` and `latency` on the register file models, release 1.0 RTL | every run passes | 3 of 3 passed (5,306, 75,557 and 334 checks), with the same latency as the default build (8, 9 and 11 cycles) | `make top-macros` |
+| Control outputs of the proof-size netlist after reset from X, release 1.0 RTL | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
+| Top-level test `smoke` on the proof-size netlist, release 1.0 RTL | the run passes | Passed, 6,122 checks, 300 of 300 requests answered (280 OK, 20 FAULT), 291 AXI transfers checked | `make gate-smoke` |
+| Run time of the test command | 30 minutes on eight cores, within 75 minutes on two | 16 min 27 s on eight cores and 53 min 7 s pinned to two cores (`taskset -c 0,1`), each on a fresh clone of commit 745b807 with an empty HOME and nothing else running. Every step passed (85 tests, 19 proofs and the matcher harness simulation, 50 of 52 mutants killed or proved equivalent and 2 waived) | `.ci/run` |
+
+The two-core run of the test command took 27 s for lint, 18 min 39 s for test, 54 s for elab, 4 s for coverage, 5 min 30 s for formal and 27 min 31 s for mutants. In its test step the top-level build took 409 CPU seconds, the ten unit testbenches 701 s (the check pipeline 177 s of them) and the 75 top-level runs 1,044 s, of which the ten longest took 794 s. The mutant step spent 4,606 CPU seconds building its 52 copies through the compiler cache (615 hits and 151 misses), 128 s running them and 1,690 s in the four eqy proofs. On eight cores lint took 24 s, test 5 min 21 s, elab 50 s, coverage 4 s, formal 1 min 35 s and mutants 8 min 10 s. Before the testbench and build changes of this RTL, lint, test and elab alone took about 7,200 CPU seconds and 28 minutes on eight cores. The AXI memory model and the scoreboard then spent 40 to 65% of a long top-level test searching lists that grow with the requests in flight, and the check-pipeline unit testbench took 484 CPU seconds to build. A long top-level test now simulates about 1,250 cycles per CPU second (`throughput`, seed 30), about half of it in the RTL model. Line and covergroup coverage add about 40% to a run, and the translation stage with its checker is about 4% of the generated evaluation code, so it is estimated at about 2% of a run whether translation is enabled or not. These last figures were measured test by test on a shared machine.
 
 ## Known issues
 
 Each line is a limit of the block or of its verification as built, or work still open, with the reason it stands.
 
-- Address translation is not finished as a release feature. No mutant rows have been drawn yet over the lines that translation added or changed (the rows of the earlier table were only moved to their new lines). The port with translation has not been synthesized at full size, because both runs of `make synth-port` were stopped when the machine ran out of memory beside other builds, so the translation stage's slack against the 300 ps wire allowance is unknown. No layout unit holds the translation stage, and the region table, the range matcher and the logger have changed since their layouts, so every synthesis, layout and gate-level figure below is from the release 1.0 RTL. `make top-macros`, `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` and `make model` have not been run on the translation RTL.
-- The run time of the test command has not been measured on the translation RTL. The check-pipeline unit testbench (`make unit-range_matcher`) now takes about ten CPU minutes to build, most of it in the compiler (1,235 s on a loaded machine), and every one of its three mutant rows rebuilds it, so the 30-minute aim on eight cores and the 75-minute limit on two may no longer hold. A run of `make coverage formal mutants` on this RTL passed coverage and all 19 proofs and had killed or proved equivalent every mutant it reached before the session ended, but it did not finish.
-- The `table_small` layout unit sets 8 regions but keeps the default 64 windows, so it now carries about 14,700 more flops than in its release 1.0 layout and has not been synthesized since.
+- Release 1.1, with address translation among its features, has not been marked. The port with translation was synthesized at full size (`make synth-port`), but the shared units, the range matcher and the logger have not been synthesized since translation changed them, no layout unit holds the translation stage, and the region table, the range matcher and the logger have changed since their layouts. Their synthesis, layout and gate-level figures are therefore those of the release 1.0 RTL, and `make top-macros`, `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` and `make model` have not been run on the RTL with translation.
+- A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds.
+- The mutant step takes half of the test command's time on two cores (27 min 31 s of 53 min 7 s), 1,690 CPU seconds of it in the four eqy proofs, so each further mutant row on the check pipeline or the tracker adds minutes there.
+- The `table_small` layout unit now sets 4 windows beside its 8 regions, but it has not been synthesized or laid out since translation was added.
+- Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
+- Around a commit, when a request's timing is not pinned, the scoreboard matches the response and the log record of a denied request each against every table that the request may have read, so the two could come from different tables without a failure. Only lone requests with pinned timing (`xlat_commit`, `xlat_commit_edge`) are checked against exactly one table.
+- A build with `COVERAGE=0` runs a different random sequence on the same seed (`throughput` seed 30 gives 3,498,798 checks against 3,501,111 in the default build), so a failing seed of `make test` may not repeat in such a build. The cause has not been found.
+- Verilator 5.052 ignores the scope argument of `$assertoff`, so the `viol_logger` unit testbench turns every assertion off for the two clock edges that sample its SLVERR, DECERR and NONE records on the full log. Its drop-counter checks and its model comparison still run on those cycles.
 
 - The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the three handshakes that cross a unit boundary without a register are timed only in two parts, because the block is laid out unit by unit.
 - The hold checks at the unit boundary are no bound for the block. With the earlier 2 um halo, the clock reached the registers of `merger_small` 154.9 to 240.4 ps and those of `logger` 238.8 to 427.0 ps after the edge at BC (`make pnr-merger_small`, `make pnr-logger`, read with `report_clock_latency`), so a neighbour with such a tree launches earlier than the 416.6 ps minimum input delay and captures later than the zero minimum output delay assumes.
