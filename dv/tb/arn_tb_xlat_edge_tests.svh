@@ -2,11 +2,8 @@
 
 class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
   // Zero-load stage figures, the same with translation on and off
-  localparam int unsigned AxiValidFirstPair = 9;
-  localparam int unsigned AxiValidSecondPair = 10;
-  localparam int unsigned FaultValidFirstPair = 12;
-  localparam int unsigned FaultValidSecondPair = 13;
-  localparam int unsigned XlatStage = 2;
+  localparam int unsigned SecondPairAxiValid = FirstPairAxiValid + 1;
+  localparam int unsigned SecondPairFaultValid = FirstPairFaultValid + 1;
 
   // Pages of the stage timing test
   localparam longint unsigned TimingInPage = 64'h3000;
@@ -20,8 +17,6 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
   localparam longint unsigned SecondOut = 64'h2100;
   localparam longint unsigned LeadOut = 64'h2200;
   localparam int unsigned EdgeKinds = 3;
-  localparam int unsigned CommitDoneIdle = 8;
-  localparam int unsigned CommitDoneBusy = 24;
 
   function new(arn_tb_test owner);
     super.new(owner);
@@ -154,7 +149,7 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
                                             slot, reason));
         source.send('{req}, 0, 0, slot);
         env.drain();
-        check_axi_at(req, (TimingOutPage + slot) * PAGE_BYTES + addr, AxiValidFirstPair,
+        check_axi_at(req, (TimingOutPage + slot) * PAGE_BYTES + addr, FirstPairAxiValid,
                      $sformatf("lone %s in slot %0d", write ? "WRITE" : "READ", slot));
       end
 
@@ -170,7 +165,7 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
     env.drain();
     foreach (group[i])
       check_axi_at(group[i], (TimingOutPage + 8 + i) * PAGE_BYTES + 64'h200,
-                   (i < 2) ? AxiValidFirstPair : AxiValidSecondPair,
+                   (i < 2) ? FirstPairAxiValid : SecondPairAxiValid,
                    $sformatf("%s as header %0d of four", (i % 2) ? "WRITE" : "READ", i));
 
     // Faults alone in every slot, then as third and fourth header behind reads
@@ -184,9 +179,9 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
         figures.push_back(figure);
         $display("latency: port %0d, lone fault reason %0d in slot %0d valid after %0d cycles",
                  port, reason, slot, figure);
-        check(req.responded && reason != RSN_NONE && figure <= FaultValidFirstPair, $sformatf(
+        check(req.responded && reason != RSN_NONE && figure <= FirstPairFaultValid, $sformatf(
               "port %0d: lone fault reason %0d in slot %0d valid after %0d cycles (budget %0d)",
-              port, reason, slot, figure, FaultValidFirstPair));
+              port, reason, slot, figure, FirstPairFaultValid));
       end
     for (int slot = 2; slot < SLOTS_PER_FLIT; slot++)
       for (int kind = 0; kind < 3; kind++) begin
@@ -205,9 +200,9 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
         figures.push_back(figure);
         $display("latency: port %0d, fault reason %0d in slot %0d behind reads valid after %0d cycles",
                  port, reason, slot, figure);
-        check(req.responded && reason != RSN_NONE && figure <= FaultValidSecondPair, $sformatf(
+        check(req.responded && reason != RSN_NONE && figure <= SecondPairFaultValid, $sformatf(
               "port %0d: fault reason %0d in slot %0d behind reads valid after %0d cycles (budget %0d)",
-              port, reason, slot, figure, FaultValidSecondPair));
+              port, reason, slot, figure, SecondPairFaultValid));
       end
   endtask
 
@@ -299,7 +294,7 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
       load_edge_table(kind, phase);
       commit();
       env.drain();
-      env.wait_cycles(CommitDoneIdle + 4);
+      env.wait_cycles(IdleDoneLag + 4);
       test.log_write(LogClear, 32'h1);
 
       for (int round = 0; round < 14; round++) begin
@@ -322,7 +317,7 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
         group.push_back(probe);
         foreach (group[i]) group[i].timing_slack = 0;
         handshake = env.now() + 12;
-        translation = handshake + XlatStage + second_pair;
+        translation = translation_cycle(handshake, second_pair ? 2 : 0);
         access = translation + longint'(offset);
         source.hold_until = handshake;
         source.send(group, 0, 0, second_pair ? 0 : $urandom % SLOTS_PER_FLIT);
@@ -367,11 +362,11 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
         any_old = 1'b0;
         last_old = 0;
         foreach (group[i])
-          if (group[i].header_cycle + XlatStage + (group[i].ordinal >= 2) <= access) begin
+          if (old_table(translation_cycle(group[i].header_cycle, group[i].ordinal), access)) begin
             any_old = 1'b1;
             if (group[i].response_cycle > last_old) last_old = group[i].response_cycle;
           end
-        bound = any_old ? last_old + CommitDoneBusy : access + CommitDoneIdle;
+        bound = any_old ? last_old + DoneLag : access + IdleDoneLag;
         first_set = 0;
         foreach (samples[i]) begin
           if (any_old && samples[i].setup <= last_old)
