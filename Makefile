@@ -177,7 +177,7 @@ synth-%:
 	python3 syn/summary.py $(SYN_WORK)/reports/asap7/$*/base/synth_stat.txt $(SYN_WORK)/sta/$*/sta.log
 
 # Layout of each unit at reduced size on ASAP7, outside CI
-PNR_UNITS := merger_small logger table_small receive matcher_small tracker_small bridge
+PNR_UNITS := merger_small logger table_small receive matcher_small tracker_small bridge translate_small
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3
 

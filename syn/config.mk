@@ -63,6 +63,9 @@ export CORE_UTILIZATION = 20
 else ifeq ($(SYN_UNIT),translate_small)
 export DESIGN_NAME = arn_addr_translate_syn
 export VERILOG_TOP_PARAMS = NumWindows 16
+# Spread the die to fit the 2,923 pins of the windows and the request pairs on its edge. At 40%
+# the edge holds about 2,300 pins at the placer's spacing of two tracks, and at 15% about 3,700.
+export CORE_UTILIZATION = 15
 else
 $(error SYN_UNIT must be port, shared, rsp_merger, range_matcher, receive, tracker_small,\
 	bridge, merger_small, table_small, logger, matcher_small or translate_small)
