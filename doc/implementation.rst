@@ -205,15 +205,15 @@ it is 2,852,637 cells, 314,228 flops,
 Layout
 ======
 
-``make pnr`` places and routes seven layout units, each at most 40,000 cells
+``make pnr`` places and routes eight layout units, each at most 40,000 cells
 after synthesis and each at reduced sizes where its full size is larger. It
 runs them in the order of the table below, and ``make pnr-<unit>`` runs one.
 It is not part of CI. The cell counts are those printed by the synthesis step
 of ``make pnr-<unit>``. Every layout figure in this guide, and every
 synthesis figure but those of ``make synth-port``, was measured on the release
-1.0 RTL, before address translation was added. No layout unit holds the
-translation stage yet, and the region table, the range matcher and the logger
-have changed since those runs.
+1.0 RTL, before address translation was added. The translation stage is
+held by ``translate_small``, which has no figures here yet, and the region
+table, the range matcher and the logger have changed since those runs.
 
 .. list-table::
    :header-rows: 1
@@ -268,6 +268,13 @@ have changed since those runs.
        ``fakeregfile_64x64``
      - Full size
      - 36,831
+   * - ``translate_small``
+     - ``arn_addr_translate_syn``
+     - The two translation lanes of one port (``arn_addr_translate``), with
+       the windows, the translation enable and the table epoch driven from
+       its pins
+     - 16 windows
+     - Not recorded yet
 
 Every module of ``rtl/arn_firewall.f`` is in at least one unit, apart from the
 package, the interfaces, and ``arn_port`` and ``arn_firewall``, which connect
@@ -282,7 +289,7 @@ of 0.5, with a 2 um halo around each register file, and is timed at the WC
 (slow) and BC (fast) corners. Hold is repaired after clock tree synthesis and
 after global routing to a margin of 40 ps (``HOLD_SLACK_MARGIN``), because the
 routed clock wires reach the register files later than the estimates of those
-steps. The margin was added after the first ``receive`` run below. Four units
+steps. The margin was added after the first ``receive`` run below. Five units
 differ:
 
 - ``merger_small`` and ``logger`` use a 5 um halo, at a ``CORE_UTILIZATION``
@@ -296,6 +303,10 @@ differ:
   inputs and outputs need a longer die edge. The pin placer keeps two tracks
   between pins, and at 40% the edge holds about 3,100. At 20% it offers 4,512
   pin positions.
+- ``translate_small`` uses a ``CORE_UTILIZATION`` of 15 for its 2,923 inputs
+  and outputs, which are mostly the 16 windows and their keep masks. At 40%
+  its die edge would hold about 2,300 pins at the same spacing, and at 15% it
+  holds about 3,700.
 
 Reduced sizes
 -------------
@@ -320,6 +331,10 @@ shorten others. Note these when you read the results.
   10, so the per-tag counters are read by response tag through 5 multiplexer
   levels instead of 10. Its read-line free list and the line sets of its tag
   state are flops, where the full size puts them in register files.
+- The translation unit keeps the per-window compare of page, partition and
+  straddle for both lanes, but picks the lowest hit among 16 windows instead
+  of 64. Its lowest-hit chain therefore takes 4 doubling steps instead of 6,
+  and its window select is an OR of 16 terms instead of 64.
 - The logger, the receive unit and the bridge are placed at full size, the
   bridge with its write data buffer of 64 flits and 10-bit AXI IDs.
 

@@ -51,7 +51,7 @@ make lint test elab coverage formal mutants
 | `make top-run TEST=<name> SEED=<n>` | One top-level test. |
 | `make model` | The Murphi models of `dv/model/` (not in CI). |
 | `make synth`, `make synth-<unit>` | Full-size synthesis of the port, the shared units, the range matcher and the merger, or of one of them or the logger, with slow-corner timing (not in CI). |
-| `make pnr`, `make pnr-<unit>` | Layout of the seven layout units (not in CI). |
+| `make pnr`, `make pnr-<unit>` | Layout of the eight layout units (not in CI). |
 | `make top-macros` | Top-level tests on the register file models that the ASAP7 build maps to (not in CI). |
 | `make gate-netlist` | A proof-size ASAP7 netlist of the top (not in CI). |
 | `make gate-xcheck` | Reset from X on that netlist in Icarus Verilog (not in CI). |
