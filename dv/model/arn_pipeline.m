@@ -15,7 +15,7 @@ const
   EPOCH_COUNT: 4;
   SLOT_COUNT: TAG_COUNT + FAULT_SLOT_COUNT;
 
-  -- Cut the headers in flight from compare to emission to three, which
+  -- Cut the headers in flight from translation to emission to three, which
   -- keeps the run within minutes
   CREDIT_COUNT: 3;
 
@@ -43,7 +43,7 @@ type
   Place: enum {IN_POOL, IN_HEAD, IN_USE};
   LinePlace: enum {LINE_POOL, LINE_HEAD, LINE_TAG, LINE_OUTPUT};
 
-  -- One header from its compare stage on, with the checker's bookkeeping
+  -- One header from its translation stage on, with the checker's bookkeeping
   Request: record
     source: Source;
     kind: Kind;
@@ -155,9 +155,16 @@ var
   epoch_counters: array [Epoch] of Count;
   commit_done: boolean;
 
-  -- Headers compared in the current cycle
+  -- Set in the cycle after an accepted COMMIT, while identities and regions
+  -- still hold the table before it
+  regions_behind: boolean;
+
+  -- Headers translated in the current cycle, and the pair translated in the
+  -- last cycle, which reads identities and regions in this one
   arrivals: array [Lane] of Request;
   arrival_count: 0..LANE_COUNT;
+  checking: array [Lane] of Request;
+  checking_count: 0..LANE_COUNT;
 
 -- Kind properties
 
@@ -229,6 +236,11 @@ begin
       count := count + 1;
     endif;
   endfor;
+  for a: Lane do
+    if a < checking_count & checking[a].source = source then
+      count := count + 1;
+    endif;
+  endfor;
   for l: Lane do
     if lanes[l].valid & lanes[l].request.source = source then
       count := count + 1;
@@ -245,7 +257,7 @@ end;
 function InFlight(): Count;
 var count: Count;
 begin
-  count := queue_count;
+  count := queue_count + checking_count;
   for l: Lane do
     if lanes[l].valid then count := count + 1; endif;
   endfor;
@@ -262,6 +274,9 @@ begin
   for i: 0..QUEUE_DEPTH-1 do
     if i < queue_count & queue[i].epoch = e then count := count + 1; endif;
   endfor;
+  for a: Lane do
+    if a < checking_count & checking[a].epoch = e then count := count + 1; endif;
+  endfor;
   for l: Lane do
     if lanes[l].valid & lanes[l].request.epoch = e then count := count + 1; endif;
   endfor;
@@ -274,16 +289,19 @@ end;
 function AnyOld(): boolean;
 begin
   return (exists i: 0..QUEUE_DEPTH-1 do i < queue_count & queue[i].old end)
+    | (exists a: Lane do a < checking_count & checking[a].old end)
     | (exists l: Lane do lanes[l].valid & lanes[l].request.old end)
     | (exists s: Slot do slots[s].busy & slots[s].request.old end);
 end;
 
--- Write COMMIT only with exactly one header in flight, counting one compared
--- in the same cycle. This keeps at most one request in an older epoch, which
--- can still be held through three COMMITs so that the fourth is refused.
+-- Write COMMIT only with exactly one header in flight, counting one
+-- translated in the same cycle. This keeps at most one request in an older
+-- epoch, which can still be held through three COMMITs so that the fourth is
+-- refused. APB leaves at least one cycle between two accesses, so no COMMIT
+-- follows an accepted one while its regions are loading.
 function CommitOffered(): boolean;
 begin
-  return InFlight() + arrival_count = 1;
+  return InFlight() + arrival_count = 1 & !regions_behind;
 end;
 
 function LineReferences(l: Line): Count;
@@ -320,6 +338,7 @@ end;
 function Idle(): boolean;
 begin
   return queue_count = 0
+    & checking_count = 0
     & (forall l: Lane do !lanes[l].valid end)
     & (forall s: Slot do !slots[s].busy end)
     & output_count = 0;
@@ -332,6 +351,11 @@ begin
   for i: 0..QUEUE_DEPTH-1 do
     if i < queue_count & queue[i].source = source then
       queue[i].ahead := queue[i].ahead - 1;
+    endif;
+  endfor;
+  for a: Lane do
+    if a < checking_count & checking[a].source = source then
+      checking[a].ahead := checking[a].ahead - 1;
     endif;
   endfor;
   for l: Lane do
@@ -398,6 +422,12 @@ procedure ClearArrivals();
 begin
   undefine arrivals;
   arrival_count := 0;
+end;
+
+procedure ClearChecking();
+begin
+  undefine checking;
+  checking_count := 0;
 end;
 
 startstate
@@ -467,15 +497,19 @@ begin
   pick_room := OUTPUT_DEPTH;
   for e: Epoch do epoch_counters[e] := 0; endfor;
   commit_done := true;
+  regions_behind := false;
   ClearArrivals();
+  ClearChecking();
 end;
 
--- Headers compared in this cycle, up to two
+-- Headers translated in this cycle, up to two. A queue credit covers a
+-- header from translation until it leaves the queue, and headers wait for
+-- credits only before translation.
 
 ruleset source: Source; kind: Kind do
-  rule "header compared"
+  rule "header translated"
     arrival_count < LANE_COUNT
-    & queue_count + arrival_count < QUEUE_DEPTH
+    & queue_count + checking_count + arrival_count < QUEUE_DEPTH
     & InFlight() + arrival_count < CREDIT_COUNT
   ==>
   var ahead: Count;
@@ -558,6 +592,14 @@ ruleset first: SlotOrNone; second: SlotOrNone;
     done_ready: boolean;
     carried: Count;
   begin
+    -- Check that the region compare reads the table of its translation
+    for a: Lane do
+      if a < checking_count then
+        assert checking[a].epoch = (regions_behind ? 1 : 0)
+          "request read windows and regions of two tables";
+      endif;
+    endfor;
+
     -- Sample the registered counters for COMMIT and commit-done
     accepted := commit_input & epoch_counters[EPOCH_COUNT-1] = 0;
     done_ready := forall e: Epoch do e = 0 | epoch_counters[e] = 0 end;
@@ -953,8 +995,8 @@ ruleset first: SlotOrNone; second: SlotOrNone;
       endif;
     endfor;
 
-    -- Stage 5: take tags, lines and fault slots for up to two lanes while
-    -- the output register is free or handed over in this cycle
+    -- Tracker intake: take tags, lines and fault slots for up to two lanes
+    -- while the output register is free or handed over in this cycle
     lane_free := !lanes[0].valid | accept;
     stalled := !lane_free;
     tag_used := 0;
@@ -988,7 +1030,7 @@ ruleset first: SlotOrNone; second: SlotOrNone;
       endif;
     endfor;
 
-    -- Load the output register from stage 5 and pop the decision queue
+    -- Load the output register from the intake and pop the decision queue
     if lane_free then
       new_count := 0;
       for a: Lane do
@@ -1083,20 +1125,34 @@ ruleset first: SlotOrNone; second: SlotOrNone;
       if freed_line[x] then ClearLine(x); endif;
     endfor;
 
-    -- Push the headers compared in this cycle and count them
+    -- Push the checked pair into the decision queue
     for a: Lane do
-      if a < arrival_count then
-        queue[queue_count] := arrivals[a];
+      if a < checking_count then
+        queue[queue_count] := checking[a];
         queue_count := queue_count + 1;
-        epoch_counters[0] := epoch_counters[0] + 1;
       endif;
     endfor;
 
+    -- Count the headers translated in this cycle and pass them on
+    ClearChecking();
+    for a: Lane do
+      if a < arrival_count then
+        checking[a] := arrivals[a];
+        epoch_counters[0] := epoch_counters[0] + 1;
+      endif;
+    endfor;
+    checking_count := arrival_count;
+
     -- Commit, with its clear taking priority over the done set. A header
-    -- compared in the commit cycle belongs to the epoch that is closed.
+    -- translated in the access cycle belongs to the epoch that is closed.
+    -- Windows and the epoch change at this edge, identities and regions at
+    -- the next.
     if accepted then
       for i: 0..QUEUE_DEPTH-1 do
         if i < queue_count then AgeRequest(queue[i]); endif;
+      endfor;
+      for a: Lane do
+        if a < checking_count then AgeRequest(checking[a]); endif;
       endfor;
       for a: Lane do
         if lanes[a].valid then AgeRequest(lanes[a].request); endif;
@@ -1115,6 +1171,7 @@ ruleset first: SlotOrNone; second: SlotOrNone;
     elsif done_ready then
       commit_done := true;
     endif;
+    regions_behind := accepted;
 
     ClearArrivals();
   end;
