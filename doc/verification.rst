@@ -967,8 +967,104 @@ Protocol models
 ===============
 
 ``make model`` runs two Murphi models of the protocol between the request
-tracker and the response merger, a message model and a cycle model of the
-merger's pipeline, with the rumur model checker. It needs the ``rumur``
-package and is not part of CI. The document Protocol models beside the models
-in ``dv/model`` gives their sizes, the properties they check, what they leave
-out and their results.
+tracker and the response merger with the rumur model checker. It needs the
+``rumur`` package and is not part of CI. The message model describes one port
+as messages between the requester, the tracker and merger, and the fabric. The
+pipeline model follows the tracker and the merger cycle by cycle. The document
+Protocol models beside the models in ``dv/model`` gives their sizes, every
+property they check and every rule they depend on.
+
+The pipeline model starts at the translation stage. A header reads its windows
+and translation enable, takes the epoch and is counted in its translation
+cycle, and reads its identity and regions in the region compare one cycle
+later. An accepted COMMIT loads the windows, the enables and the epoch at the
+end of its access cycle and the identities and regions at the next edge. The
+model keeps the epoch of each header as the table it read, and it checks these
+commit properties:
+
+* the region compare reads identities and regions of the same table as the
+  windows of its header,
+* the per-epoch counters equal the headers in flight of each epoch, from the
+  translation cycle until the response header leaves,
+* commit-done is never set while a header of an older epoch is in flight.
+
+The message model has no clock and decides and counts a header in one step.
+The two-part load does not change it, because every request reads one table
+and is counted when it reads its windows.
+
+Planted faults
+--------------
+
+You can check that the commit properties catch a fault by planting it in a
+copy of ``arn_pipeline.m``. These were run, and each fails within a second:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault planted
+     - Error reported
+   * - Header counted at its region compare, under the epoch taken at
+       translation
+     - Invariant "epoch counters match requests in flight", at the end of the
+       first translation cycle
+   * - The same, with that invariant removed
+     - Invariant "commit done only after older epochs retire". A lone read
+       translated in the COMMIT access cycle of an idle port is still in the
+       decision queue, ahead of its AR, when commit-done is set.
+   * - Identities and regions loaded with the windows
+     - Assertion "request read windows and regions of two tables", at the
+       region compare of a read translated in the access cycle
+
+What the models leave out
+-------------------------
+
+The models cover one port at the smallest sizes at which requests meet: two
+sources on one stream folded onto one set with one way, two tags, one fault
+slot, two lines and four epochs. Note these limits of the commit part:
+
+* Table contents, translation, the decision and response packing are not
+  modelled. A header is checked only for the table it reads.
+* The priority stages (cycles 4 and 5), the unpacker and the receive buffer are
+  left out. A header enters the decision queue at the end of its region
+  compare.
+* COMMIT is written only while exactly one header is in flight, and never in
+  the cycle after an accepted COMMIT, as APB spacing requires. At cycle level
+  the commit rules are therefore checked with at most one request in an older
+  epoch. The message model writes COMMIT at any point.
+* Commit-done is modelled for one port, not as the AND over four ports.
+  PENDING is not modelled.
+
+Results
+-------
+
+The figures below come from one ``make model`` run, pinned to two cores with
+``taskset -c 6,7`` on an 8-core machine that was also running a synthesis or
+layout job. The verifiers still start one thread per core of the machine on
+which they were generated, so eight threads shared the two cores. Run time is
+the verifier alone. Generating and compiling both verifiers took about 15 s
+more, and the whole target took 179 s of wall time and 243 s of CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Result
+     - States
+     - Rules fired
+     - Wall time
+     - CPU time
+   * - ``arn_order.m``
+     - No error found
+     - 1,433,376
+     - 5,760,887
+     - 56 s
+     - 85 s
+   * - ``arn_pipeline.m``
+     - No error found
+     - 448,684
+     - 1,508,412
+     - 110 s
+     - 146 s
+
+Most of the run time is the liveness check after the states have been
+explored.
