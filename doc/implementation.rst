@@ -537,8 +537,9 @@ Gate-level netlist
 
 ``make gate-netlist`` synthesizes ``arn_firewall`` with Yosys
 (``syn/gate.tcl``) into ``build/gate``. The sizes are those of the formal
-proofs (8 regions, 8 tags, 8 fault slots, 8 read lines, 2 order-list sets of 2
-ways with 2 overflow entries, write data buffers of 4, decision queues of 8),
+proofs (8 regions, 4 translation windows, 8 tags, 8 fault slots, 8 read lines,
+2 order-list sets of 2 ways with 2 overflow entries, write data buffers of 4,
+decision queues of 8),
 except that the receive buffers keep their full depth of 64 flits. The
 top-level testbench's link starts with 64 credits and treats ``rx_ready`` low
 while it holds credits as an error, so it cannot drive shallower buffers.
@@ -547,10 +548,15 @@ Everything below the port, and the shared units in the top, are flattened and
 mapped onto the ASAP7 RVT cells, with the register files as black boxes.
 ``arn_port`` stays one module that the top instantiates four times. Yosys
 elaborates each port as its own module, because ``PortIndex`` differs, but
-``PortIndex`` only selects the port's own identity from the region table's
-identity bus. The script therefore maps all four instances onto the module of
-port 0 and rotates the identity bus at each instance, so that each port finds
-its own identity where port 0 reads it.
+``PortIndex`` only selects the port's own slice of two region table outputs.
+These are the identity bus (``ident``, read by the range matcher) and the
+translation enables (``translate_enable``, read by the translation stage). The
+translation windows are shared by all ports and are not selected by port. The
+script maps all four instances onto the module of port 0 and rotates both
+buses at each instance, so that each port finds its own identity and
+translation enable where port 0 reads them. Any further table bus member
+that the RTL selects by ``PortIndex`` must be added to the script's list of
+rotated members, or ports 1 to 3 of the netlist will read the state of port 0.
 
 .. list-table:: Netlist (``make gate-netlist``)
    :header-rows: 1

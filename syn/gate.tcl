@@ -25,25 +25,33 @@ read_slang -D SYNTHESIS -D ARN_ASAP7_MACROS --ignore-assertions -f rtl/arn_firew
   --top arn_firewall --keep-hierarchy {*}$params
 hierarchy -check -top arn_firewall
 
-# Find the width of one port identity
-tee -q -o $out_dir/ident.txt dump arn_firewall/w:table_bus.ident
-set dump_file [open $out_dir/ident.txt]
-regexp {wire width (\d+)} [read $dump_file] -> ident_bits
-close $dump_file
+# Find the width of each table bus member that PortIndex selects from
 set num_ports 4
-set ident_w [expr {$ident_bits / $num_ports}]
+set port_members {ident translate_enable}
+foreach member $port_members {
+  tee -q -o $out_dir/width.txt dump arn_firewall/w:table_bus.$member
+  set dump_file [open $out_dir/width.txt]
+  set found [regexp {wire width (\d+)} [read $dump_file] -> bits($member)]
+  close $dump_file
+  if {!$found || $bits($member) % $num_ports != 0} {
+    error "table_bus.$member has no width that divides into $num_ports ports"
+  }
+}
 
 # Run every port on the module of port 0
-# The ports differ only in PortIndex, which selects the port's own identity
-# from table_bus.ident. Each port is connected with the identities rotated so
-# that its own one lands in the slot that port 0 reads.
+# The ports differ only in PortIndex, which selects the port's own identity and
+# translation enable from the table bus. Each port is connected with both members
+# rotated so that its own slice lands in the slot that port 0 reads.
 yosys rename {arn_port$arn_firewall.g_port[0].port_inst} arn_port
 yosys cd arn_firewall
 chtype -set arn_port c:g_port?0?.port_inst
 for {set port 1} {$port < $num_ports} {incr port} {
-  set split [expr {$port * $ident_w}]
-  set rotated "table_bus.ident\[[expr {$split - 1}]:0\],table_bus.ident\[[expr {$ident_bits - 1}]:$split\]"
-  connect -port "g_port\[$port\].port_inst" table_in.ident $rotated
+  foreach member $port_members {
+    set split [expr {$port * $bits($member) / $num_ports}]
+    set high "table_bus.$member\[[expr {$bits($member) - 1}]:$split\]"
+    set low "table_bus.$member\[[expr {$split - 1}]:0\]"
+    connect -port "g_port\[$port\].port_inst" table_in.$member "$low,$high"
+  }
   chtype -set arn_port "c:g_port?$port?.port_inst"
 }
 yosys cd
