@@ -111,10 +111,9 @@ Each line is a limit of the block or of its verification as built, or work still
 - The mutant step takes half of the test command's time on two cores (27 min 31 s of 53 min 7 s), 1,690 CPU seconds of it in the four eqy proofs, so each further mutant row on the check pipeline or the tracker adds minutes there.
 - The `table_small` layout unit now sets 4 windows beside its 8 regions, but it has not been synthesized or laid out since translation was added.
 - Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
-- Around a commit, when a request's timing is not pinned, the scoreboard matches the response and the log record of a denied request each against every table that the request may have read, so the two could come from different tables without a failure. Only lone requests with pinned timing (`xlat_commit`, `xlat_commit_edge`) are checked against exactly one table.
+- Around a commit, when a request's timing is not pinned, the scoreboard matches the response and the log record of a denied request each against every table that the request may have read, so the two could come from different tables without a failure. `xlat_commit` checks that the response and the AXI bursts of each of its requests fit one table, and only `xlat_commit_edge`, whose lone requests have pinned timing, also checks the log entry against that table.
 - A build with `COVERAGE=0` runs a different random sequence on the same seed (`throughput` seed 30 gives 3,498,798 checks against 3,501,111 in the default build), so a failing seed of `make test` may not repeat in such a build. The cause has not been found.
 - Verilator 5.052 ignores the scope argument of `$assertoff`, so the `viol_logger` unit testbench turns every assertion off for the two clock edges that sample its SLVERR, DECERR and NONE records on the full log. Its drop-counter checks and its model comparison still run on those cycles.
-
 - The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the three handshakes that cross a unit boundary without a register are timed only in two parts, because the block is laid out unit by unit.
 - The hold checks at the unit boundary are no bound for the block. With the earlier 2 um halo, the clock reached the registers of `merger_small` 154.9 to 240.4 ps and those of `logger` 238.8 to 427.0 ps after the edge at BC (`make pnr-merger_small`, `make pnr-logger`, read with `report_clock_latency`), so a neighbour with such a tree launches earlier than the 416.6 ps minimum input delay and captures later than the zero minimum output delay assumes.
 - The 128-region resolve of the range matcher has been timed only after synthesis and never placed, because `matcher_small` holds 16 regions.
@@ -125,15 +124,17 @@ Each line is a limit of the block or of its verification as built, or work still
 - When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, because the data flit at the head of the receive buffer holds back the header flits behind it (`wdb_full_faults`).
 - A permitted write whose data flits follow those of other headers in its flit has AW valid only after its own last data flit, because AW waits for the write's data. Behind three denied three-line writes, AW is valid 14 cycles after the header flit, past the 10-cycle target, and 4 cycles after the write's data flit (`make test`, `write_behind_data`). That test checks only that AW follows the data, because the specification gives no bound for this case, and the latency target is measured only on reads behind denied writes (`latency`).
 - The merger proofs and the bridge burst order proof are bounded (10 to 16 cycles), not unbounded, at 8 tags with order-list sets of one way and bridge queues of two, because deeper or larger runs did not finish within minutes. The bridge permit and drop proofs hold without a bound by k-induction, but only with queues of two. The port proofs see only the first requests to reach AXI and the first response flits, with header slots 0 and 1, at most six requests per trace and addresses in 16 pages. The verification guide lists what each proof leaves out.
-- From the header flit on, the fault-path bound is checked on a whole port only by the port response proof, within its depth of 15 and for malformed requests and permitted ones. It leaves out well-formed denied requests, because telling them apart needs the access decision that only the deny proof carries. For those the bound rests on the merger proofs below and the top-level latency tests.
+- From the header flit on, the fault-path bound is checked on a whole port only by the port response proof, within its depth of 16 and for malformed requests and permitted ones. It leaves out well-formed denied requests, because telling them apart needs the access decision that only the deny proof carries. For those the bound rests on the merger proofs and the top-level latency tests.
 - The merger proof of the fault bound with every cycle counted (`merger.fault`) has the link always ready and no data flits, and stops at depth 15 because step 16 did not finish within 10 minutes. It takes a tag's done no earlier than 3 cycles after its allocation, the smallest gap the specification allows, which `arn_merger_inputs_checker` asserts in the top-level tests. Under link backpressure and with data flits the bound is proved only in idle link cycles (`merger.fault_idle`).
+- No proof includes `arn_region_table`, to keep the solvers within time. The matcher and port proofs put a harness in its place that loads the windows at the COMMIT edge and the regions and identities one edge later, so the load order that keeps each request on one table is checked only in simulation (`arn_region_table_checker`, the `region_table` unit testbench and `xlat_commit`).
+- A failing `port.response`, `port.order` or `port.owner` run shows as ERROR and writes no trace, because SymbiYosys stops in `yosys-witness` while it converts the counterexample of ABC `bmc3`. `make formal` still fails, and the failing frame must be read from the ABC log.
 - The top-level reference model matches AR and AW transfers to requests in decision order by address, length, cache, QoS and AWATOP. Identical requests around a commit are told apart only when one of them is answered, because the specification does not say which tag a request takes. Every W beat is checked on arrival against each request that may still own it. A beat that fits none of them is reported at the beat, and a beat that carries the data of another of those requests only at the answer (`commit_twins`).
 - The top-level test `tracker_collisions` times the RLAST and B pair from the stage budget and cannot see that the two headers were being decided in exactly that cycle. The `req_tracker` unit testbench forces the case.
-- `throughput_key_space` reaches at most 242 requests in flight and 9 active keys in one set at the 400-cycle latency (`make test`). The overflow table at the port's sized load is exercised only by `key_space_scale`, over 30,000 cycles instead of 100,000 to save test time.
+- `throughput_key_space` reaches at most 251 requests in flight and 7 active keys in one set at the 400-cycle latency (`make top-run TEST=throughput_key_space SEED=813`). The overflow table at the port's sized load is exercised only by `key_space_scale`, over 30,000 cycles instead of 100,000 to save test time.
 - A decision that waits for an order-list entry cannot be seen at the ports. `key_space_scale` only reports, from the testbench's own count of tags and read lines per the specification, that every cycle without link credit fell where tags or read lines were close to running out, and it does not check this.
 - The statistics model predicts the RESPONSES and FABRIC_ERROR events at each port's boundary from the response flits and the R and B handshakes that the testbench sees. The decision events (ACCEPTED to MALFORMED) are taken from that boundary inside the block, because decisions cannot be seen at the ports, so their timing is checked only from the boundary to the registers and their totals against the model once the port is idle.
 - The testbench's register model treats an access at a byte offset as unmapped. Only the byte offset walk of `register_map`, which applies each write at its word address in the model, checks that PADDR[1:0] are ignored.
 - The drop counters saturate at 2^32 - 1 and the statistics counters wrap at 32 bits, which no top-level test reaches. The `viol_logger` unit testbench saturates 5-bit drop counters and the `stats` unit testbench wraps 6-bit counters instead.
 - `make gate-smoke` runs one test on one seed in two-state Verilator, so it sees no X, and reset from X is checked only by `make gate-xcheck`. Both stay outside CI because of their build time and memory.
-- The gate-level netlist runs all four ports on the module of port 0 with the identity bus rotated. That the ports differ only in this select rests on the RTL, where `PortIndex` has no other use, and on a one-time comparison of their elaborated RTLIL with internal names masked, not on an equivalence proof.
+- The gate-level netlist runs all four ports on the module of port 0 with only the identity bus rotated (`syn/gate.tcl`). Since translation was added, `PortIndex` also selects the port's translation enable in `arn_addr_translate`, which the script does not rotate, so a netlist built from this RTL would give ports 1 to 3 the translation enable of port 0. The script must rotate `translate_enable` as well before `make gate-netlist` is run on this RTL. That the ports differ in nothing else rests on the RTL and on a one-time comparison of their elaborated RTLIL at release 1.0 with internal names masked, not on an equivalence proof.
 - The top-level testbench works only with receive buffers of the full 64 flits, because its link holds that many credits. It cannot run the top at the proof size, so the gate-level netlist keeps full-depth receive buffers.
