@@ -387,6 +387,22 @@ against the reference model totals.
        table its translation cycle reads, or COMMIT_DONE is read as set
        before the last response under the old table or later than the
        specification allows
+   * - ``xlat_corners`` (910)
+     - Translation on ports 0 and 2 and off on ports 1 and 3. Each port
+       first sends, one at a time, straddles from the last page of a window
+       that lies inside a larger one, requests on a page that a lower window
+       of another partition holds, a straddle whose translated second page
+       alone lies in a higher-priority region, and translated atomics
+       (ATOMIC_STORE, an ATOMIC_COMPARE at the upper half and a denied
+       ATOMIC_LOAD). The ports without translation send the same addresses.
+       Random traffic of 200 requests a port with straddles and sources
+       outside the identity follows, and every log entry is then popped.
+     - A response, AR or AW address (both bursts of a split included) or log
+       entry differs from the case table or from the model, a port without
+       translation has a write permitted on the read-only received pages, a
+       translating port has a PERMISSION denial, or the window fields of an
+       entry are set on a port without translation or never set on one with
+       it
    * - ``write_behind_data`` (43)
      - At zero load, a permitted one-line write in slot 3 behind three denied
        writes of one to three lines (three lines each in the first of 12

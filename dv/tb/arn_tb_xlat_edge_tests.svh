@@ -18,6 +18,10 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
   localparam longint unsigned LeadOut = 64'h2200;
   localparam int unsigned EdgeKinds = 3;
 
+  // Pages of the corner test
+  localparam longint unsigned CornerPage = 64'h800;
+  localparam int unsigned MixedRequests = 200;
+
   function new(arn_tb_test owner);
     super.new(owner);
   endfunction
@@ -26,11 +30,12 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
     arn_tb_xlat_edge_tests tests;
     found = 1'b1;
     case (test_name)
-      "xlat_stage_timing", "xlat_commit_edge": begin
+      "xlat_stage_timing", "xlat_commit_edge", "xlat_corners": begin
         tests = new(owner);
         tests.start_monitors();
         if (test_name == "xlat_stage_timing") tests.xlat_stage_timing();
-        else tests.xlat_commit_edge();
+        else if (test_name == "xlat_commit_edge") tests.xlat_commit_edge();
+        else tests.xlat_corners();
       end
       default: found = 1'b0;
     endcase
@@ -387,5 +392,203 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
     check(differing >= EdgeKinds * 14, $sformatf(
           "only %0d of %0d rounds had tables that decide the probe differently", differing,
           EdgeKinds * 14));
+  endtask
+
+  // Window and region corners, then ports with and without translation side by side
+
+  // Window 1 lies inside window 2, and window 0 holds the same pages for partition 1
+  task corner_table();
+    region_t regions[$];
+    write_window(0, make_window(1, 1, 4, CornerPage, 64'h300));
+    write_window(1, make_window(1, 0, 2, CornerPage + 4, 64'h324));
+    write_window(2, make_window(1, 0, 4, CornerPage, 64'h340));
+
+    // Region 1 holds only page 0x349 and outranks region 0 beside it
+    regions.push_back(env.make_region(64'h340, 64'h348, 1, 1, 1, 1, 0));
+    regions.push_back(env.make_region(64'h349, 64'h349, 1, 1, 0, 5, 0));
+    regions.push_back(env.make_region(64'h34A, 64'h34F, 1, 1, 1, 1, 0));
+    regions.push_back(env.make_region(64'h300, 64'h30F, 1, 1, 1, 1, 1));
+    regions.push_back(env.make_region(64'h320, 64'h327, 1, 1, 1, 1, 0));
+    regions.push_back(env.make_region(CornerPage, CornerPage + 15, 1, 0, 0, 1, 0));
+    regions.push_back(env.make_region(CornerPage, CornerPage + 15, 1, 0, 0, 1, 1));
+    program_regions(regions);
+    foreach (env.sources[p]) set_translate(p, p % 2 == 0);
+    commit();
+  endtask
+
+  function void translated_corner_cases(ref xlat_case_t cases[$]);
+    add_case(cases, "straddling read from the last page of a lower window", OP_READ, 64'h807F80,
+             256, RSN_NONE, 2, 64'h347F80);
+    add_case(cases, "straddling write from the last page of a lower window", OP_WRITE,
+             64'h807FC0, 128, RSN_NONE, 2, 64'h347FC0);
+    add_case(cases, "same page without a straddle", OP_READ, 64'h807100, 64, RSN_NONE, 1,
+             64'h327100);
+    add_case(cases, "lower window of another partition", OP_READ, 64'h802040, 64, RSN_NONE, 2,
+             64'h342040);
+    add_case(cases, "partition of the lower window", OP_READ, 64'h802040, 64, RSN_NONE, 0,
+             64'h302040, -1, 1);
+    add_case(cases, "straddle from the last page of the partition 1 window", OP_READ, 64'h80FFC0,
+             128, RSN_TRANSLATE, -1, 0, -1, 1);
+    add_case(cases, "region on the second translated page only", OP_READ, 64'h808FC0, 128,
+             RSN_STRADDLE, 2, 64'h348FC0, 1);
+    add_case(cases, "store through the larger window", OP_ATOMIC_STORE, 64'h80C008, 8, RSN_NONE, 2,
+             64'h34C008);
+    add_case(cases, "compare at the upper half through the lower window", OP_ATOMIC_COMPARE,
+             64'h806018, 16, RSN_NONE, 1, 64'h326018);
+    add_case(cases, "load on a translated page without atomic permission", OP_ATOMIC_LOAD,
+             64'h809000, 4, RSN_PERMISSION, 2, 64'h349000, 1);
+  endfunction
+
+  // A port without translation reaches the received pages whatever the windows hold
+  function void received_corner_cases(ref xlat_case_t cases[$]);
+    add_case(cases, "straddling read at the received address", OP_READ, 64'h807F80, 256, RSN_NONE,
+             -1, 64'h807F80);
+    add_case(cases, "straddling write at the received address", OP_WRITE, 64'h807FC0, 128,
+             RSN_PERMISSION, -1, 0, 5);
+    add_case(cases, "store at the received address", OP_ATOMIC_STORE, 64'h80C008, 8,
+             RSN_PERMISSION, -1, 0, 5);
+    add_case(cases, "partition 1 read at the received address", OP_READ, 64'h802040, 64,
+             RSN_NONE, -1, 64'h802040, -1, 1);
+    add_case(cases, "read across the region 1 page", OP_READ, 64'h808FC0, 128, RSN_NONE, -1,
+             64'h808FC0);
+    add_case(cases, "page that no window or region holds", OP_READ, 64'h810000, 64, RSN_NO_MATCH,
+             -1, 0);
+  endfunction
+
+  // Random traffic with translation on the even ports only, every violation matched to its entry
+  task mixed_traffic();
+    region_t regions[$];
+    ident_t ident;
+    arn_tb_request in_order[NUM_PORTS][$];
+    arn_tb_request req;
+    xlat_outcome_t outcome;
+    log_entry_t entry;
+    log_entry_t expected;
+    bit [31:0] count;
+    int unsigned used[NUM_PORTS];
+    int unsigned translated_writes[NUM_PORTS];
+    int unsigned received_reads[NUM_PORTS];
+    int unsigned refused_writes[NUM_PORTS];
+    int unsigned window_entries[NUM_PORTS];
+    int unsigned total = 0;
+    int unsigned from;
+    int unsigned differing;
+
+    // Load the layout, open the out pages and only reads on the received pages
+    make_layout(GapPages);
+    program_layout();
+    regions.push_back(env.make_region(OutPage, OutPage + Variants * InPages - 1, 1, 1, 1, 1, 0));
+    regions.push_back(env.make_region(InPage, InPage + InPages - 1, 1, 0, 0, 1, 0));
+    program_regions(regions);
+    ident = '0;
+    ident.source_high = 12'hBFF;
+    ident.partition_mask = '1;
+    foreach (env.sources[p]) begin
+      write_ident(p, ident);
+      set_translate(p, p % 2 == 0);
+      env.sources[p].sources = '{12'h010, 12'h011, 12'h012, 12'hC00};
+      env.sources[p].straddle_percent = 10;
+    end
+    commit();
+    env.drain();
+    test.log_write(LogClear, 32'h1);
+
+    // Run the traffic
+    $display("[%0d] %0d requests a port, translation on ports 0 and 2 only", env.now(),
+             MixedRequests);
+    from = env.sb.history.size();
+    test.run_traffic(MixedRequests, test.all_ports);
+    env.drain();
+    env.wait_cycles(8);
+    check_tables(name, from, differing);
+
+    // Count the outcomes that tell the two kinds of port apart
+    foreach (used[p]) begin
+      used[p] = 0;
+      translated_writes[p] = 0;
+      received_reads[p] = 0;
+      refused_writes[p] = 0;
+      window_entries[p] = 0;
+    end
+    for (int i = from; i < env.sb.history.size(); i++) begin
+      req = env.sb.history[i];
+      if (!req.responded) continue;
+      if (req.response.status == ST_OK && req.hdr.opcode != OP_READ) translated_writes[req.port]++;
+      if (req.response.status == ST_OK && req.hdr.opcode == OP_READ) received_reads[req.port]++;
+      if (req.response.reason == RSN_PERMISSION) refused_writes[req.port]++;
+      if (req.response.status inside {ST_POISON, ST_FAULT}) begin
+        in_order[req.port].push_back(req);
+        total++;
+      end
+    end
+    foreach (env.sources[p]) begin
+      $display("port %0d: %0d writes and atomics permitted, %0d reads permitted, %0d PERMISSION denials",
+               p, translated_writes[p], received_reads[p], refused_writes[p]);
+      if (p % 2 == 0)
+        check(translated_writes[p] != 0 && refused_writes[p] == 0, $sformatf(
+              "port %0d translates, yet %0d writes were permitted and %0d denied PERMISSION", p,
+              translated_writes[p], refused_writes[p]));
+      else
+        check(translated_writes[p] == 0 && refused_writes[p] != 0 && received_reads[p] != 0,
+              $sformatf(
+              "port %0d passes addresses unchanged, yet %0d writes were permitted, %0d denied PERMISSION and %0d reads permitted",
+              p, translated_writes[p], refused_writes[p], received_reads[p]));
+    end
+
+    // Pop every entry and compare it with the next violation of its port
+    test.log_read(LogCount, count);
+    check(count == total && total < LOG_DEPTH, $sformatf(
+          "LOG_COUNT %0d, expected %0d violations", count, total));
+    $display("[%0d] popping %0d entries", env.now(), count);
+    for (int i = 0; i < count; i++) begin
+      read_entry(LogEntryLow, LogEntryHigh, entry);
+      test.log_write(LogPop, 32'h1);
+      if (used[entry.port] >= in_order[entry.port].size()) begin
+        report_error($sformatf("entry %0d (%s) beyond the %0d violations of its port", i,
+                               describe_entry(entry), in_order[entry.port].size()));
+        continue;
+      end
+      req = in_order[entry.port][used[entry.port]++];
+      if (req.malformed != RSN_NONE) begin
+        expected = make_entry(req, req.malformed, -1, -1, 0);
+      end else begin
+        outcome = judge(req.port, req.hdr, banks[$]);
+        expected = outcome_entry(req, outcome, banks[$]);
+      end
+      if (expected.window_hit) window_entries[entry.port]++;
+      check(entry == expected, $sformatf("entry %0d is %s, expected %s", i, describe_entry(entry),
+                                         describe_entry(expected)));
+    end
+    foreach (env.sources[p]) begin
+      $display("port %0d: %0d entries, %0d of them with a window", p, used[p], window_entries[p]);
+      check((p % 2 == 0) == (window_entries[p] != 0), $sformatf(
+            "port %0d: %0d entries with a window", p, window_entries[p]));
+    end
+  endtask
+
+  task xlat_corners();
+    xlat_case_t translated_cases[$];
+    xlat_case_t received_cases[$];
+    env.log_model.sb = env.sb;
+    env.log_model.enabled = 1'b1;
+    env.log_model.clear_counts();
+    foreach (env.memories[p]) begin
+      env.memories[p].latency_min = 2;
+      env.memories[p].latency_mean = 4;
+    end
+
+    // Send the directed cases on every port
+    corner_table();
+    translated_corner_cases(translated_cases);
+    received_corner_cases(received_cases);
+    foreach (env.sources[p]) begin
+      $display("[%0d] port %0d: %0d corner cases, translation %s", env.now(), p,
+               (p % 2 == 0) ? translated_cases.size() : received_cases.size(),
+               (p % 2 == 0) ? string'("on") : string'("off"));
+      if (p % 2 == 0) run_cases(p, translated_cases, 1'b1);
+      else run_cases(p, received_cases, 1'b0);
+    end
+
+    mixed_traffic();
   endtask
 endclass
