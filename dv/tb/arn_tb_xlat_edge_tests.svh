@@ -466,9 +466,9 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
     log_entry_t expected;
     bit [31:0] count;
     int unsigned used[NUM_PORTS];
-    int unsigned translated_writes[NUM_PORTS];
-    int unsigned received_reads[NUM_PORTS];
-    int unsigned refused_writes[NUM_PORTS];
+    int unsigned permitted_writes[NUM_PORTS];
+    int unsigned permitted_reads[NUM_PORTS];
+    int unsigned permission_denials[NUM_PORTS];
     int unsigned window_entries[NUM_PORTS];
     int unsigned total = 0;
     int unsigned from;
@@ -505,17 +505,17 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
     // Count the outcomes that tell the two kinds of port apart
     foreach (used[p]) begin
       used[p] = 0;
-      translated_writes[p] = 0;
-      received_reads[p] = 0;
-      refused_writes[p] = 0;
+      permitted_writes[p] = 0;
+      permitted_reads[p] = 0;
+      permission_denials[p] = 0;
       window_entries[p] = 0;
     end
     for (int i = from; i < env.sb.history.size(); i++) begin
       req = env.sb.history[i];
       if (!req.responded) continue;
-      if (req.response.status == ST_OK && req.hdr.opcode != OP_READ) translated_writes[req.port]++;
-      if (req.response.status == ST_OK && req.hdr.opcode == OP_READ) received_reads[req.port]++;
-      if (req.response.reason == RSN_PERMISSION) refused_writes[req.port]++;
+      if (req.response.status == ST_OK && req.hdr.opcode != OP_READ) permitted_writes[req.port]++;
+      if (req.response.status == ST_OK && req.hdr.opcode == OP_READ) permitted_reads[req.port]++;
+      if (req.response.reason == RSN_PERMISSION) permission_denials[req.port]++;
       if (req.response.status inside {ST_POISON, ST_FAULT}) begin
         in_order[req.port].push_back(req);
         total++;
@@ -523,16 +523,16 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
     end
     foreach (env.sources[p]) begin
       $display("port %0d: %0d writes and atomics permitted, %0d reads permitted, %0d PERMISSION denials",
-               p, translated_writes[p], received_reads[p], refused_writes[p]);
+               p, permitted_writes[p], permitted_reads[p], permission_denials[p]);
       if (p % 2 == 0)
-        check(translated_writes[p] != 0 && refused_writes[p] == 0, $sformatf(
+        check(permitted_writes[p] != 0 && permission_denials[p] == 0, $sformatf(
               "port %0d translates, yet %0d writes were permitted and %0d denied PERMISSION", p,
-              translated_writes[p], refused_writes[p]));
+              permitted_writes[p], permission_denials[p]));
       else
-        check(translated_writes[p] == 0 && refused_writes[p] != 0 && received_reads[p] != 0,
+        check(permitted_writes[p] == 0 && permission_denials[p] != 0 && permitted_reads[p] != 0,
               $sformatf(
               "port %0d passes addresses unchanged, yet %0d writes were permitted, %0d denied PERMISSION and %0d reads permitted",
-              p, translated_writes[p], refused_writes[p], received_reads[p]));
+              p, permitted_writes[p], permission_denials[p], permitted_reads[p]));
     end
 
     // Pop every entry and compare it with the next violation of its port
