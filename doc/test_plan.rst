@@ -339,8 +339,10 @@ against the reference model totals.
        random traffic, COMMIT in each cycle around a lone read's translation
        cycle, commits that turn translation on and off, and commit latency
      - A request is decided or addressed by neither table, COMMIT_DONE rises
-       before the response of the lone read, or the new table governs later
-       than 8 cycles after the COMMIT access
+       before the response of the lone read, the new table governs later
+       than 8 cycles after the COMMIT access, or no header reaches its
+       translation cycle in the first cycle after a COMMIT that turns
+       translation on or off
    * - ``xlat_latency`` (903)
      - At zero load with translation on, a lone permitted request in every
        slot, a read in slot 2 or 3 behind TRANSLATE-denied writes, and faults

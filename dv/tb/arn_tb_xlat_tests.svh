@@ -1206,6 +1206,10 @@ class arn_tb_xlat_tests;
     int unsigned low;
     int unsigned high;
     int unsigned total;
+    int unsigned toggles[$];
+    int unsigned edge_requests[2][NUM_PORTS];
+    longint unsigned edge_cycle;
+    string direction[2] = '{"on", "off"};
     bit differ;
     bit all_on;
     bit all_off;
@@ -1235,19 +1239,25 @@ class arn_tb_xlat_tests;
         while (env.sb.history.size() < total + NUM_PORTS * 200) env.wait_cycles(5);
         foreach (env.sources[p]) set_translate(p, 1'b1);
         commit();
+        toggles.push_back(banks.size() - 1);
         $display("[%0d] translation turned on", env.now());
         while (env.sb.history.size() < total + NUM_PORTS * 400) env.wait_cycles(5);
         foreach (env.sources[p]) set_translate(p, 1'b0);
         commit();
+        toggles.push_back(banks.size() - 1);
         $display("[%0d] translation turned off", env.now());
       end
     join
     env.drain();
 
     // Sort the requests by whether the tables they match translate
+    foreach (edge_requests[t, p]) edge_requests[t][p] = 0;
     for (int i = from; i < env.sb.history.size(); i++) begin
       req = env.sb.history[i];
       if (!req.responded || !well_formed(req.hdr)) continue;
+      edge_cycle = translation_cycle(req.header_cycle, req.ordinal);
+      foreach (toggles[t])
+        if (edge_cycle == banks[toggles[t]].access_cycle + 1) edge_requests[t][req.port]++;
       matching_banks(req, matched, differ, low, high);
       if (matched.size() == 0) continue;
       all_on = 1'b1;
@@ -1264,6 +1274,19 @@ class arn_tb_xlat_tests;
       check(translated[p] != 0 && passed[p] != 0, $sformatf(
             "port %0d: %0d requests translated and %0d passed unchanged", p, translated[p],
             passed[p]));
+    end
+
+    // Require headers in the first translation cycle after each toggle, where an enable that
+    // loads one edge late would pass an untranslated address to the new regions
+    foreach (toggles[t]) begin
+      total = 0;
+      foreach (env.sources[p]) total += edge_requests[t][p];
+      $display("translation turned %s: %0d requests in the first translation cycle after the COMMIT access (ports %0d %0d %0d %0d)",
+               direction[t], total, edge_requests[t][0], edge_requests[t][1],
+               edge_requests[t][2], edge_requests[t][3]);
+      check(total != 0, $sformatf(
+            "no request in the first translation cycle after the COMMIT that turned translation %s",
+            direction[t]));
     end
     env.set_backpressure(100);
     foreach (env.sources[p]) env.sources[p].straddle_percent = 0;
