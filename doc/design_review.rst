@@ -469,7 +469,7 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - High (timing, latency)
      - Power-of-two windows make the compare a masked equality and the
        translation a multiplexer, in one stage.
-     - ``make synth-port`` (+350.0 ps after buffering at the slow corner,
+     - ``make synth-port`` (+369.6 ps after buffering at the slow corner,
        against the 300 ps wire allowance) and top-level test ``xlat_latency``
    * - 40
      - The log entry holds the received address and the window index only.

@@ -4,7 +4,7 @@ Arnsberg-FW implementation guide
 
 Arnsberg-FW is built for the ASAP7 PDK with the stock OpenROAD flow, on one
 480 MHz clock (a period of 2,083 ps). At full size the block is
-2,852,637 cells after synthesis (``make synth``), which is too large
+3,166,925 cells after synthesis (``make synth``), which is too large
 for one synthesis run on a machine with 24 GB and far above the 40,000 cells
 that one layout run may hold. You
 therefore synthesize it unit by unit at full size, lay it out unit by unit at
@@ -139,16 +139,16 @@ with estimated wires.
      - ``make synth-port``
      - ``make synth-logger``
    * - Worst setup slack after buffering
-     - +966.3 ps
-     - +822.1 ps
+     - +976.8 ps
+     - +871.9 ps
      - +392.9 ps
-     - +350.0 ps
+     - +369.6 ps
      - +907.1 ps
    * - Worst setup slack as synthesized
-     - +1,047.3 ps
-     - +830.0 ps
+     - +1,075.4 ps
+     - +904.9 ps
      - -6,684.6 ps
-     - -6,681.3 ps
+     - -6,676.5 ps
      - +941.3 ps
    * - Failing endpoints after buffering
      - 0
@@ -157,34 +157,34 @@ with estimated wires.
      - 0
      - 0
    * - Cells
-     - 132,101
-     - 186,117
+     - 132,087
+     - 259,337
      - 225,990
-     - 727,905
+     - 726,897
      - 19,042
    * - Flops
-     - 2,046
-     - 39,548
+     - 2,334
+     - 55,103
      - 21,153
      - 70,247
      - 2,657
    * - Register files
      - 0
-     - 32
+     - 48
      - 250
      - 289
      - 32
    * - Area
-     - 14,800 um2
-     - 38,444 um2
+     - 14,915 um2
+     - 53,617 um2
      - 96,749 um2
-     - 167,003 um2
+     - 167,032 um2
      - 11,400 um2
    * - Worst endpoints
-     - Compare-stage registers (``first_grant``, ``first_hit``), from a
+     - Compare-stage registers (``first_hit``, ``first_grant``), from a
        request start page bit through the page compare
-     - The ``pslverr`` output, from ``paddr`` through the address decode, then the
-       shadow bank of the region table
+     - The ``pslverr`` output, from ``paddr`` through the address decode,
+       then the logger's write pointer
      - Write address pins of the context RAM's register files, from the
        registered context write through the fan-out to the macros
      - Write enable pins of the merger's context RAM register files, from
@@ -192,14 +192,18 @@ with estimated wires.
      - The free entry count, from the valid input of a violation record
        through the record count and the fit compare
 
-The port column was measured on the RTL with address translation, whose
-translation stage adds 55,450 cells and 427 flops to each port, and its worst
-endpoints are still those of the merger's context RAM. The other columns and
-the block totals below were measured on the release 1.0 RTL.
+The range matcher, shared, merger and port columns were measured on the RTL
+with address translation. The translation stage
+is 55,450 cells of each port. The merger's code is unchanged since release
+1.0, and its figures repeat those of release 1.0. The logger column was
+measured on the release 1.0 RTL, with its 128-bit entries, and ``make
+synth-logger`` has not been run since. The shared units hold the logger with
+its 192-bit entries, so the logger's paths on the RTL with translation are
+timed within the shared column.
 
 The block is four ports and the shared units. Added from the unit runs above,
-it is 2,852,637 cells, 314,228 flops,
-1,188 register files and 679,636 um2
+it is 3,166,925 cells, 336,091 flops,
+1,204 register files and 721,746 um2
 (``make synth``).
 
 Layout
@@ -544,7 +548,7 @@ path is left as it is, because the launch latency is charged to it only at the
 unit boundary. In the block, ``log_oldest`` feeds the register read
 multiplexer of ``arn_regs`` on the same clock tree, and ``make synth-shared``,
 which holds both, times that path within its worst slack of
-+822.1 ps. At ``make synth-logger`` timing no logger path is below
++871.9 ps on the RTL with translation. At ``make synth-logger`` timing no logger path is below
 the 300 ps wire allowance, so the RTL was not changed.
 
 Gate-level netlist

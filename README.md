@@ -86,10 +86,10 @@ The figures below were measured on the RTL with address translation, with transl
 | Commit to the first decision under the new table | 8 cycles | 4 cycles, taken from the stage budget (the first ARVALID under the new table 8 cycles after the COMMIT access) | `make test` (`commit_latency`) |
 | COMMIT_DONE with 1,024 reads in flight at the commit | after the last response of the old table | 3 cycles after it | `make test` (`commit_inflight`) |
 | Violation flood over 100,000 cycles, port 0 violating on every request, ports 1 to 3 on the throughput mix | 97% of offered load on ports 1 to 3, no entry lost before the log fills | Ports 1 to 3 at 100%. All 2,048 entries logged in order, every later record counted in its reason's drop counter, also with all four ports flooding at up to eight records per cycle. Port 0, offered a flit in every cycle, takes 0.810 flits per cycle and gives 1.798 records per cycle, bound by its two header checks per cycle. With translation on and TRANSLATE misses among the violations the other ports also stay at 100% with exact drop counts | `make test` (`log_flood`, `xlat_flood`) |
-| Worst setup slack of the range matcher after synthesis and buffering, slow corner, release 1.0 RTL | 300 ps or more (wire allowance) | +966.3 ps | `make synth-range_matcher` |
-| Worst setup slack of the response merger, as above, release 1.0 RTL | 300 ps or more | +392.9 ps | `make synth-merger` |
-| Worst setup slack of the shared units, as above, release 1.0 RTL | 300 ps or more | +822.1 ps | `make synth-shared` |
-| Worst setup slack of one port, as above | 300 ps or more | +350.0 ps (727,905 cells, the translation stage 55,450 of them, worst endpoints in the merger's context RAM) | `make synth-port` |
+| Worst setup slack of the range matcher after synthesis and buffering, slow corner | 300 ps or more (wire allowance) | +976.8 ps | `make synth-range_matcher` |
+| Worst setup slack of the response merger, as above | 300 ps or more | +392.9 ps | `make synth-merger` |
+| Worst setup slack of the shared units, as above | 300 ps or more | +871.9 ps | `make synth-shared` |
+| Worst setup slack of one port, as above | 300 ps or more | +369.6 ps (726,897 cells, the translation stage 55,450 of them, worst endpoints in the merger's context RAM) | `make synth-port` |
 | Layout of every unit, release 1.0 RTL | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | All seven units meet every condition, each laid out with the 40 ps hold margin and timed at each corner alone by one signoff script, with worst slacks over the seven of +178.1 ps setup and +71.6 ps hold at WC and +858.6 ps setup and +32.4 ps hold at BC (each unit in the implementation guide) | `make pnr-merger_small`, `make pnr-logger`, `make pnr-receive`, `make pnr-matcher_small`, `make pnr-table_small`, `make pnr-tracker_small`, `make pnr-bridge` |
 | Line coverage of the shipped RTL | 90% | 99.3% (2,203 of 2,218 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.6% (690 of 707 branches) | `make coverage` |
@@ -113,11 +113,12 @@ Each line is a limit of the block or of its verification as built, or work still
 - Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
 - Around a commit, when a request's timing is not pinned, the scoreboard matches the response and the log record of a denied request each against every table that the request may have read, so the two could come from different tables without a failure. `xlat_commit` checks that the response and the AXI bursts of each of its requests fit one table, and only `xlat_commit_edge`, whose lone requests have pinned timing, also checks the log entry against that table.
 - A build with `COVERAGE=0` runs a different random sequence on the same seed (`throughput` seed 30 gives 3,498,798 checks against 3,501,111 in the default build), so a failing seed of `make test` may not repeat in such a build. The cause has not been found.
+- The cover bin `commit_in_translation` (`cg_translation`) takes a request's translation cycle as its zero-load cycle, 2 or 3 cycles after its header flit. A hit in a loaded run such as `xlat_flood` therefore does not show that the COMMIT met the request's real translation cycle. The hits of `xlat_commit` and `xlat_commit_edge`, which send lone headers, do.
 - Verilator 5.052 ignores the scope argument of `$assertoff`, so the `viol_logger` unit testbench turns every assertion off for the two clock edges that sample its SLVERR, DECERR and NONE records on the full log. Its drop-counter checks and its model comparison still run on those cycles.
 - The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the three handshakes that cross a unit boundary without a register are timed only in two parts, because the block is laid out unit by unit.
 - The hold checks at the unit boundary are no bound for the block. With the earlier 2 um halo, the clock reached the registers of `merger_small` 154.9 to 240.4 ps and those of `logger` 238.8 to 427.0 ps after the edge at BC (`make pnr-merger_small`, `make pnr-logger`, read with `report_clock_latency`), so a neighbour with such a tree launches earlier than the 416.6 ps minimum input delay and captures later than the zero minimum output delay assumes.
 - The 128-region resolve of the range matcher has been timed only after synthesis and never placed, because `matcher_small` holds 16 regions.
-- A port needs 289 register files and the block 1,188, of which the read data buffer and the slot context take 192 per port (`make synth-port`, `make synth`). No full-size layout has been run, because the block is far above the 40,000 cells that one layout run here takes, and these two structures are the most likely not to fit.
+- A port needs 289 register files and the block 1,204, of which the read data buffer and the slot context take 192 per port (`make synth-port`, `make synth`). No full-size layout has been run, because the block is far above the 40,000 cells that one layout run here takes, and these two structures are the most likely not to fit.
 - The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle, that unwritten bits stay stable under a masked write, nor that the read data holds in cycles without a read. The design relies on all three, because in the macro build the read data of `arn_ram_1r1w` drives the W data, the response data flits and the receive buffer head with no register of its own, and these must hold while their handshakes wait. The models of `dv/macros/` return the old word, count the same-cycle cases in `make top-macros` and hold their read data. The platform's register files are placeholder macros, so the memories that replace them must be checked for all three at integration.
 - When the order-list set of a key and all 32 overflow entries hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port's decisions until an entry frees. Faults on idle keys of such a set are then answered one at a time three or four cycles apart, so a third queued fault can take more than 14 cycles. This is a stall and not a hang, because an entry frees as soon as the last answer of one of those keys leaves.
 - A pair that waits in the merger's lookup stage, for an order-list entry or behind a set mark, looks up only every second cycle, because the rows it read miss the decisions of its failed lookup and its sets must be read again. Such a stall lasts up to one cycle longer than the wait.
