@@ -578,7 +578,8 @@ the page after the first.
 The times are from one ``make formal`` with two jobs on an eight-core machine
 that other builds kept loaded (load average 8 to 13), where the 19 proofs and
 the simulation took 7 min 20 s together. They are longer than on an idle
-machine, and the two-core ``.ci/run`` of the README has not been timed again.
+machine. The README gives the formal step's time within the timed runs of the
+test command.
 The deny proof moved from Yices to Bitwuzla, because Yices had not finished
 step 10 after 10 minutes once the harness translated.
 
@@ -632,8 +633,11 @@ cycles with and without ``BRIDGE_INVARIANTS``, to give both the first invariant
 to fail and the step at which the property itself fails. The matcher copies
 were run from reset at 8 cycles with SymbiYosys continuing past each failure,
 to give the same two figures, and each of them also fails ``matcher.sim``. The
-tracker, bridge and merger rows were run at release 1.0, and neither those
-proofs nor those units have changed since.
+tracker and merger rows were run at release 1.0, and neither those proofs nor
+those units have changed since except in comments. The bridge and its proof
+have since taken their queue record types from the package, and the three
+bridge rows were run again on that RTL, each failing at the step the table
+gives.
 
 ABC reports the failing frame of a ``bmc3`` run in its log, but SymbiYosys
 then stops with an error in ``yosys-witness`` while it converts the trace,
