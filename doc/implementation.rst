@@ -213,11 +213,12 @@ Layout
 after synthesis and each at reduced sizes where its full size is larger. It
 runs them in the order of the table below, and ``make pnr-<unit>`` runs one.
 It is not part of CI. The cell counts are those printed by the synthesis step
-of ``make pnr-<unit>``. Every layout figure in this guide, and every
-synthesis figure but those of ``make synth-port``, was measured on the release
-1.0 RTL, before address translation was added. The translation stage is
-held by ``translate_small``, which has no figures here yet, and the region
-table, the range matcher and the logger have changed since those runs.
+of ``make pnr-<unit>``. The figures of ``translate_small`` were measured on
+the RTL with address translation, and those of the other units on the release
+1.0 RTL. Since then the code of the region table, the range matcher and the
+logger has changed, and the bridge takes its queue record types from the
+package. The merger, the receive unit and the tracker have changed only in
+comments.
 
 .. list-table::
    :header-rows: 1
@@ -278,7 +279,7 @@ table, the range matcher and the logger have changed since those runs.
        the windows, the translation enable and the table epoch driven from
        its pins
      - 16 windows
-     - Not recorded yet
+     - 9,116
 
 Every module of ``rtl/arn_firewall.f`` is in at least one unit, apart from the
 package, the interfaces, and ``arn_port`` and ``arn_firewall``, which connect
@@ -452,6 +453,17 @@ a unit above 40,000 cells.
      - +1,051.2 ps
      - +50.3 ps
 
+   * - ``translate_small``
+     - 12,701
+     - 1,400
+     - 18.0%
+     - 13,927 of 13,927
+     - 0
+     - +432.7 ps
+     - +252.6 ps
+     - +1,061.9 ps
+     - +142.5 ps
+
 ``merger_small`` meets every layout condition at 30% utilization with a
 5 um halo, on its third completed run, which took 86 minutes, 57 of them in
 detailed routing, on eight cores that unit builds and proofs also used. It has
@@ -525,6 +537,11 @@ corners was optimistic at 1,043 of them. The extra arcs alone lower the hold
 slack of 4 endpoints, which have 80 to 110 ps of slack, by up to 5.1 ps. No
 XOR or XNOR cell lies on the 100 worst BC hold paths, and 10 of the unit's 85
 lie on the 1,678 paths within 50 ps of the worst.
+
+``translate_small`` meets every layout condition on its first run, which
+took 15 minutes, 9 of them in detailed routing, on eight cores beside unit
+builds, with 9,116 cells after synthesis. Detailed routing peaked at 8.5 GB of
+memory. It was laid out on the RTL with address translation.
 
 ``logger`` meets every layout condition at 25% utilization with a 5 um halo,
 on its third completed run, which took 63 minutes, 36 of them in detailed
