@@ -213,10 +213,9 @@ Layout
 after synthesis and each at reduced sizes where its full size is larger. It
 runs them in the order of the table below, and ``make pnr-<unit>`` runs one.
 It is not part of CI. The cell counts are those printed by the synthesis step
-of ``make pnr-<unit>``. The figures of ``translate_small`` were measured on
-the RTL with address translation, and those of the other units on the release
-1.0 RTL. Since then the code of the region table, the range matcher and the
-logger has changed, and the bridge takes its queue record types from the
+of ``make pnr-<unit>``. The figures of ``translate_small`` and
+``matcher_small`` were measured on the RTL with address translation, and those of the other units on the
+release 1.0 RTL. Since then the code of the region table and the logger has changed, and the bridge takes its queue record types from the
 package. The merger, the receive unit and the tracker have changed only in
 comments.
 
@@ -259,7 +258,7 @@ comments.
      - The two matcher lanes of one port, ``arn_range_matcher`` with
        ``arn_src_check``
      - 16 regions
-     - 18,596
+     - 18,982
    * - ``tracker_small``
      - ``arn_req_tracker_syn``
      - The request tracker of one port with its decision queue, free lists,
@@ -413,15 +412,15 @@ a unit above 40,000 cells.
      - +1,018.0 ps
      - +32.4 ps
    * - ``matcher_small``
-     - 23,258
-     - 2,652
-     - 22.8%
-     - 24,211 of 24,211
+     - 24,110
+     - 2,809
+     - 23.0%
+     - 25,109 of 25,109
      - 0
-     - +743.7 ps
-     - +71.6 ps
-     - +1,214.2 ps
-     - +33.3 ps
+     - +762.5 ps
+     - +77.4 ps
+     - +1,232.3 ps
+     - +36.7 ps
    * - ``table_small``
      - 32,283
      - 4,345
@@ -486,15 +485,11 @@ register file's clock arrived 174.7 ps after the edge through a leaf net with
 51 ps of routed wire, against the macro's hold time of 50 ps, where the global
 route had estimated +1.6 ps.
 
-``matcher_small`` meets every layout condition with the 40 ps hold margin and
-each corner timed alone. The run took 15 minutes, 8 of them in detailed
-routing, on eight cores with nothing else running, and detailed routing peaked
-at 11.1 GB. Clock tree synthesis placed 647 hold buffers and global routing 24
-more. The flow's run with both corners gave the same WC figures and
-+1,214.6 ps setup and +34.7 ps hold at BC. An earlier run without the margin
-had met every condition too, with +7.6 ps hold at BC from the run with both
-corners, on a path from a decision register to the output register of the
-same bit.
+``matcher_small`` meets every layout condition on the RTL with address
+translation, in 17 minutes, 8 of them in detailed routing, on eight cores
+beside unit builds, and detailed routing peaked at 11.5 GB. Its release 1.0
+run had met every condition as well, with +743.7 ps setup at WC and +33.3 ps
+hold at BC.
 
 ``table_small`` meets every layout condition on its first run, which took
 58 minutes, 40 of them in detailed routing, on eight cores shared with unit

@@ -90,7 +90,8 @@ The figures below were measured on the RTL with address translation, with transl
 | Worst setup slack of the response merger, as above | 300 ps or more | +392.9 ps | `make synth-merger` |
 | Worst setup slack of the shared units, as above | 300 ps or more | +871.9 ps | `make synth-shared` |
 | Worst setup slack of one port, as above | 300 ps or more | +369.6 ps (726,897 cells, the translation stage 55,450 of them, worst endpoints in the merger's context RAM) | `make synth-port` |
-| Layout of every unit, release 1.0 RTL | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | All seven units meet every condition, each laid out with the 40 ps hold margin and timed at each corner alone by one signoff script, with worst slacks over the seven of +178.1 ps setup and +71.6 ps hold at WC and +858.6 ps setup and +32.4 ps hold at BC (each unit in the implementation guide) | `make pnr-merger_small`, `make pnr-logger`, `make pnr-receive`, `make pnr-matcher_small`, `make pnr-table_small`, `make pnr-tracker_small`, `make pnr-bridge` |
+| Layout of the units with new or changed logic, on the RTL with translation | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `translate_small` and `matcher_small` meet every condition, each timed at each corner alone, with worst slacks of +432.7 ps setup and +77.4 ps hold at WC and +1,061.9 ps setup and +36.7 ps hold at BC. `table_small`, `logger` and `bridge` have not been laid out again (see Known issues) | `make pnr-translate_small`, `make pnr-matcher_small` |
+| Layout of the other units, release 1.0 RTL | as above | `merger_small`, `receive` and `tracker_small`, whose code has changed only in comments since, meet every condition, with worst slacks over the three of +348.5 ps setup and +78.6 ps hold at WC and +1,018.0 ps setup and +32.4 ps hold at BC. `table_small`, `logger` and `bridge` met every condition on the release 1.0 RTL (each unit in the implementation guide) | `make pnr-merger_small`, `make pnr-receive`, `make pnr-tracker_small` |
 | Line coverage of the shipped RTL | 90% | 99.3% (2,203 of 2,218 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.6% (690 of 707 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 235 of 235 bins hit | `make coverage` |
