@@ -224,9 +224,18 @@ $(GATE_DIR)/smoke/sim: $(GATE_DIR)/arn_firewall.v dv/gate/arn_gate.vlt $(MACRO_M
 		$(GATE_TB_PARAMS) +incdir+dv/tb dv/gate/arn_gate.vlt rtl/arn_pkg.sv $(GATE_DIR)/arn_firewall_sim.v \
 		$(MACRO_MODELS) $(TB_FILES) > $(GATE_DIR)/smoke/build.log 2>&1 || (tail -40 $(GATE_DIR)/smoke/build.log; exit 1)
 
+# Tests on the netlist as test:seed. xlat_ports gives every port its own identity and
+# translation enables, so it fails when the rotation in syn/gate.tcl hands a port the select
+# of another port.
+GATE_TESTS := smoke:1 xlat_ports:910
+
 gate-smoke: $(GATE_DIR)/smoke/sim
-	@echo "== top-level smoke on the netlist"
-	$(GATE_DIR)/smoke/sim +verilator+rand+reset+2 +verilator+seed+1 +test=smoke +seed=1
+	@for entry in $(GATE_TESTS); do \
+		test=$${entry%%:*}; seed=$${entry##*:}; \
+		echo "== top-level $$test seed $$seed on the netlist"; \
+		$(GATE_DIR)/smoke/sim +verilator+rand+reset+2 +verilator+seed+$$seed \
+			+test=$$test +seed=$$seed || exit 1; \
+	done
 
 gate-xcheck: $(GATE_DIR)/arn_firewall.v
 	@echo "== reset from X on the netlist"

@@ -572,6 +572,9 @@ buses at each instance, so that each port finds its own identity and
 translation enable where port 0 reads them. Any further table bus member
 that the RTL selects by ``PortIndex`` must be added to the script's list of
 rotated members, or ports 1 to 3 of the netlist will read the state of port 0.
+The test ``xlat_ports`` of ``make gate-smoke`` fails on such a netlist for
+the identity and the translation enables, but it would not notice a new
+member.
 
 .. list-table:: Netlist (``make gate-netlist``)
    :header-rows: 1
@@ -608,8 +611,40 @@ control outputs (every valid, ready and credit output of the four ports,
 ``pready``, ``pslverr`` and ``irq``) is X or Z.
 
 ``make gate-smoke`` builds the top-level testbench on ``arn_firewall_sim.v``
-and runs the test ``smoke`` with seed 1 in Verilator, with random initial
-state. The build differs from the RTL build in these points:
+and runs the tests listed in ``GATE_TESTS`` in Verilator, with random initial
+state. The target fails when any of them fails.
+
+.. list-table:: Tests of ``make gate-smoke``
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Seed
+     - Stimulus
+   * - ``smoke``
+     - 1
+     - 300 requests on port 0 under a permissive table, without translation
+   * - ``xlat_ports``
+     - 910
+     - 150 requests on every port in each of two phases, with every port
+       given its own identity range and its own pair of translation enables
+
+``xlat_ports`` checks the rotation of the identity bus and the translation
+enables. Its four windows cover part of the traffic pages, and its regions
+permit translated pages but only reads of untranslated ones. The ports accept
+the source ranges 0x000 to 0x2FF, 0x100 to 0x3FF, 0x000 to 0x1FF and 0x200 to
+0x3FF, and port 3 also bars partition 1. The translation enables of ports 0 to
+3 are 1, 1, 0, 0 in the first phase and 1, 0, 1, 0 in the second. A port that
+reads the identity or the enable of another port is therefore answered
+differently for some of its requests. At the end the test asks the reference
+model, for every port and every other port, how each request would have been
+decided with the other port's enable and, separately, with its identity. It
+fails unless each of these 24 substitutions changes at least one answer. It
+also fails unless every port saw a SOURCE or PARTITION denial, a port that
+translates in some phase saw a translated permit and a TRANSLATE denial, and
+a port with translation off in some phase saw an untranslated permit.
+
+The build differs from the RTL build in these points:
 
 - The netlist takes no parameters, so the testbench passes its sizes with
   ``-G`` and the parameter overrides of its ``arn_firewall`` instance are

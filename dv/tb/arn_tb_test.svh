@@ -41,6 +41,7 @@ class arn_tb_test;
     case (name)
       "smoke": smoke();
       "all_ports": all_ports_test();
+      "xlat_ports": xlat_ports();
       "random": random_test();
       "stress": stress();
       "overlap_equal_priority": overlap_equal_priority();
@@ -144,6 +145,149 @@ class arn_tb_test;
   task all_ports_test();
     open_table();
     run_traffic(400, all_ports);
+  endtask
+
+  // Translation enables of ports 0 to 3 in the two phases of xlat_ports. Each port has its own
+  // pair, so a port that reads another port's enable is answered differently in some phase.
+  bit xlat_port_enables[2][NUM_PORTS] = '{'{1, 1, 0, 0}, '{1, 0, 1, 0}};
+
+  // Identity ranges of xlat_ports over the sources 0x010, 0x110, 0x210 and 0x310
+  bit [SRC_W-1:0] xlat_port_low[NUM_PORTS] = '{12'h000, 12'h100, 12'h000, 12'h200};
+  bit [SRC_W-1:0] xlat_port_high[NUM_PORTS] = '{12'h2FF, 12'h3FF, 12'h1FF, 12'h3FF};
+
+  // Decision of a request had its port read the enable or the identity of another port
+  function decision_t borrowed_decision(arn_tb_request req, int unsigned other, bit borrow_enable);
+    arn_tb_table borrowed = env.model.versions[req.chosen_version].copy();
+    decision_t result;
+    if (borrow_enable) borrowed.translate_enable[req.port] = borrowed.translate_enable[other];
+    else borrowed.idents[req.port] = borrowed.idents[other];
+    env.model.versions.push_back(borrowed);
+    result = env.model.decide(req, env.model.latest_version());
+    void'(env.model.versions.pop_back());
+    return result;
+  endfunction
+
+  function bit same_decision(decision_t a, decision_t b);
+    return a.permit == b.permit && a.reason == b.reason && a.page == b.page;
+  endfunction
+
+  // Every port with its own identity and translation enable under windows over part of the
+  // traffic pages, so that any port reading another port's select is answered differently
+  task xlat_ports();
+    region_t regions[$];
+    ident_t ident;
+    window_t window;
+    decision_t decision;
+    arn_tb_request req;
+    int unsigned translated[NUM_PORTS];
+    int unsigned untranslated[NUM_PORTS];
+    int unsigned misses[NUM_PORTS];
+    int unsigned barred[NUM_PORTS];
+    int unsigned enable_exposed[NUM_PORTS][NUM_PORTS];
+    int unsigned ident_exposed[NUM_PORTS][NUM_PORTS];
+    longint unsigned in_pages[4] = '{64'h100, 64'h118, 64'h120, 64'h130};
+    longint unsigned out_pages[4] = '{64'h2000, 64'h2040, 64'h2080, 64'h2100};
+    int unsigned sizes[4] = '{4, 3, 5, 2};
+    bit [PART_W-1:0] window_partitions[4] = '{8'd0, 8'd0, 8'd1, 8'd0};
+
+    // Program windows over part of the traffic pages
+    foreach (in_pages[w]) begin
+      window = '0;
+      window.enable = 1'b1;
+      window.partition = window_partitions[w];
+      window.size = WINDOW_SIZE_W'(sizes[w]);
+      window.in_base = PAGE_W'(in_pages[w]);
+      window.out_base = PAGE_W'(out_pages[w]);
+      env.apb.write_window(w, window);
+    end
+
+    // Permit translated pages, and only reads of received pages in partition 0
+    regions.push_back(env.make_region(64'h2000, 64'h21FF, 1, 1, 1, 1, 0));
+    regions.push_back(env.make_region(64'h2000, 64'h21FF, 1, 1, 1, 1, 1));
+    regions.push_back(env.make_region(64'h100, 64'h13F, 1, 0, 0, 1, 0));
+    regions.push_back(env.make_region(64'h100, 64'h13F, 1, 1, 0, 1, 1));
+    regions.push_back(env.make_region(64'h2040, 64'h2047, 1, 0, 0, 2, 0));
+    env.program_regions(regions);
+
+    // Give each port its own identity
+    foreach (env.sources[p]) begin
+      ident.source_low = xlat_port_low[p];
+      ident.source_high = xlat_port_high[p];
+      ident.partition_mask = '1;
+      ident.partition_mask[1] = (p != 3);
+      env.apb.write_ident(p, ident);
+    end
+
+    foreach (env.sources[p]) begin
+      env.sources[p].sources = '{12'h010, 12'h110, 12'h210, 12'h310};
+      env.sources[p].partitions = '{8'd0, 8'd0, 8'd1};
+      env.sources[p].num_streams = 8;
+      env.sources[p].straddle_percent = 10;
+      env.memories[p].latency_min = 2;
+      env.memories[p].latency_mean = 20;
+    end
+
+    // Run each phase of enables on every port
+    foreach (xlat_port_enables[phase]) begin
+      foreach (env.sources[p])
+        env.apb.write(REG_IDENT_BASE + 16'(p * 64) + REG_TRANSLATE_OFFSET,
+                      {31'b0, xlat_port_enables[phase][p]});
+      env.commit();
+      $display("[%0d] xlat_ports phase %0d: translation enables %0d%0d%0d%0d on ports 0 to 3",
+               env.now(), phase, xlat_port_enables[phase][0], xlat_port_enables[phase][1],
+               xlat_port_enables[phase][2], xlat_port_enables[phase][3]);
+      run_traffic(150, all_ports);
+      env.drain();
+    end
+
+    // Count the outcomes that the selects of each port decide
+    foreach (translated[p]) begin
+      translated[p] = 0;
+      untranslated[p] = 0;
+      misses[p] = 0;
+      barred[p] = 0;
+      foreach (enable_exposed[p][q]) begin
+        enable_exposed[p][q] = 0;
+        ident_exposed[p][q] = 0;
+      end
+    end
+    foreach (env.sb.history[i]) begin
+      req = env.sb.history[i];
+      if (!req.responded || req.malformed != RSN_NONE) continue;
+      decision = env.sb.decision(req, req.chosen_version);
+      if (decision.permit && decision.window_hit) translated[req.port]++;
+      if (decision.permit && !decision.translating) untranslated[req.port]++;
+      if (decision.reason == RSN_TRANSLATE) misses[req.port]++;
+      if (decision.reason inside {RSN_SOURCE, RSN_PARTITION}) barred[req.port]++;
+      foreach (env.sources[q]) begin
+        if (q == req.port) continue;
+        if (!same_decision(decision, borrowed_decision(req, q, 1'b1)))
+          enable_exposed[req.port][q]++;
+        if (!same_decision(decision, borrowed_decision(req, q, 1'b0)))
+          ident_exposed[req.port][q]++;
+      end
+    end
+
+    // Check that every port saw the outcomes of its enables and that any borrowed select
+    // changes an answer
+    foreach (env.sources[p]) begin
+      $display("xlat_ports: port %0d, %0d permitted through a window, %0d permitted untranslated, %0d TRANSLATE, %0d SOURCE or PARTITION",
+               p, translated[p], untranslated[p], misses[p], barred[p]);
+      if (xlat_port_enables[0][p] || xlat_port_enables[1][p])
+        check(translated[p] != 0 && misses[p] != 0, $sformatf(
+              "xlat_ports: port %0d translates but saw no window hit or no miss", p));
+      if (!xlat_port_enables[0][p] || !xlat_port_enables[1][p])
+        check(untranslated[p] != 0, $sformatf(
+              "xlat_ports: port %0d has translation off but permitted nothing untranslated", p));
+      check(barred[p] != 0, $sformatf("xlat_ports: port %0d barred no source or partition", p));
+      foreach (env.sources[q]) begin
+        if (q == p) continue;
+        check(enable_exposed[p][q] != 0, $sformatf(
+              "xlat_ports: no request of port %0d depends on the enable of port %0d", p, q));
+        check(ident_exposed[p][q] != 0, $sformatf(
+              "xlat_ports: no request of port %0d depends on the identity of port %0d", p, q));
+      end
+    end
   endtask
 
   // Random table over pages 0x100 to 0x13F with overlaps, gaps and restricted identities

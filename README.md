@@ -55,7 +55,7 @@ make lint test elab coverage formal mutants
 | `make top-macros` | Top-level tests on the register file models that the ASAP7 build maps to (not in CI). |
 | `make gate-netlist` | A proof-size ASAP7 netlist of the top (not in CI). |
 | `make gate-xcheck` | Reset from X on that netlist in Icarus Verilog (not in CI). |
-| `make gate-smoke` | The top-level test `smoke` on that netlist in Verilator (not in CI). |
+| `make gate-smoke` | The top-level tests `smoke` and `xlat_ports` on that netlist in Verilator (not in CI). |
 | `make clean` | Removes the build folder. |
 
 `BUILD` sets the build folder (`build` by default) and `JOBS` the number of parallel jobs (every core by default). `COVERAGE=0` builds the simulators without coverage, and `MUTANT_JOBS` sets the number of mutant copies that run at a time. Lint waivers and their reasons are in `rtl/lint_waivers.vlt`, coverage exclusions in `dv/coverage/exclusions.txt`, and runs that are expected to fail in `dv/known_failures.txt`.
@@ -134,6 +134,6 @@ Each line is a limit of the block or of its verification as built, or work still
 - The statistics model predicts the RESPONSES and FABRIC_ERROR events at each port's boundary from the response flits and the R and B handshakes that the testbench sees. The decision events (ACCEPTED to MALFORMED) are taken from that boundary inside the block, because decisions cannot be seen at the ports, so their timing is checked only from the boundary to the registers and their totals against the model once the port is idle.
 - The testbench's register model treats an access at a byte offset as unmapped. Only the byte offset walk of `register_map`, which applies each write at its word address in the model, checks that PADDR[1:0] are ignored.
 - The drop counters saturate at 2^32 - 1 and the statistics counters wrap at 32 bits, which no top-level test reaches. The `viol_logger` unit testbench saturates 5-bit drop counters and the `stats` unit testbench wraps 6-bit counters instead.
-- `make gate-smoke` runs one test on one seed in two-state Verilator, so it sees no X, and reset from X is checked only by `make gate-xcheck`. Both stay outside CI because of their build time and memory.
+- `make gate-smoke` runs two tests on one seed each in two-state Verilator, so it sees no X, and reset from X is checked only by `make gate-xcheck`. Both stay outside CI because of their build time and memory.
 - The gate-level netlist runs all four ports on the module of port 0 with the identity bus and the translation enables rotated. That the ports differ only in these two selects rests on the RTL, where `PortIndex` has no other use, and on a comparison of their elaborated RTLIL at the proof size with internal names masked, not on an equivalence proof. `make gate-smoke` drives port 0 only and enables no translation, so it cannot show a wrong rotation.
 - The top-level testbench works only with receive buffers of the full 64 flits, because its link holds that many credits. It cannot run the top at the proof size, so the gate-level netlist keeps full-depth receive buffers.
