@@ -688,3 +688,28 @@ inverted in a copy of ``arn_firewall_sim.v``, the ``make gate-smoke`` build
 reported responses that differ from the model from cycle 83 on, and with the
 cycle watchdog at 4,000 cycles (``+max_cycles=4000``) 908 of its 4,555 checks
 failed.
+
+``xlat_ports`` has not yet been run on a netlist, so the table above holds
+the figures of ``smoke`` alone. It was run on the RTL top-level testbench
+built with the sizes of ``GATE_TB_PARAMS``, where it passed with 14,381 checks
+in 2,316 cycles and 0.4 CPU seconds. Note that this build keeps the full-size
+order-list overflow, because the testbench has no parameter for it. Three
+copies of the RTL with a wrong select, each built like the netlist testbench
+without the bound checker modules, made it fail from cycle 296 on.
+
+.. list-table:: ``xlat_ports`` seed 910 on RTL copies with a wrong select
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Wrong select
+     - Checks passed
+     - Checks failed
+   * - Translation stage reads the enable of port 0
+     - 12,688
+     - 1,390
+   * - Range matcher reads the identity of port 0
+     - 14,024
+     - 1,695
+   * - Both read port (4 - ``PortIndex``) mod 4, so ports 1 and 3 swap
+     - 13,354
+     - 1,058

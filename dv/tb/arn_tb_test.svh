@@ -167,8 +167,9 @@ class arn_tb_test;
     return result;
   endfunction
 
-  function bit same_decision(decision_t a, decision_t b);
-    return a.permit == b.permit && a.reason == b.reason && a.page == b.page;
+  // Same response status and reason, and the same fabric page when permitted
+  function bit same_answer(decision_t a, decision_t b);
+    return a.permit == b.permit && a.reason == b.reason && (!a.permit || a.page == b.page);
   endfunction
 
   // Every port with its own identity and translation enable under windows over part of the
@@ -261,9 +262,9 @@ class arn_tb_test;
       if (decision.reason inside {RSN_SOURCE, RSN_PARTITION}) barred[req.port]++;
       foreach (env.sources[q]) begin
         if (q == req.port) continue;
-        if (!same_decision(decision, borrowed_decision(req, q, 1'b1)))
+        if (!same_answer(decision, borrowed_decision(req, q, 1'b1)))
           enable_exposed[req.port][q]++;
-        if (!same_decision(decision, borrowed_decision(req, q, 1'b0)))
+        if (!same_answer(decision, borrowed_decision(req, q, 1'b0)))
           ident_exposed[req.port][q]++;
       end
     end
