@@ -588,6 +588,9 @@ buses at each instance, so that each port finds its own identity and
 translation enable where port 0 reads them. Any further table bus member
 that the RTL selects by ``PortIndex`` must be added to the script's list of
 rotated members, or ports 1 to 3 of the netlist will read the state of port 0.
+The test ``xlat_ports`` of ``make gate-smoke`` fails on such a netlist for
+the identity and the translation enables, but it would not notice a new
+member.
 
 .. list-table:: Netlist (``make gate-netlist``)
    :header-rows: 1
@@ -624,8 +627,40 @@ control outputs (every valid, ready and credit output of the four ports,
 ``pready``, ``pslverr`` and ``irq``) is X or Z.
 
 ``make gate-smoke`` builds the top-level testbench on ``arn_firewall_sim.v``
-and runs the test ``smoke`` with seed 1 in Verilator, with random initial
-state. The build differs from the RTL build in these points:
+and runs the tests listed in ``GATE_TESTS`` in Verilator, with random initial
+state. The target fails when any of them fails.
+
+.. list-table:: Tests of ``make gate-smoke``
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Seed
+     - Stimulus
+   * - ``smoke``
+     - 1
+     - 300 requests on port 0 under a permissive table, without translation
+   * - ``xlat_ports``
+     - 910
+     - 150 requests on every port in each of two phases, with every port
+       given its own identity range and its own pair of translation enables
+
+``xlat_ports`` checks the rotation of the identity bus and the translation
+enables. Its four windows cover part of the traffic pages, and its regions
+permit translated pages but only reads of untranslated ones. The ports accept
+the source ranges 0x000 to 0x2FF, 0x100 to 0x3FF, 0x000 to 0x1FF and 0x200 to
+0x3FF, and port 3 also bars partition 1. The translation enables of ports 0 to
+3 are 1, 1, 0, 0 in the first phase and 1, 0, 1, 0 in the second. A port that
+reads the identity or the enable of another port is therefore answered
+differently for some of its requests. At the end the test asks the reference
+model, for every port and every other port, how each request would have been
+decided with the other port's enable and, separately, with its identity. It
+fails unless each of these 24 substitutions changes at least one answer. It
+also fails unless every port saw a SOURCE or PARTITION denial, a port that
+translates in some phase saw a translated permit and a TRANSLATE denial, and
+a port with translation off in some phase saw an untranslated permit.
+
+The build differs from the RTL build in these points:
 
 - The netlist takes no parameters, so the testbench passes its sizes with
   ``-G`` and the parameter overrides of its ``arn_firewall`` instance are
@@ -669,3 +704,28 @@ inverted in a copy of ``arn_firewall_sim.v``, the ``make gate-smoke`` build
 reported responses that differ from the model from cycle 83 on, and with the
 cycle watchdog at 4,000 cycles (``+max_cycles=4000``) 908 of its 4,555 checks
 failed.
+
+``xlat_ports`` has not yet been run on a netlist, so the table above holds
+the figures of ``smoke`` alone. It was run on the RTL top-level testbench
+built with the sizes of ``GATE_TB_PARAMS``, where it passed with 14,381 checks
+in 2,316 cycles and 0.4 CPU seconds. Note that this build keeps the full-size
+order-list overflow, because the testbench has no parameter for it. Three
+copies of the RTL with a wrong select, each built like the netlist testbench
+without the bound checker modules, made it fail from cycle 296 on.
+
+.. list-table:: ``xlat_ports`` seed 910 on RTL copies with a wrong select
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Wrong select
+     - Checks passed
+     - Checks failed
+   * - Translation stage reads the enable of port 0
+     - 12,688
+     - 1,390
+   * - Range matcher reads the identity of port 0
+     - 14,024
+     - 1,695
+   * - Both read port (4 - ``PortIndex``) mod 4, so ports 1 and 3 swap
+     - 13,354
+     - 1,058
