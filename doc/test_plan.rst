@@ -405,6 +405,16 @@ against the reference model totals.
        translating port has a PERMISSION denial, or the window fields of an
        entry are set on a port without translation or never set on one with
        it
+   * - ``xlat_ports`` (910)
+     - Every port has its own source range, port 3 bars partition 1, and four
+       windows cover part of the traffic pages. Two phases of 150 requests a
+       port run with the translation enables 1100 and then 1010 on ports 0
+       to 3. The test also runs on the gate-level netlist
+       (``make gate-smoke``).
+     - A response or AXI transfer differs from the model, a port misses the
+       outcomes its enables allow, or the traffic holds no request whose
+       answer would change had its port read the enable or identity of
+       another port
    * - ``write_behind_data`` (43)
      - At zero load, a permitted one-line write in slot 3 behind three denied
        writes of one to three lines (three lines each in the first of 12

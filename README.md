@@ -138,5 +138,5 @@ Each line is a limit of the block or of its verification as built, or work still
 - The testbench's register model treats an access at a byte offset as unmapped. Only the byte offset walk of `register_map`, which applies each write at its word address in the model, checks that PADDR[1:0] are ignored.
 - The drop counters saturate at 2^32 - 1 and the statistics counters wrap at 32 bits, which no top-level test reaches. The `viol_logger` unit testbench saturates 5-bit drop counters and the `stats` unit testbench wraps 6-bit counters instead.
 - `make gate-smoke` runs two tests on one seed each in two-state Verilator, so it sees no X, and reset from X is checked only by `make gate-xcheck`. Both stay outside CI because of their build time and memory.
-- The gate-level netlist runs all four ports on the module of port 0 with the identity bus and the translation enables rotated. That the ports differ only in these two selects rests on the RTL, where `PortIndex` has no other use, and on a comparison of their elaborated RTLIL at the proof size with internal names masked, not on an equivalence proof. The test `xlat_ports` was added to `make gate-smoke` to catch a wrong rotation. It failed on three RTL copies with a planted wrong select and passed on the RTL at the netlist sizes, but it has not been run on a netlist, and it is not in `dv/tb/tests.txt` because it has not been run at full size.
+- The gate-level netlist runs all four ports on the module of port 0 with the identity bus and the translation enables rotated. That the ports differ only in these two selects rests on the RTL, where `PortIndex` has no other use, and on a comparison of their elaborated RTLIL at the proof size with internal names masked, not on an equivalence proof. The test `xlat_ports` was added to `make gate-smoke` to catch a wrong rotation. It failed on three RTL copies with a planted wrong select and passes on the RTL at the netlist sizes and at full size, where `make test` runs it.
 - The top-level testbench works only with receive buffers of the full 64 flits, because its link holds that many credits. It cannot run the top at the proof size, so the gate-level netlist keeps full-depth receive buffers.
