@@ -213,10 +213,11 @@ Layout
 after synthesis and each at reduced sizes where its full size is larger. It
 runs them in the order of the table below, and ``make pnr-<unit>`` runs one.
 It is not part of CI. The cell counts are those printed by the synthesis step
-of ``make pnr-<unit>``. The figures of ``translate_small`` and
-``matcher_small`` were measured on the RTL with address translation, and those of the other units on the
-release 1.0 RTL. Since then the code of the region table and the logger has changed, and the bridge takes its queue record types from the
-package. The merger, the receive unit and the tracker have changed only in
+of ``make pnr-<unit>``. The figures of ``translate_small``,
+``matcher_small`` and ``table_small`` were measured on the RTL with address
+translation, and those of the other units on the release 1.0 RTL. Since then
+the code of the logger has changed, and the bridge takes its queue record
+types from the package. The merger, the receive unit and the tracker have changed only in
 comments.
 
 .. list-table::
@@ -246,7 +247,7 @@ comments.
      - ``arn_shared_table_syn``
      - The registers, the region table and the statistics counters
      - 8 regions, 4 windows
-     - 28,995
+     - 33,777
    * - ``receive``
      - ``arn_flit_rx_syn``
      - ``arn_flit_rx`` with its receive buffer on 17 ``fakeregfile_64x64``,
@@ -422,15 +423,15 @@ a unit above 40,000 cells.
      - +1,232.3 ps
      - +36.7 ps
    * - ``table_small``
-     - 32,283
-     - 4,345
-     - 43.3%
-     - 31,230 of 31,230
+     - 37,605
+     - 5,125
+     - 43.5%
+     - 36,517 of 36,517
      - 0
-     - +586.0 ps
-     - +97.3 ps
-     - +907.8 ps
-     - +47.9 ps
+     - +534.9 ps
+     - +89.8 ps
+     - +883.0 ps
+     - +40.8 ps
    * - ``tracker_small``
      - 39,448
      - 5,403
@@ -491,11 +492,12 @@ beside unit builds, and detailed routing peaked at 11.5 GB. Its release 1.0
 run had met every condition as well, with +743.7 ps setup at WC and +33.3 ps
 hold at BC.
 
-``table_small`` meets every layout condition on its first run, which took
-58 minutes, 40 of them in detailed routing, on eight cores shared with unit
-builds and proofs. It has 28,995 cells after synthesis. Its figures come from
-each corner timed alone. The flow's run with both corners gave the same WC
-figures and +926.3 ps setup and +47.6 ps hold at BC.
+``table_small`` meets every layout condition on the RTL with address
+translation, with 4 windows beside its 8 regions, in 26 minutes, 16 of them in
+detailed routing, on eight cores beside unit builds. It has 33,777 cells after
+synthesis, and detailed routing peaked at 13.6 GB of memory. Its release 1.0
+run, without windows, had met every condition as well, with +586.0 ps setup
+at WC and +47.9 ps hold at BC.
 
 ``tracker_small`` meets every layout condition on its first run, which took
 50 minutes, 24 of them in detailed routing, with 37,124 cells after synthesis.

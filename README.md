@@ -90,8 +90,8 @@ The figures below were measured on the RTL with address translation, with transl
 | Worst setup slack of the response merger, as above | 300 ps or more | +392.9 ps | `make synth-merger` |
 | Worst setup slack of the shared units, as above | 300 ps or more | +871.9 ps | `make synth-shared` |
 | Worst setup slack of one port, as above | 300 ps or more | +369.6 ps (726,897 cells, the translation stage 55,450 of them, worst endpoints in the merger's context RAM) | `make synth-port` |
-| Layout of the units with new or changed logic, on the RTL with translation | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `translate_small` and `matcher_small` meet every condition, each timed at each corner alone, with worst slacks of +432.7 ps setup and +77.4 ps hold at WC and +1,061.9 ps setup and +36.7 ps hold at BC. `table_small`, `logger` and `bridge` have not been laid out again (see Known issues) | `make pnr-translate_small`, `make pnr-matcher_small` |
-| Layout of the other units, release 1.0 RTL | as above | `merger_small`, `receive` and `tracker_small`, whose code has changed only in comments since, meet every condition, with worst slacks over the three of +348.5 ps setup and +78.6 ps hold at WC and +1,018.0 ps setup and +32.4 ps hold at BC. `table_small`, `logger` and `bridge` met every condition on the release 1.0 RTL (each unit in the implementation guide) | `make pnr-merger_small`, `make pnr-receive`, `make pnr-tracker_small` |
+| Layout of the units with new or changed logic, on the RTL with translation | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `translate_small`, `matcher_small` and `table_small` meet every condition, each timed at each corner alone, with worst slacks of +432.7 ps setup and +77.4 ps hold at WC and +883.0 ps setup and +36.7 ps hold at BC. `logger` and `bridge` have not been laid out again (see Known issues) | `make pnr-translate_small`, `make pnr-matcher_small`, `make pnr-table_small` |
+| Layout of the other units, release 1.0 RTL | as above | `merger_small`, `receive` and `tracker_small`, whose code has changed only in comments since, meet every condition, with worst slacks over the three of +348.5 ps setup and +78.6 ps hold at WC and +1,018.0 ps setup and +32.4 ps hold at BC. `logger` and `bridge` met every condition on the release 1.0 RTL (each unit in the implementation guide) | `make pnr-merger_small`, `make pnr-receive`, `make pnr-tracker_small` |
 | Line coverage of the shipped RTL | 90% | 99.3% (2,203 of 2,218 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.6% (690 of 707 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 235 of 235 bins hit | `make coverage` |
@@ -110,7 +110,6 @@ Each line is a limit of the block or of its verification as built, or work still
 - Release 1.1, with address translation among its features, has not been marked. The port with translation was synthesized at full size (`make synth-port`), but the shared units, the range matcher and the logger have not been synthesized since translation changed them, no layout unit holds the translation stage, and the region table, the range matcher and the logger have changed since their layouts. Their synthesis, layout and gate-level figures are therefore those of the release 1.0 RTL, and `make top-macros`, `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` and `make model` have not been run on the RTL with translation.
 - A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds.
 - The mutant step takes half of the test command's time on two cores (27 min 31 s of 53 min 7 s), 1,690 CPU seconds of it in the four eqy proofs, so each further mutant row on the check pipeline or the tracker adds minutes there.
-- The `table_small` layout unit now sets 4 windows beside its 8 regions, but it has not been synthesized or laid out since translation was added.
 - Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
 - Around a commit, when a request's timing is not pinned, the scoreboard matches the response and the log record of a denied request each against every table that the request may have read, so the two could come from different tables without a failure. `xlat_commit` checks that the response and the AXI bursts of each of its requests fit one table, and only `xlat_commit_edge`, whose lone requests have pinned timing, also checks the log entry against that table.
 - A build with `COVERAGE=0` runs a different random sequence on the same seed (`throughput` seed 30 gives 3,498,798 checks against 3,501,111 in the default build), so a failing seed of `make test` may not repeat in such a build. The cause has not been found.
