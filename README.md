@@ -96,7 +96,7 @@ The figures below were measured on the RTL with address translation, with transl
 | Branch coverage of the shipped RTL | 90% | 97.6% (690 of 707 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 235 of 235 bins hit | `make coverage` |
 | Proofs at 8 regions, 4 windows and 8 tags | every proof passes | 19 proofs pass, and the matcher harness simulation beside them: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision through the translation stage on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound (every cycle counted at zero load, and idle link cycles counted under backpressure) on the merger bounded at 10 to 16 cycles, no denied request or its data on AXI on the bridge by k-induction and its burst order bounded at 10, and the four port proofs bounded at 11 to 16. | `make formal` |
-| Top-level tests `smoke`, `random` and `latency` on the register file models, release 1.0 RTL | every run passes | 3 of 3 passed (5,306, 75,557 and 334 checks), with the same latency as the default build (8, 9 and 11 cycles) | `make top-macros` |
+| Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed (5,411, 73,711 and 334 checks), with the same latency as the default build (9, 10 and 12 cycles) | `make top-macros` |
 | Control outputs of the proof-size netlist after reset from X, release 1.0 RTL | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
 | Top-level test `smoke` on the proof-size netlist, release 1.0 RTL | the run passes | Passed, 6,122 checks, 300 of 300 requests answered (280 OK, 20 FAULT), 291 AXI transfers checked | `make gate-smoke` |
 | Run time of the test command | 30 minutes on eight cores, within 75 minutes on two | 16 min 27 s on eight cores and 53 min 7 s pinned to two cores (`taskset -c 0,1`), each on a fresh clone of commit 745b807 with an empty HOME and nothing else running. Every step passed (85 tests, 19 proofs and the matcher harness simulation, 50 of 52 mutants killed or proved equivalent and 2 waived) | `.ci/run` |
