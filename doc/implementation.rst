@@ -603,17 +603,17 @@ member.
      - Flops
      - Register files
    * - ``arn_port``, each of four
-     - 97,501
-     - 20,319
+     - 100,635
+     - 21,007
      - 33
    * - ``arn_firewall`` outside the ports
-     - 34,449
-     - 7,879
-     - 32
+     - 42,667
+     - 9,694
+     - 48
    * - Whole top
-     - 424,453
-     - 89,155
-     - 164
+     - 445,207
+     - 93,722
+     - 180
 
 Two netlists are written. ``arn_firewall.v`` holds the cells.
 ``arn_firewall_sim.v`` replaces each cell by the function of its LIB entry,
@@ -678,25 +678,30 @@ The build differs from the RTL build in these points:
 
 The testbench's own checks are unchanged.
 
-.. list-table:: Gate-level runs, on eight cores shared with four full-size synthesis runs and testbench builds
+.. list-table:: Gate-level runs on the RTL with translation, on eight cores beside one testbench build
    :header-rows: 1
    :widths: 34 40 26
 
    * - Run
      - Wall time
-     - Peak memory
+     - Result
    * - ``make gate-netlist``
-     - 13 min 16 s
-     - 1.6 GB
+     - 2 min 22 s
+     - 445,207 cells
    * - ``make gate-xcheck``
-     - 2 min 42 s
-     - 4.1 GB
+     - 1 min 55 s
+     - 43 outputs known in each of 200 cycles
    * - ``make gate-smoke``, build
-     - 3 min 37 s
-     - 3.6 GB in Verilator
-   * - ``make gate-smoke``, run
-     - 5 s
-     - 27 MB
+     - 3 min 32 s
+     - Built
+   * - ``make gate-smoke``, ``smoke``
+     - 3 s
+     - Passed, 6,331 checks, 300 of 300 requests answered
+   * - ``make gate-smoke``, ``xlat_ports``
+     - 3 s
+     - Passed, 15,204 checks, 1,200 of 1,200 requests answered
+
+No step took more than 4.3 GB of memory.
 
 Each check was shown to fail once on a deliberate test bug, on the netlist of
 an earlier RTL. Run against a
@@ -707,10 +712,9 @@ reported responses that differ from the model from cycle 83 on, and with the
 cycle watchdog at 4,000 cycles (``+max_cycles=4000``) 908 of its 4,555 checks
 failed.
 
-``xlat_ports`` has not yet been run on a netlist, so the table above holds
-the figures of ``smoke`` alone. It was run on the RTL top-level testbench
-built with the sizes of ``GATE_TB_PARAMS``, where it passed with 14,381 checks
-in 2,316 cycles and 0.4 CPU seconds. Note that this build keeps the full-size
+``xlat_ports`` was also run on the RTL top-level testbench built with the
+sizes of ``GATE_TB_PARAMS``, where it passed with 14,381 checks in 2,316
+cycles and 0.4 CPU seconds. Note that this build keeps the full-size
 order-list overflow, because the testbench has no parameter for it. Three
 copies of the RTL with a wrong select, each built like the netlist testbench
 without the bound checker modules, made it fail from cycle 296 on.

@@ -97,8 +97,8 @@ The figures below were measured on the RTL with address translation, with transl
 | Cover points of the test plan | every bin hit or listed with its reason | 235 of 235 bins hit | `make coverage` |
 | Proofs at 8 regions, 4 windows and 8 tags | every proof passes | 19 proofs pass, and the matcher harness simulation beside them: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision through the translation stage on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound (every cycle counted at zero load, and idle link cycles counted under backpressure) on the merger bounded at 10 to 16 cycles, no denied request or its data on AXI on the bridge by k-induction and its burst order bounded at 10, and the four port proofs bounded at 11 to 16. | `make formal` |
 | Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed (5,411, 73,711 and 334 checks), with the same latency as the default build (9, 10 and 12 cycles) | `make top-macros` |
-| Control outputs of the proof-size netlist after reset from X, release 1.0 RTL | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
-| Top-level test `smoke` on the proof-size netlist, release 1.0 RTL | the run passes | Passed, 6,122 checks, 300 of 300 requests answered (280 OK, 20 FAULT), 291 AXI transfers checked | `make gate-smoke` |
+| Control outputs of the proof-size netlist after reset from X | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
+| Top-level tests `smoke` and `xlat_ports` on the proof-size netlist | every run passes | Both passed: `smoke` with 6,331 checks and 300 of 300 requests answered, `xlat_ports` with 15,204 checks and 1,200 of 1,200 requests answered on four ports with translation enabled per port | `make gate-smoke` |
 | Run time of the test command | 30 minutes on eight cores, within 75 minutes on two | 16 min 27 s on eight cores and 53 min 7 s pinned to two cores (`taskset -c 0,1`), each on a fresh clone of commit 745b807 with an empty HOME and nothing else running. Every step passed (85 tests, 19 proofs and the matcher harness simulation, 50 of 52 mutants killed or proved equivalent and 2 waived) | `.ci/run` |
 
 The two-core run of the test command took 27 s for lint, 18 min 39 s for test, 54 s for elab, 4 s for coverage, 5 min 30 s for formal and 27 min 31 s for mutants. In its test step the top-level build took 409 CPU seconds, the ten unit testbenches 701 s (the check pipeline 177 s of them) and the 75 top-level runs 1,044 s, of which the ten longest took 794 s. The mutant step spent 4,606 CPU seconds building its 52 copies through the compiler cache (615 hits and 151 misses), 128 s running them and 1,690 s in the four eqy proofs. On eight cores lint took 24 s, test 5 min 21 s, elab 50 s, coverage 4 s, formal 1 min 35 s and mutants 8 min 10 s. Before the testbench and build changes of this RTL, lint, test and elab alone took about 7,200 CPU seconds and 28 minutes on eight cores. The AXI memory model and the scoreboard then spent 40 to 65% of a long top-level test searching lists that grow with the requests in flight, and the check-pipeline unit testbench took 484 CPU seconds to build. A long top-level test now simulates about 1,250 cycles per CPU second (`throughput`, seed 30), about half of it in the RTL model. Line and covergroup coverage add about 40% to a run, and the translation stage with its checker is about 4% of the generated evaluation code, so it is estimated at about 2% of a run whether translation is enabled or not. These last figures were measured test by test on a shared machine.
@@ -137,5 +137,5 @@ Each line is a limit of the block or of its verification as built, or work still
 - The testbench's register model treats an access at a byte offset as unmapped. Only the byte offset walk of `register_map`, which applies each write at its word address in the model, checks that PADDR[1:0] are ignored.
 - The drop counters saturate at 2^32 - 1 and the statistics counters wrap at 32 bits, which no top-level test reaches. The `viol_logger` unit testbench saturates 5-bit drop counters and the `stats` unit testbench wraps 6-bit counters instead.
 - `make gate-smoke` runs two tests on one seed each in two-state Verilator, so it sees no X, and reset from X is checked only by `make gate-xcheck`. Both stay outside CI because of their build time and memory.
-- The gate-level netlist runs all four ports on the module of port 0 with the identity bus and the translation enables rotated. That the ports differ only in these two selects rests on the RTL, where `PortIndex` has no other use, and on a comparison of their elaborated RTLIL at the proof size with internal names masked, not on an equivalence proof. The test `xlat_ports` was added to `make gate-smoke` to catch a wrong rotation. It failed on three RTL copies with a planted wrong select and passes on the RTL at the netlist sizes and at full size, where `make test` runs it.
+- The gate-level netlist runs all four ports on the module of port 0 with the identity bus and the translation enables rotated. That the ports differ only in these two selects rests on the RTL, where `PortIndex` has no other use, and on a comparison of their elaborated RTLIL at the proof size with internal names masked, not on an equivalence proof. The test `xlat_ports` was added to `make gate-smoke` to catch a wrong rotation. It failed on three RTL copies with a planted wrong select, and it passes on the netlist, on the RTL at the netlist sizes and at full size, where `make test` runs it.
 - The top-level testbench works only with receive buffers of the full 64 flits, because its link holds that many credits. It cannot run the top at the proof size, so the gate-level netlist keeps full-depth receive buffers.
