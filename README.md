@@ -64,7 +64,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 
 ## Measured results
 
-The figures below were measured on the RTL with address translation, with translation disabled unless a row says otherwise, except where a row names the release 1.0 RTL. Every zero-load latency of the RTL with translation is one cycle longer than in release 1.0, because the translation stage is always present.
+The figures below were measured on the RTL with address translation, with translation disabled unless a row says otherwise, except where a row names the release 1.0 RTL. The RTL with translation is that of commit 745b807, which no later commit has changed, so every run of it was made on the same RTL. Every zero-load latency of the RTL with translation is one cycle longer than in release 1.0, because the translation stage is always present.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -107,7 +107,7 @@ The two-core run of the test command took 27 s for lint, 18 min 39 s for test, 5
 
 Each line is a limit of the block or of its verification as built, or work still open, with the reason it stands.
 
-- Release 1.1, with address translation among its features, has not been marked. The port with translation was synthesized at full size (`make synth-port`), but the shared units, the range matcher and the logger have not been synthesized since translation changed them, no layout unit holds the translation stage, and the region table, the range matcher and the logger have changed since their layouts. Their synthesis, layout and gate-level figures are therefore those of the release 1.0 RTL, and `make top-macros`, `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` and `make model` have not been run on the RTL with translation.
+- Release 1.1, with address translation among its features, has not been marked, because the `logger` and `bridge` layout units have not been laid out since their code changed (the logger's 192-bit entries, and the bridge's queue record types taken from the package). Their layout figures are those of the release 1.0 RTL. Every other release run has been made on the RTL with translation: `make synth` for the four units, the layouts of `translate_small`, `matcher_small` and `table_small`, `make gate-netlist`, `make gate-xcheck`, `make gate-smoke`, `make top-macros` and `make model`. `make synth-logger` was not run again, and the logger with its wider entries is timed at full size only within `make synth-shared`.
 - A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds.
 - The mutant step takes half of the test command's time on two cores (27 min 31 s of 53 min 7 s), 1,690 CPU seconds of it in the four eqy proofs, so each further mutant row on the check pipeline or the tracker adds minutes there.
 - Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
