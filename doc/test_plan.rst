@@ -593,7 +593,7 @@ only combinations that the specification allows.
      - Each of the four slots of a header flit by each response outcome: OK,
        FABRIC_ERROR with SLVERR and DECERR, FAULT with each malformed reason,
        and POISON and FAULT with each denial reason (68 bins)
-     - ``random`` (seed 6), ``log_coalesce`` (seed 605)
+     - ``random`` (seed 4)
    * - ``cg_opcode``
      - READ, WRITE and the four atomic opcodes, each permitted, denied and
        malformed
@@ -613,12 +613,12 @@ only combinations that the specification allows.
      - ``all_ports`` (seed 2)
    * - ``cg_straddle``
      - Page-straddling READ and WRITE, each permitted and denied
-     - ``log_flood`` (seed 601)
+     - ``key_space_scale`` (seed 819)
    * - ``cg_commit``
      - Accepted COMMIT with requests in flight, by the new epoch (0 to 3), and
        by the busiest port's requests in flight (1 to 999, 1,000 to 1,023,
        every tag)
-     - ``commit_sweep`` (seed 11), ``commit_inflight`` (seed 9),
+     - ``commit_latency`` (seed 33), ``commit_inflight`` (seed 9),
        ``commit_most_tags`` (seed 38)
    * - ``cg_commit_refused``
      - COMMIT refused
@@ -626,7 +626,7 @@ only combinations that the specification allows.
    * - ``cg_order``
      - A key that becomes live takes a way of its set, an overflow entry, or
        finds the table full
-     - ``order_full_churn`` (seed 818)
+     - ``key_space_scale`` (seed 819)
    * - ``cg_log``
      - Log full, a record dropped, and a drop in the cycle that the coalescing
        timer expires
@@ -641,22 +641,22 @@ only combinations that the specification allows.
    * - ``cg_stall``
      - AR, AW, W and ``tx_flit`` valid while not ready, and a due R beat or B
        response held back by the memory model
-     - ``log_flood`` (seed 601)
+     - ``key_space_scale`` (seed 819)
    * - ``cg_reset``
      - Reset while idle and while traffic is in flight
      - ``log_reset`` (seed 606)
    * - ``cg_reason``
      - Every reason code of a checked response, TRANSLATE (12) included
-     - ``random`` (seed 4), ``xlat_flood`` (seed 905)
+     - ``random`` (seed 4), ``xlat_commit`` (seed 902)
    * - ``cg_window``
      - The translating window's index (0, 1 to 62, 63), its size (one page,
        2 to 2\ :sup:`39` pages, the whole space) and whether other windows
        hit the same request
-     - ``xlat_windows`` (seed 901), ``xlat_latency`` (seed 903)
+     - ``xlat_commit`` (seed 902), ``xlat_windows`` (seed 901)
    * - ``cg_translation``
      - TRANSLATE on a straddle across two windows, and a COMMIT in a
        request's translation cycle
-     - ``xlat_flood`` (seed 905)
+     - ``xlat_commit`` (seed 902)
 
 The last column names runs that together hit every bin that was hit, picked
 one at a time by the most bins still open, as ``make coverage`` found them.
