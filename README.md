@@ -129,6 +129,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - The merger proof of the fault bound with every cycle counted (`merger.fault`) has the link always ready and no data flits, and stops at depth 15 because step 16 did not finish within 10 minutes. It takes a tag's done no earlier than 3 cycles after its allocation, the smallest gap the specification allows, which `arn_merger_inputs_checker` asserts in the top-level tests. Under link backpressure and with data flits the bound is proved only in idle link cycles (`merger.fault_idle`).
 - No proof includes `arn_region_table`, to keep the solvers within time. The matcher and port proofs put a harness in its place that loads the windows at the COMMIT edge and the regions and identities one edge later, so the load order that keeps each request on one table is checked only in simulation (`arn_region_table_checker`, the `region_table` unit testbench and `xlat_commit`).
 - A failing `port.response`, `port.order` or `port.owner` run shows as ERROR and writes no trace, because SymbiYosys stops in `yosys-witness` while it converts the counterexample of ABC `bmc3`. `make formal` still fails, and the failing frame must be read from the ABC log.
+- Window sizes 41 to 62, which the specification treats as the whole address space like 40, are not sent by any top-level test. Only 40 and 63 are, in `xlat_windows`.
 - The top-level reference model matches AR and AW transfers to requests in decision order by address, length, cache, QoS and AWATOP. Identical requests around a commit are told apart only when one of them is answered, because the specification does not say which tag a request takes. Every W beat is checked on arrival against each request that may still own it. A beat that fits none of them is reported at the beat, and a beat that carries the data of another of those requests only at the answer (`commit_twins`).
 - The top-level test `tracker_collisions` times the RLAST and B pair from the stage budget and cannot see that the two headers were being decided in exactly that cycle. The `req_tracker` unit testbench forces the case.
 - `throughput_key_space` reaches at most 251 requests in flight and 7 active keys in one set at the 400-cycle latency (`make top-run TEST=throughput_key_space SEED=813`). The overflow table at the port's sized load is exercised only by `key_space_scale`, over 30,000 cycles instead of 100,000 to save test time.
