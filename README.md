@@ -60,7 +60,7 @@ make lint test elab coverage formal mutants
 
 `BUILD` sets the build folder (`build` by default) and `JOBS` the number of parallel jobs (every core by default). `COVERAGE=0` builds the simulators without coverage, and `MUTANT_JOBS` sets the number of mutant copies that run at a time. Lint waivers and their reasons are in `rtl/lint_waivers.vlt`, coverage exclusions in `dv/coverage/exclusions.txt`, and runs that are expected to fail in `dv/known_failures.txt`.
 
-The block is laid out unit by unit, from one flow configuration (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). The logger, the receive path and the AXI5 bridge of one port are placed at full size, and the response merger (8 tags, 2 order-list sets of 2 ways), the registers with the region table and statistics (8 regions), the range matcher (16 regions) and the request tracker (32 tags) at reduced sizes. The Arnsberg-FW implementation guide gives every unit with its sizes.
+The block is laid out unit by unit, from one flow configuration (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). The logger, the receive path and the AXI5 bridge of one port are placed at full size, and the response merger (8 tags, 2 order-list sets of 2 ways), the registers with the region table and statistics (8 regions and 4 windows), the range matcher (16 regions), the translation stage (16 windows) and the request tracker (32 tags) at reduced sizes. The Arnsberg-FW implementation guide gives every unit with its sizes.
 
 ## Measured results
 
