@@ -230,9 +230,7 @@ class arn_tb_test;
 
     // Run each phase of enables on every port
     foreach (xlat_port_enables[phase]) begin
-      foreach (env.sources[p])
-        env.apb.write(REG_IDENT_BASE + 16'(p * 64) + REG_TRANSLATE_OFFSET,
-                      {31'b0, xlat_port_enables[phase][p]});
+      foreach (env.sources[p]) env.apb.write_translate(p, xlat_port_enables[phase][p]);
       env.commit();
       $display("[%0d] xlat_ports phase %0d: translation enables %0d%0d%0d%0d on ports 0 to 3",
                env.now(), phase, xlat_port_enables[phase][0], xlat_port_enables[phase][1],
