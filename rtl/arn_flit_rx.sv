@@ -144,8 +144,8 @@ module arn_flit_rx
     end
   end
 
-  // The head stays in the RAM read register while stalled, because the wrapper holds
-  // read_data while read_enable is low.
+  // The head must hold on ram_entry while stalled. The flop array holds its read register, and
+  // with ARN_ASAP7_MACROS this relies on the register file, whose LIB does not state it.
   arn_ram_1r1w #(
       .Width(EntryW),
       .Depth(RxDepth)

@@ -236,7 +236,7 @@ module arn_merger_flit_packer
     end
   end
 
-  // Read data buffer
+  // Read data buffer, whose read_data must hold while link_tx.ready is low
   arn_ram_1r1w #(
       .Width(FLIT_W),
       .Depth(NumReadLines)
