@@ -54,6 +54,9 @@ else ifeq ($(SYN_UNIT),logger)
 export DESIGN_NAME = arn_viol_logger_syn
 export CORE_UTILIZATION = 25
 export MACRO_PLACE_HALO = 5 5
+# Raise the hold buffer limit after clock tree synthesis. The 48 register files of the 192-bit
+# entries need about 12,000 buffers for the 40 ps hold margin, past the tool's limit of 20%.
+export PRE_CTS_TCL = $(SYN_DIR)/hold_buffers.tcl
 else ifeq ($(SYN_UNIT),matcher_small)
 export DESIGN_NAME = arn_range_matcher_syn
 export VERILOG_TOP_PARAMS = NumRegions 16
