@@ -14,7 +14,7 @@ change that fixed it. Case 34 came from the synthesis figures of a whole port,
 and case 35 from the change that registers the merger's head bits. Cases 36
 to 40 came from a review of the address translation plan, which was worked
 again after translation was given its own stage (cycle 2) ahead of the region
-compare.
+compare. Case 41 came from a code review of the formal proofs.
 The last column names the test that shows the fix holds. Top-level tests are
 listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
 
@@ -479,3 +479,22 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - The entry adds the translated page and grows to 192 bits.
      - Top-level test ``xlat_log`` (an entry read after a commit that moved
        its window) and the ``viol_logger`` unit testbench
+   * - 41
+     - The SymbiYosys proofs were bounded at 10 to 15 cycles on one port. The
+       first AR or AW can appear in step 9 and the first response in step 12,
+       so no trace held a second request on a stream, a second header pair, a
+       reused tag or a full order set.
+     - Medium (verification strength)
+     - The tracker, the check pipeline and the bridge's permit and drop rules
+       are proved alone by k-induction. The merger proofs (10 to 16 cycles)
+       and the bridge's burst order (10 cycles) stay bounded, and their cover
+       tasks reach four answers on one list, a full order set, a reused slot
+       and four finished bridge requests. The rules each unit proof assumes
+       on its inputs are also concurrent assertions in every simulation of
+       the port. The port proofs stay bounded at 11 to 16 cycles on slots 0
+       and 1, so they still hold no second header pair, and a reused merger
+       tag is not answered again within the depth of ``merger.order`` and
+       ``merger.once``.
+     - ``make formal`` (19 proofs and the simulation of the matcher harness),
+       with a deliberate test bug shown to fail each property on a copy of
+       the RTL
