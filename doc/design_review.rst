@@ -105,8 +105,10 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        brought AW valid at cycle 11, over the 10-cycle target.
      - Medium (latency target)
      - A tighter stage budget, with AR or AW valid at cycle 8 for slots 0 and
-       1 and at cycle 9 for slots 2 and 3.
-     - Top-level test ``latency``
+       1 and at cycle 9 for slots 2 and 3. The translation stage later added a
+       cycle to both, giving cycles 9 and 10.
+     - Top-level test ``latency`` against the 10-cycle target, and top-level
+       test ``xlat_latency`` against the stage budget
    * - 10
      - Unrelated streams shared one folded order list. A fault on an idle
        stream waited up to a fabric round trip behind another tenant's read.
@@ -307,11 +309,12 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        14-cycle target holds.
      - Low (wrong figure in the specification)
      - The specification gives cycles 8 and 11 for the first two headers of a
-       flit and 9 and 12 for the third and fourth.
+       flit and 9 and 12 for the third and fourth. With the translation stage
+       these are cycles 9 and 12, and 10 and 13.
      - The ``hdr_unpack`` unit testbench checks that the second pair issues
        exactly one cycle after the first. Top-level tests
        ``second_pair_fault_latency`` and ``second_pair_fault_chain`` measure
-       a fault in the second pair on an idle key, and each fails above 12
+       a fault in the second pair on an idle key, and each fails above 13
        cycles
    * - 27
      - With WREADY held low and the write data buffer full of permitted data,
