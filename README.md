@@ -108,35 +108,37 @@ The two-core run of the test command took 31 s for lint, 18 min 1 s for test, 49
 Each line is a limit of the block or of its verification as built, or work still open, with the reason it stands.
 
 - Release 1.1, with address translation among its features, has not been marked, because the `logger` and `bridge` layout units have not been laid out since their code changed (the logger's 192-bit entries, and the bridge's queue record types taken from the package). Their layout figures are those of the release 1.0 RTL. Every other release run has been made on the RTL with translation: `make synth` for the four units, the layouts of `translate_small`, `matcher_small` and `table_small`, `make gate-netlist`, `make gate-xcheck`, `make gate-smoke`, `make top-macros` and `make model`. `make synth-logger` was not run again, and the logger with its wider entries is timed at full size only within `make synth-shared`.
-- A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds.
-- The mutant step takes half of the test command's time on two cores (26 min 52 s of 51 min 37 s), and its four eqy proofs take 42 to 292 s each, so each further mutant row on the check pipeline or the tracker adds minutes there.
+- A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds. For the same reason AR or AW of the third or fourth header is valid at cycle 10, which leaves no cycle of the 10-cycle target for a further stage (`make test`, `latency` and `xlat_stage_timing`).
+- The mutant step takes about half of the test command's time on two cores (26 min 52 s of 51 min 37 s in the run of commit 17c5884). In the two-core run of commit 745b807 it spent 4,606 CPU seconds building its 52 copies and 1,690 CPU seconds in the four eqy proofs, so each further mutant row on the check pipeline or the tracker adds minutes there.
 - Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
 - Around a commit, when a request's timing is not pinned, the scoreboard matches the response and the log record of a denied request each against every table that the request may have read, so the two could come from different tables without a failure. `xlat_commit` checks that the response and the AXI bursts of each of its requests fit one table, and only `xlat_commit_edge`, whose lone requests have pinned timing, also checks the log entry against that table.
-- A build with `COVERAGE=0` runs a different random sequence on the same seed (`throughput` seed 30 gives 3,498,798 checks against 3,501,111 in the default build), so a failing seed of `make test` may not repeat in such a build. The cause has not been found.
-- The cover bin `commit_in_translation` (`cg_translation`) takes a request's translation cycle as its zero-load cycle, 2 or 3 cycles after its header flit. A hit in a loaded run such as `xlat_flood` therefore does not show that the COMMIT met the request's real translation cycle. The hits of `xlat_commit` and `xlat_commit_edge`, which send lone headers, do.
+- A build with `COVERAGE=0` draws other stimulus on the same seed, so a failing seed of `make test` may not repeat in such a build. The cause has not been found.
+- The cover bin `commit_in_translation` (`cg_translation`) takes a request's translation cycle as its zero-load cycle, 2 or 3 cycles after its header flit. A hit in a loaded run therefore does not show that the COMMIT met the request's real translation cycle. Only a hit from a request at zero load does, as in `xlat_commit_edge` and in the lone reads of `xlat_commit`.
+- Verilator gives continuous assignments and package functions no coverage counter, so `arn_firewall.sv`, `arn_src_check.sv` and `arn_pkg.sv` add nothing to the line and branch figures of `make coverage`.
 - Verilator 5.052 ignores the scope argument of `$assertoff`, so the `viol_logger` unit testbench turns every assertion off for the two clock edges that sample its SLVERR, DECERR and NONE records on the full log. Its drop-counter checks and its model comparison still run on those cycles.
 - The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the three handshakes that cross a unit boundary without a register are timed only in two parts, because the block is laid out unit by unit.
-- The hold checks at the unit boundary are no bound for the block. With the earlier 2 um halo, the clock reached the registers of `merger_small` 154.9 to 240.4 ps and those of `logger` 238.8 to 427.0 ps after the edge at BC (`make pnr-merger_small`, `make pnr-logger`, read with `report_clock_latency`), so a neighbour with such a tree launches earlier than the 416.6 ps minimum input delay and captures later than the zero minimum output delay assumes.
-- The 128-region resolve of the range matcher has been timed only after synthesis and never placed, because `matcher_small` holds 16 regions.
-- A port needs 289 register files and the block 1,204, of which the read data buffer and the slot context take 192 per port (`make synth-port`, `make synth`). No full-size layout has been run, because the block is far above the 40,000 cells that one layout run here takes, and these two structures are the most likely not to fit.
+- The hold checks at the unit boundary are no bound for the block. The minimum input delay of 416.6 ps and the minimum output delay of zero take the clock of a neighbouring unit to arrive at the ideal edge. In the routed layouts of the release 1.0 RTL, however, the clock reached a receive-buffer register file 174.7 ps after the edge at BC (first run of `make pnr-receive`) and the row register of a log bank 376.4 ps after it at WC (`make pnr-logger`). A neighbour with such a tree can launch earlier and capture later than these delays assume. No clock latency has been reported for the layouts of the RTL with translation, and the logger has changed since its layout.
+- Several paths are placed only at reduced depth, because each layout unit must stay within 40,000 cells. The range matcher resolves 16 regions instead of 128, the translation stage picks among 16 windows instead of 64, the tracker reads its per-tag counters through 5 multiplexer levels instead of 10, the register read multiplexer of the table unit holds 8 regions instead of 128, and the merger's path from the pick to the context RAM is shallower. At full size these paths have been timed only after synthesis (`make synth`).
+- A port needs 289 register files and the block 1,204 (`make synth-port`, `make synth`), of which the read data buffer and the slot context take 192 per port (128 and 64, as `arn_ram_1r1w` tiles them at full size). No full-size layout has been run, because the block is far above the 40,000 cells that one layout run here takes, and these two structures are the most likely not to fit.
 - The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle, that unwritten bits stay stable under a masked write, nor that the read data holds in cycles without a read. The design relies on all three, because in the macro build the read data of `arn_ram_1r1w` drives the W data, the response data flits and the receive buffer head with no register of its own, and these must hold while their handshakes wait. The models of `dv/macros/` return the old word, count the same-cycle cases in `make top-macros` and hold their read data. The platform's register files are placeholder macros, so the memories that replace them must be checked for all three at integration.
-- When the order-list set of a key and all 32 overflow entries hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port's decisions until an entry frees. Faults on idle keys of such a set are then answered one at a time three or four cycles apart, so a third queued fault can take more than 14 cycles. This is a stall and not a hang, because an entry frees as soon as the last answer of one of those keys leaves.
+- When the order-list set of a key and all 32 overflow entries hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port's decisions until an entry frees. Faults on idle keys of such a set are then answered one at a time three or four cycles apart, so a fault queued behind another can take more than 14 cycles (`order_full_churn` allows 4 cycles more for each fault queued ahead). This is a stall and not a hang, because an entry frees as soon as the last answer of one of those keys leaves.
 - A pair that waits in the merger's lookup stage, for an order-list entry or behind a set mark, looks up only every second cycle, because the rows it read miss the decisions of its failed lookup and its sets must be read again. Such a stall lasts up to one cycle longer than the wait.
 - When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, because the data flit at the head of the receive buffer holds back the header flits behind it (`wdb_full_faults`).
-- A permitted write whose data flits follow those of other headers in its flit has AW valid only after its own last data flit, because AW waits for the write's data. Behind three denied three-line writes, AW is valid 14 cycles after the header flit, past the 10-cycle target, and 4 cycles after the write's data flit (`make test`, `write_behind_data`). That test checks only that AW follows the data, because the specification gives no bound for this case, and the latency target is measured only on reads behind denied writes (`latency`).
-- The merger proofs and the bridge burst order proof are bounded (10 to 16 cycles), not unbounded, at 8 tags with order-list sets of one way and bridge queues of two, because deeper or larger runs did not finish within minutes. The bridge permit and drop proofs hold without a bound by k-induction, but only with queues of two. The port proofs see only the first requests to reach AXI and the first response flits, with header slots 0 and 1, at most six requests per trace and addresses in 16 pages. The verification guide lists what each proof leaves out.
+- A permitted write whose data flits follow those of other headers in its flit has AW valid only after its own last data flit, because AW waits for the write's data. Behind three three-line writes whose data flits follow back to back, its data flit is taken 10 cycles after the header flit at the earliest, so AW comes later than the 10-cycle target. `write_behind_data` checks only that AW follows the data and prints the cycles, because the specification gives no bound for this case, and the latency target is measured only on reads behind denied writes (`latency`). The cycles it prints have not been recorded for the RTL with translation.
+- The merger proofs and the bridge burst order proof are bounded (10 to 16 cycles), not unbounded, at 8 tags with order-list sets of one way and bridge queues of two, because deeper or larger runs did not finish within minutes. The bridge permit and drop proofs hold without a bound by k-induction, but only with queues of two. The port proofs see only the first requests to reach AXI and the first response flits, with header slots 0 and 1, at most six requests per trace and addresses in 16 pages. None of the bridge proofs checks W strobes, WLAST or the R and B path, and the merger proofs start from zeroed RAMs, so they do not show that the merger is independent of the initial RAM contents. The verification guide lists what each proof leaves out.
 - From the header flit on, the fault-path bound is checked on a whole port only by the port response proof, within its depth of 16 and for malformed requests and permitted ones. It leaves out well-formed denied requests, because telling them apart needs the access decision that only the deny proof carries. For those the bound rests on the merger proofs and the top-level latency tests.
 - The merger proof of the fault bound with every cycle counted (`merger.fault`) has the link always ready and no data flits, and stops at depth 15 because step 16 did not finish within 10 minutes. It takes a tag's done no earlier than 3 cycles after its allocation, the smallest gap the specification allows, which `arn_merger_inputs_checker` asserts in the top-level tests. Under link backpressure and with data flits the bound is proved only in idle link cycles (`merger.fault_idle`).
 - No proof includes `arn_region_table`, to keep the solvers within time. The matcher and port proofs put a harness in its place that loads the windows at the COMMIT edge and the regions and identities one edge later, so the load order that keeps each request on one table is checked only in simulation (`arn_region_table_checker`, the `region_table` unit testbench and `xlat_commit`).
 - A failing `port.response`, `port.order` or `port.owner` run shows as ERROR and writes no trace, because SymbiYosys stops in `yosys-witness` while it converts the counterexample of ABC `bmc3`. `make formal` still fails, and the failing frame must be read from the ABC log.
+- The pipeline model checks the commit rules for one port, and writes COMMIT only while exactly one header is in flight, so at cycle level at most one request of an older epoch is checked. It leaves out table contents, translation, the decision, PENDING and the AND of COMMIT_DONE over the four ports (verification guide, section Protocol models).
 - Window sizes 41 to 62, which the specification treats as the whole address space like 40, are not sent by any top-level test. Only 40 and 63 are, in `xlat_windows`.
 - The top-level reference model matches AR and AW transfers to requests in decision order by address, length, cache, QoS and AWATOP. Identical requests around a commit are told apart only when one of them is answered, because the specification does not say which tag a request takes. Every W beat is checked on arrival against each request that may still own it. A beat that fits none of them is reported at the beat, and a beat that carries the data of another of those requests only at the answer (`commit_twins`).
 - The top-level test `tracker_collisions` times the RLAST and B pair from the stage budget and cannot see that the two headers were being decided in exactly that cycle. The `req_tracker` unit testbench forces the case.
-- `throughput_key_space` reaches at most 251 requests in flight and 7 active keys in one set at the 400-cycle latency (`make top-run TEST=throughput_key_space SEED=813`). The overflow table at the port's sized load is exercised only by `key_space_scale`, over 30,000 cycles instead of 100,000 to save test time.
+- `throughput_key_space` reaches at most 251 requests in flight and 7 active keys in one set at the 400-cycle latency (`make top-run TEST=throughput_key_space SEED=813` on the RTL with translation). The overflow table at the port's sized load is exercised only by `key_space_scale`, over 30,000 cycles instead of 100,000 to save test time.
 - A decision that waits for an order-list entry cannot be seen at the ports. `key_space_scale` only reports, from the testbench's own count of tags and read lines per the specification, that every cycle without link credit fell where tags or read lines were close to running out, and it does not check this.
 - The statistics model predicts the RESPONSES and FABRIC_ERROR events at each port's boundary from the response flits and the R and B handshakes that the testbench sees. The decision events (ACCEPTED to MALFORMED) are taken from that boundary inside the block, because decisions cannot be seen at the ports, so their timing is checked only from the boundary to the registers and their totals against the model once the port is idle.
 - The testbench's register model treats an access at a byte offset as unmapped. Only the byte offset walk of `register_map`, which applies each write at its word address in the model, checks that PADDR[1:0] are ignored.
 - The drop counters saturate at 2^32 - 1 and the statistics counters wrap at 32 bits, which no top-level test reaches. The `viol_logger` unit testbench saturates 5-bit drop counters and the `stats` unit testbench wraps 6-bit counters instead.
-- `make gate-smoke` runs two tests on one seed each in two-state Verilator, so it sees no X, and reset from X is checked only by `make gate-xcheck`. Both stay outside CI because of their build time and memory.
-- The gate-level netlist runs all four ports on the module of port 0 with the identity bus and the translation enables rotated. That the ports differ only in these two selects rests on the RTL, where `PortIndex` has no other use, and on a comparison of their elaborated RTLIL at the proof size with internal names masked, not on an equivalence proof. The test `xlat_ports` was added to `make gate-smoke` to catch a wrong rotation. It failed on three RTL copies with a planted wrong select, and it passes on the netlist, on the RTL at the netlist sizes and at full size, where `make test` runs it.
+- `make gate-smoke` runs two tests on one seed each in two-state Verilator, so it sees no X, and reset from X is checked only by `make gate-xcheck`. Both stay outside CI, because they need the ASAP7 platform and Icarus Verilog, which `.ci/run` does not install.
+- The gate-level netlist runs all four ports on the module of port 0 with the identity bus and the translation enables rotated (`syn/gate.tcl`). That the ports differ only in these two selects rests on the RTL, where `PortIndex` has no other use, not on an equivalence proof. The ports' elaborated RTLIL was compared with internal names masked only once, outside any make target, on an RTL before release 1.0 that had no translation. The test `xlat_ports` was added to `make gate-smoke` to catch a wrong rotation. It failed on three RTL copies with a planted wrong select, and it passes on the netlist, on the RTL at the netlist sizes and at full size, where `make test` runs it. It checks only these two selects, so a further table member selected by `PortIndex` would go unnoticed until it is added to the rotated members of the script.
 - The top-level testbench works only with receive buffers of the full 64 flits, because its link holds that many credits. It cannot run the top at the proof size, so the gate-level netlist keeps full-depth receive buffers.
