@@ -23,7 +23,10 @@ assertions on and random initial state (``--x-initial unique`` and
 testbenches are built and run beside it, and the top-level tests then run one
 per job, those with long traffic runs first. ``JOBS`` sets the number of jobs
 (every core by default). Each test reports its progress, its wall and CPU time
-and its verdict, and the target ends with a list of the failures.
+and its verdict, and the target ends with a list of the failures. A test
+passes only when it exits without error and its log holds a summary line
+with at least one passed check and none failed. A missing test list or a line
+of it without a seed fails the target.
 
 You can run one unit testbench with ``make unit-<name>`` and one top-level test
 with ``make top-run TEST=<name> SEED=<seed>``. Pass ``BUILD=<folder>`` to keep
@@ -792,8 +795,10 @@ drawn with ``shuf`` by ``dv/mutants/draw.py``, which picks each fault from a
 fixed list of operators. A row leaves the table only if it does not build or
 its line is gone, and a later draw only adds rows.
 
-A fault counts as caught when its test fails. A build error or a run past
-900 s is never counted as caught. A survivor must be proved equivalent by eqy
+A fault counts as caught when its test fails on a check, an assertion or its
+cycle watchdog, which the run log must show. A build error, a run past 900 s
+or a run that stops without such a line (a crash) is never counted as
+caught. A survivor must be proved equivalent by eqy
 (``dv/mutants/equivalent.tsv``) or waived with its reason
 (``dv/mutants/waivers.tsv``, at most two). Otherwise the target fails.
 

@@ -18,6 +18,13 @@ run_one() {
   local TIMEFORMAT='%0R s, cpu %0U+%0S s' verdict=pass
   echo "   started $name"
   { time "$@" > "$log" 2>&1; } 2> "$log.seconds" || verdict=fail
+
+  # Pass a test only on its summary line with at least one check and none failed
+  if [ "$verdict" = pass ] && [ "$name" != top-build ] \
+    && ! grep -qE "^[1-9][0-9]* passed, 0 failed" "$log"; then
+    echo "no summary line with a passed check and none failed" >> "$log"
+    verdict=fail
+  fi
   echo "$verdict" > "$log.verdict"
   echo "   finished $name: $verdict ($(cat "$log.seconds"))"
 }
@@ -82,6 +89,16 @@ start_task() {
   task_slots[$!]=$need
   used=$((used + need))
 }
+
+# Fail on a missing test list or a line without its seed rather than skip tests
+if [ ! -f dv/tb/tests.txt ]; then
+  echo "no top-level test list dv/tb/tests.txt"
+  exit 1
+fi
+if awk '/^[^#]/ && NF != 2 { print "tests.txt line " NR ": " $0; bad = 1 } END { exit !bad }' \
+  dv/tb/tests.txt; then
+  exit 1
+fi
 
 mkdir -p "$build/logs"
 rm -f "$build"/logs/*.verdict "$build"/logs/*.seconds

@@ -80,10 +80,18 @@ run_mutant() {
   { time timeout 900 make -C "$tree" -s $target BUILD=build JOBS=2 > "$work/run.txt" 2>&1; } 2> "$work/run.time"
   status=$?
   echo "run $(cat "$work/run.time"), exit $status" >> "$work/seconds"
+  # Count a kill only on a failed check, assertion or cycle watchdog, not on a crash
   case $status in
     0) echo "survived" > "$work/verdict" ;;
     124) echo "timeout" > "$work/verdict" ;;
-    *) echo "killed" > "$work/verdict" ;;
+    *)
+      if grep -qE 'Assertion failed|%Fatal|watchdog|FAIL|[1-9][0-9]* failed' "$work/run.txt"; then
+        echo "killed" > "$work/verdict"
+      else
+        echo "crashed" > "$work/verdict"
+        tail -n 15 "$work/run.txt" | sed 's/^/      /'
+      fi
+      ;;
   esac
 
   # Prove a listed survivor equivalent beside the tree, which goes on with its next mutant

@@ -11,6 +11,14 @@ module tb_ram_macro;
 
   always #1 clk = ~clk;
 
+  // Stop a run that does not finish
+  localparam int unsigned WatchdogCycles = 100000;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: no finish after %0d cycles", WatchdogCycles);
+  end
+
   // Shapes of the design, packed and unpacked, plus uneven depths
   ram_macro_case #(.Width(1025), .Depth(64)) receive_buffer (clk, start, done[0], errors[0]);
   ram_macro_case #(.Width(1024), .Depth(1024), .Cycles(8000)) read_buffer (clk, start, done[1], errors[1]);
