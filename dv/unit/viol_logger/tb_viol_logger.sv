@@ -294,6 +294,8 @@ module tb_viol_logger;
       run_cycle();
       guard++;
     end
+    check(model.entries.size() == 0 && model.in_flight() == 0,
+          "log not emptied by pops within 10,000 cycles");
     phase("log emptied by pops, then pops on the empty log", 40);
   endtask
 
