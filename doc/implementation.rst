@@ -305,7 +305,7 @@ differ:
   (``syn/hold_buffers.tcl``), because its 48 register files need about 12,000
   hold buffers for the 40 ps margin, and at the tool's limit of 20% its first
   layout on the RTL with translation stopped with 10,300 placed and a hold
-  slack of -21.2 ps against the margin.
+  slack of -21.2 ps left unrepaired.
 - ``bridge`` uses a 5 um halo at a ``CORE_UTILIZATION`` of 25. At 40% and
   2 um, with 36,831 cells after synthesis and 16 register files, global
   routing overflowed across the whole die on the wide data buses to its pins.
