@@ -449,7 +449,7 @@ model, and they also compare their figure with the specification's number.
      - A flit is taken, a W beat passes or a request is answered while WREADY
        is low. A response of a header behind the full buffer is valid before
        the first W beat. A fault or poison on an idle key is valid later than
-       its stage budget (11 cycles, 12 for the third and fourth header),
+       its stage budget (12 cycles, 13 for the third and fourth header),
        counted from the latest cycle in which the intake rules let its header
        flit leave the head of the receive buffer, plus the cycles in which
        other response flits leave. A flit is not taken after the release, or
@@ -459,12 +459,12 @@ model, and they also compare their figure with the specification's number.
        or two denied headers on two keys, and slot 2, slot 3 or both hold a
        fault (a denied write or a malformed header) on an idle key, beside a
        permitted read or an empty slot.
-     - A fault in slot 2 or 3 is valid more than 12 cycles after its flit, or
-       a denied header in slot 0 or 1 more than 11 cycles after it.
+     - A fault in slot 2 or 3 is valid more than 13 cycles after its flit, or
+       a denied header in slot 0 or 1 more than 12 cycles after it.
    * - ``second_pair_fault_chain`` (37)
      - The same, with both headers of slots 0 and 1 on one key.
-     - A fault in slot 2 or 3 is valid more than 12 cycles after its flit, or
-       the denied header in slot 0 more than 11 cycles after it.
+     - A fault in slot 2 or 3 is valid more than 13 cycles after its flit, or
+       the denied header in slot 0 more than 12 cycles after it.
    * - ``wdb_full_toggle_pattern`` (39), ``wdb_full_toggle_random`` (40)
      - Port 0 with WREADY low until the link is held off. Nine header flits of
        four permitted two-line writes on one key overfill the write data
