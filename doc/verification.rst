@@ -125,20 +125,22 @@ stay in the figures as misses, because no exclusion is taken for them:
 
 - Verilator never counts an ``if`` or ``case`` arm that returns from a
   function. This affects ``atomic_op`` in ``arn_axi_bridge``,
-  ``ident_word`` in ``arn_region_table``, ``lines_needed`` in
-  ``arn_req_tracker``, ``final_reason`` in ``arn_tracker_tag_state`` and
-  ``candidate_first`` in ``arn_rsp_merger``, which is called with constant
-  arguments only and so may be evaluated before the run. Together they are 18
-  lines and 17 branches (``make coverage`` after the last run of
-  ``.ci/run``). The counters of the function bodies show that the arms run,
-  and every permitted atomic opcode reaches ``atomic_op`` (cover point
-  ``cg_opcode``).
+  ``lines_needed`` in ``arn_req_tracker``, ``final_reason`` in
+  ``arn_tracker_tag_state`` and ``candidate_first`` in ``arn_rsp_merger``,
+  which is called with constant arguments only and so may be evaluated before
+  the run. Together they are 15 lines and 15 branches in the coverage step of
+  the two-core ``.ci/run`` of commit 17c5884 (RTL with translation). The
+  counters of the function bodies show that the arms run, and every permitted
+  atomic opcode reaches ``atomic_op`` (cover point ``cg_opcode``).
 - In ``arn_range_matcher`` the implicit ``else`` of the region index check in
   the group resolve is never taken, because 128 and 8 regions are multiples of
   the group size.
 - In ``arn_merger_lane_ram`` the implicit ``else`` of the read enable test in
   the lookup beside the read is never taken, because the order-list ways that
   use that lookup read in every cycle.
+
+In that run these three groups are every line and branch that the coverage
+summary lists as missed (15 of 2,218 lines and 17 of 707 branches).
 
 Formal proofs
 =============
