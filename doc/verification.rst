@@ -262,8 +262,9 @@ Verilator with ``ARN_FORMAL_SIM`` defined and runs it for 200,000 cycles on
 random requests and tables with pages mostly in the lowest 16, a COMMIT in
 one cycle of four and a reset every 40,000 cycles
 (``dv/formal/arn_formal_matcher_sim.sv``). It fails on any assertion and when
-some reason never occurs. On the committed RTL it gives 199,778 decisions
-with every reason, 3,130 of them permitted through a window.
+some reason never occurs. In the two-core ``.ci/run`` of commit 17c5884 (RTL
+with translation) it gave 199,778 decisions with every reason, 3,130 of them
+permitted through a window.
 
 The bridge proofs (``dv/formal/bridge.sby``) run ``arn_axi_bridge`` with 8
 tags and its AR, AW and disposition queues and write data buffer cut to two
@@ -416,7 +417,7 @@ start pages of the tables that permit it. Its first burst must go to one of
 those pages at the header's byte offset, and a second burst to the start of
 the page after the first.
 
-.. list-table:: Proofs (``make formal`` with two jobs on a shared eight-core machine)
+.. list-table:: Proofs in the two-core ``.ci/run`` of commit 17c5884 (RTL with translation)
    :header-rows: 1
    :widths: 40 8 16 7 8 8
 
@@ -432,27 +433,27 @@ the page after the first.
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 7 s
+     - 6 s
    * - ``tracker.fault``: the same for fault slots
      - tracker
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 5 s
+     - 6 s
    * - ``tracker.line``: a read line is taken only while free, never twice in a
        cycle, and every line is in exactly one place
      - tracker
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 120 s
+     - 89 s
    * - ``tracker.axi_id``: an AXI ID is reused only after every response of its
        previous request has arrived and left
      - tracker
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 7 s
+     - 6 s
    * - ``matcher.decision``: every decision of both lanes follows the access
        rule, translation included, under the windows of its translation cycle
        and the regions of the same commit, and carries the translated address
@@ -460,27 +461,27 @@ the page after the first.
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 45 s
+     - 31 s
    * - ``bridge.permit``: no AR, AW or W beat for a request not issued as
        permitted
      - bridge
      - k-induction (smtbmc, bitwuzla)
      - 5
      - pass
-     - 6 s
+     - 4 s
    * - ``bridge.bursts``: each permitted request gives its bursts in decision
        order, two with one ID at a page crossing
      - bridge
      - bounded (smtbmc, bitwuzla)
      - 10
      - pass
-     - 74 s
+     - 56 s
    * - ``bridge.drop``: no data flit of a denied or malformed request reaches W
      - bridge
      - k-induction (smtbmc, bitwuzla)
      - 5
      - pass
-     - 6 s
+     - 5 s
    * - ``bridge.reach``: a trace of 10 cycles finishes four requests, two from
        lane 1, one split, and drops a flit, and others send or drop the marked
        flit
@@ -488,48 +489,48 @@ the page after the first.
      - cover
      - 10
      - pass
-     - 13 s
+     - 10 s
    * - ``merger.order``: responses of an ordered key leave in allocation order
      - merger
      - bounded (smtbmc, bitwuzla)
      - 10
      - pass
-     - 61 s
+     - 43 s
    * - ``merger.once``: a slot is answered only while allocated and unanswered,
        once per allocation, a tag only after its done
      - merger
      - bounded (smtbmc, bitwuzla)
      - 10
      - pass
-     - 82 s
+     - 60 s
    * - ``merger.answer``: a complete allocation with every earlier one answered
        leaves within 5 idle link cycles
      - merger
      - bounded (smtbmc, bitwuzla)
      - 15
      - pass
-     - 42 s
+     - 29 s
    * - ``merger.fault``: a fault with nothing earlier on its key leaves within
        5 cycles of its allocation at zero load, with the link always ready
      - merger
      - bounded (smtbmc, bitwuzla)
      - 15
      - pass
-     - 42 s
+     - 31 s
    * - ``merger.fault_idle``: a fault with nothing earlier on its key leaves
        within 5 idle link cycles at zero load
      - merger
      - bounded (smtbmc, bitwuzla)
      - 16
      - pass
-     - 44 s
+     - 35 s
    * - ``merger.cover``: the depth reaches four answers on one list, appends on
        both lanes and at the tail, reuse and a fault without a list
      - merger
      - cover
      - 12
      - pass
-     - 14 s
+     - 11 s
    * - ``port.deny``: a request reaches AR or AW only if it is well formed and
        a table active between its acceptance and the transfer permits it, on
        the channel of its opcode, with its first burst at a page that such a
@@ -539,7 +540,7 @@ the page after the first.
      - bounded (smtbmc, bitwuzla)
      - 11
      - pass
-     - 44 s
+     - 36 s
    * - ``port.response``: every response header belongs to an accepted
        request. The tracked request is answered at most once, with opcode,
        requester tag, source and stream echoed and status, reason and dcount
@@ -551,7 +552,7 @@ the page after the first.
      - bounded (ABC ``bmc3``)
      - 16
      - pass
-     - 95 s
+     - 65 s
    * - ``port.order``: no later ordered response of the tracked request's key
        leaves before it, in an earlier cycle or in an earlier slot of the same
        header flit
@@ -559,7 +560,7 @@ the page after the first.
      - bounded (ABC ``bmc3``)
      - 16
      - pass
-     - 69 s
+     - 50 s
    * - ``port.owner``: a tag, fault slot or read line is taken only while free
        and freed only while owned, never by both lanes in one cycle, and an AXI
        ID is reused only after the response of its previous request has left
@@ -567,7 +568,7 @@ the page after the first.
      - bounded (ABC ``bmc3``)
      - 14
      - pass
-     - 54 s
+     - 35 s
    * - ``matcher.sim``: the checks and input rules of ``matcher.decision`` as
        concurrent assertions over 200,000 random cycles, with every reason
        reached
@@ -575,13 +576,12 @@ the page after the first.
      - simulation (Verilator)
      - none
      - pass
-     - 18 s
+     - 16 s
 
-The times are from one ``make formal`` with two jobs on an eight-core machine
-that other builds kept loaded (load average 8 to 13), where the 19 proofs and
-the simulation took 7 min 20 s together. They are longer than on an idle
-machine. The README gives the formal step's time within the timed runs of the
-test command.
+The results, depths and times are those of the formal step of ``.ci/run`` at
+commit 17c5884, pinned to two cores (``taskset -c 0,1``) and run with two
+jobs, where the 19 proofs and the simulation took 5 min 16 s together. That
+commit holds the RTL of commit 745b807, the RTL with translation.
 The deny proof moved from Yices to Bitwuzla, because Yices had not finished
 step 10 after 10 minutes once the harness translated.
 
@@ -634,12 +634,21 @@ the failing trace of the table. The bridge copies were run from reset at 10
 cycles with and without ``BRIDGE_INVARIANTS``, to give both the first invariant
 to fail and the step at which the property itself fails. The matcher copies
 were run from reset at 8 cycles with SymbiYosys continuing past each failure,
-to give the same two figures, and each of them also fails ``matcher.sim``. The
-tracker and merger rows were run at release 1.0, and neither those proofs nor
-those units have changed since except in comments. The bridge and its proof
-have since taken their queue record types from the package, and the three
-bridge rows were run again on that RTL, each failing at the step the table
-gives.
+to give the same two figures, and each of them also fails ``matcher.sim``.
+
+These faults are not part of ``.ci/run``, so no row comes from the run of
+the proof table. The rows were measured on three states of the RTL:
+
+- The tracker and merger rows were run on the release 1.0 RTL (commit
+  b06347b). Those units and their proofs have changed only in comments since.
+- The port and matcher rows, and the lowered response bound below the table,
+  were run on the RTL of commit 07dd877, which already has the translation
+  stage. The range matcher (its next-page bits) and the bridge (its queue
+  record types) have changed since, and these rows have not been run on the
+  RTL of commit 745b807.
+- The three bridge rows were run again on the RTL with translation (commit
+  745b807), after the bridge and its proof took their queue record types from
+  the package, and each failed at the step the table gives.
 
 ABC reports the failing frame of a ``bmc3`` run in its log, but SymbiYosys
 then stops with an error in ``yosys-witness`` while it converts the trace,
@@ -776,8 +785,8 @@ one behind the output number that ABC gives.
      - 7
 
 With the bound lowered from 12 to 11 cycles in a copy of the response
-harness, the response proof fails in step 13, so a lone malformed request does
-use all 12 cycles.
+harness, the response proof fails in step 13 on the RTL of commit 07dd877, so
+a lone malformed request does use all 12 cycles.
 
 No proof here includes ``arn_region_table``, so a fault that loads the regions
 at the same edge as the windows is left to simulation, where
