@@ -193,13 +193,15 @@ with estimated wires.
        through the record count and the fit compare
 
 The range matcher, shared, merger and port columns were measured on the RTL
-with address translation. The translation stage
-is 55,450 cells of each port. The merger's code is unchanged since release
-1.0, and its figures repeat those of release 1.0. The logger column was
-measured on the release 1.0 RTL, with its 128-bit entries, and ``make
-synth-logger`` has not been run since. The shared units hold the logger with
-its 192-bit entries, so the logger's paths on the RTL with translation are
-timed within the shared column.
+with address translation (commit 745b807). The merger column comes from
+``make synth-merger`` on that RTL, in which the merger's code has changed only
+in comments since release 1.0. Of the port's 289 register files, 256 are
+128x64 and 33 are 64x64. The translation stage is 55,450 cells of each port
+(``addr_translate`` in the module table of ``make synth-port``). The logger
+column was measured on the release 1.0 RTL, with its 128-bit entries, and
+``make synth-logger`` has not been run since. The shared units hold the
+logger with its 192-bit entries, so the logger's paths on the RTL with
+translation are timed within the shared column.
 
 The block is four ports and the shared units. Added from the unit runs above,
 it is 3,166,925 cells, 336,091 flops,
