@@ -183,12 +183,8 @@ two per word, and written through the register file bit mask.
      - flops
      - 5,312
 
-A port uses 289 register files (33 of 64x64 and 256 of 128x64), counted by a
-Yosys elaboration of ``arn_port_syn`` with ``ARN_ASAP7_MACROS`` defined
-(``read_liberty -lib`` of the two register file LIBs, ``read_slang
---keep-hierarchy``, ``hierarchy``, ``stat``). Before the slot context was
-banked by parity it used 323, and before the order-list keys and tails moved
-out of flops it used 257.
+A port uses 289 register files (33 of 64x64 and 256 of 128x64), as counted by
+``make synth-port`` on the RTL with translation.
 
 The shared violation log, 8 banks of 256 x 192 bits, takes 48 more register
 files of 128x64 (each bank three 64-bit words wide), so the block uses 1,204.
@@ -2262,7 +2258,7 @@ COMMIT only while exactly one header is in flight, so at cycle level the
 commit rules are checked with at most one request in an older epoch. The
 message model writes COMMIT at any point.
 
-The models found two faults in the plan as first written:
+The models found two faults in the design as first written:
 
 * A fault on an idle key waited behind unrelated fabric responses when every
   way of its set held another key with a slow request. The fix is that a
