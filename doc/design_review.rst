@@ -71,13 +71,15 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        four counts per port, commit-done means that every older epoch has
        drained, and PSLVERR is returned only when the next epoch is still
        busy.
-     - Top-level tests ``two_commits`` and ``commit_inflight``
+     - Top-level tests ``two_commits`` and ``commit_inflight``, and
+       ``commit_refused`` for the PSLVERR rule
    * - 6
      - Two sources on one port used the same requester tag and stream, and
        their responses were identical. The switch could not route them apart,
        so one tenant's data could reach the other.
      - High (isolation)
      - The response header carries the source ID, and ordering is kept per
+       source and stream. Case 10 later keyed the order lists by the exact
        source and stream.
      - Top-level test ``equal_tags``
    * - 7
@@ -272,8 +274,10 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        testbench, which sends the failing case with its data flits at the
        link rate (1.000 flits per cycle, 0.752 on the unpacker before the
        change), the ``unpacker_rate`` phases of the ``flit_rx`` unit
-       testbench, and top-level test ``log_flood``, in which the flooding
-       port now takes 0.809 flits per cycle instead of 0.643
+       testbench, top-level test ``intake_one_line``, which offers this
+       traffic at 0.81 flits per cycle on ports 0 and 1 and fails below 97%
+       of it, and top-level test ``log_flood``, in which the flooding port
+       now takes 0.809 flits per cycle instead of 0.643
    * - 24
      - The intake section said that the write data of each header is in the
        write data buffer when its decision reaches the bridge. Four permitted
