@@ -852,7 +852,7 @@ translation enable is clear.
 
 A window has an enable, a partition, a size of 2\ :sup:`k` pages and two
 page numbers, ``in_base`` and ``out_base`` (40 bits each, address bits
-[51:12]). ``size`` holds *k*, 0 to 40, and a value from 41 to 63 acts as 40.
+[51:12]). ``size`` holds *k*, 0 to 40, and a value from 41 to 63 acts as 40 but reads back as written.
 The page bits of both bases below *k* are ignored, so a window is always
 naturally aligned and holds the pages whose bits [39:k] equal those of
 ``in_base``.
