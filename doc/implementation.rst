@@ -274,7 +274,7 @@ comments.
        ``arn_bridge_wdata``, and its write data buffer on 16
        ``fakeregfile_64x64``
      - Full size
-     - 36,831
+     - 36,759
    * - ``translate_small``
      - ``arn_addr_translate_syn``
      - The two translation lanes of one port (``arn_addr_translate``), with
@@ -309,7 +309,7 @@ differ:
   layout on the RTL with translation stopped with 10,300 placed and a hold
   slack of -21.2 ps left unrepaired.
 - ``bridge`` uses a 5 um halo at a ``CORE_UTILIZATION`` of 25. At 40% and
-  2 um, with 36,831 cells after synthesis and 16 register files, global
+  2 um, with 36,831 cells after synthesis of an earlier RTL and 16 register files, global
   routing overflowed across the whole die on the wide data buses to its pins.
 - ``matcher_small`` uses a ``CORE_UTILIZATION`` of 20, because its 3,114
   inputs and outputs need a longer die edge. The pin placer keeps two tracks
@@ -450,15 +450,15 @@ a unit above 40,000 cells.
      - +1,179.0 ps
      - +39.4 ps
    * - ``bridge``
-     - 56,989
-     - 10,192
-     - 28.9%
-     - 52,953 of 52,953
+     - 55,936
+     - 10,125
+     - 28.7%
+     - 51,967 of 51,967
      - 0
-     - +411.0 ps
-     - +99.9 ps
-     - +1,051.2 ps
-     - +50.3 ps
+     - +459.2 ps
+     - +100.3 ps
+     - +1,053.1 ps
+     - +32.7 ps
 
    * - ``translate_small``
      - 12,701
@@ -512,16 +512,19 @@ Its figures come from each corner timed alone. The flow's run with both
 corners gave the same WC figures and +1,181.3 ps setup and +39.0 ps hold at
 BC. Detailed routing peaked at 13.4 GB of memory.
 
-``bridge`` meets every layout condition at 25% utilization with a 5 um halo,
-in 60 minutes, 32 of them in detailed routing, with 36,831 cells after
-synthesis and 16 register files. Global routing took 19 seconds. The cell
-count after layout includes the buffers that the larger die needs. Its
-figures come from each corner timed alone, and the flow's run with both
-corners gave the same WC figures and +1,056.4 ps setup and +49.6 ps hold at
-BC. Detailed routing peaked at 21.6 GB of memory, so nothing else of size can
-run beside it on a machine with 24 GB. An earlier run at 40% with a 2 um halo
-met every condition after clock tree synthesis but overflowed in global
-routing across the whole die and was stopped there.
+``bridge`` meets every layout condition at 25% utilization with a 5 um halo
+on the RTL with address translation, in 34 minutes, 17 of them in detailed
+routing, with 36,759 cells after synthesis and 16 register files. Clock tree
+synthesis placed 7,627 hold buffers for the 40 ps margin and global routing
+one more, and the cell count after layout also includes the buffers that the
+larger die needs. Its figures come from each corner timed alone. Detailed
+routing peaked at 22.3 GB of memory, so nothing else of size can run beside
+it on a machine with 24 GB. Its release 1.0 layout, with +411.0 ps setup at WC
+and +50.3 ps hold at BC, was made before the last change of the bridge for
+that release (the WRAP burst of an AtomicCompare aligned only to half its
+length), so it did not hold the release 1.0 RTL. An earlier run at 40% with a
+2 um halo met every condition after clock tree synthesis but overflowed in
+global routing across the whole die and was stopped there.
 
 The BC figures of ``receive`` in the table come from its routed result timed
 again with each corner alone, after the layout had been signed off with the
