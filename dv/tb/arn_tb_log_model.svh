@@ -671,14 +671,36 @@ class arn_tb_log_model;
     foreach (expected[p]) expected[p].delete();
   endfunction
 
-  // Violations per drop index the reference model predicts from a point in the history
+  // Violations per drop index the reference model predicts from a point in the history. Tables
+  // around a commit can deny one request for different reasons, so a request counts under the
+  // reason of the table its response was matched to.
   function void predicted_by_reason(int unsigned from, ref longint unsigned counts[NUM_VIOL_REASONS]);
     decision_t denials[$];
+    arn_tb_request req;
+    reason_e reason;
     bit may_permit;
+    bit fits;
     foreach (counts[i]) counts[i] = 0;
     for (int i = from; i < sb.history.size(); i++) begin
-      candidate_denials(sb.history[i], denials, may_permit);
-      if (denials.size() != 0 && !may_permit) counts[drop_counter(denials[0].reason)]++;
+      req = sb.history[i];
+      candidate_denials(req, denials, may_permit);
+      if (denials.size() == 0 || may_permit) continue;
+
+      // Take the reason of the response if a candidate gives it, else the one reason of them all
+      reason = denials[0].reason;
+      fits = 1'b1;
+      if (req.responded) begin
+        fits = 1'b0;
+        foreach (denials[d]) if (denials[d].reason == req.response.reason) fits = 1'b1;
+        if (fits) reason = req.response.reason;
+      end else begin
+        foreach (denials[d]) if (denials[d].reason != reason) fits = 1'b0;
+      end
+      if (!fits)
+        report_error($sformatf("%s (answered %0d, reason %0d) fits none of its candidate tables: %s",
+                               req.describe(), req.responded, req.response.reason,
+                               describe_viol(expected_viol(req, denials[0]))));
+      counts[drop_counter(reason)]++;
     end
   endfunction
 endclass
