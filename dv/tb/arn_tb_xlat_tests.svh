@@ -97,8 +97,6 @@ class arn_tb_xlat_tests;
   localparam bit [15:0] FirstStatus = 16'h0220;
   localparam bit [15:0] FirstEntryLow = 16'h0230;
   localparam bit [15:0] FirstEntryHigh = 16'h02B0;
-  localparam bit [15:0] DropCountBase = 16'h0260;
-  localparam bit [15:0] DropCountTranslate = 16'h0284;
   localparam bit [31:0] ParamsValue = 32'h0404_0080;
   localparam int unsigned EntryWords = LOG_ENTRY_W / 32;
 
@@ -1674,27 +1672,50 @@ class arn_tb_xlat_tests;
     end
   endtask
 
-  function int unsigned reason_slot(reason_e reason);
-    return (reason == RSN_TRANSLATE) ? NUM_VIOL_REASONS : int'(reason);
+  // Log entries of a denied request, one for each table its translation cycle may have read
+  function void flood_entries(arn_tb_request req, ref log_entry_t candidates[$]);
+    int unsigned low = bank_at(translation_cycle(req.header_cycle, req.ordinal));
+    int unsigned high = bank_at(req.response_cycle);
+    xlat_outcome_t outcome;
+    longint unsigned page;
+    candidates.delete();
+    if (req.malformed != RSN_NONE) begin
+      candidates.push_back(make_entry(req, req.malformed, -1, -1, 0));
+      return;
+    end
+    for (int unsigned b = low; b <= high; b++) begin
+      outcome = judge(req.port, req.hdr, banks[b]);
+      if (outcome.permit) continue;
+
+      // A translating port that no window hits logs page 0
+      page = (banks[b].translate_enable[req.port] && !outcome.window_hit) ? 0 : outcome.page;
+      candidates.push_back(make_entry(req, outcome.reason,
+                                      outcome.region_hit ? int'(outcome.region) : -1,
+                                      outcome.window_hit ? int'(outcome.window) : -1, page));
+    end
   endfunction
 
   task xlat_flood();
     bit others[NUM_PORTS] = '{0, 1, 1, 1};
     longint unsigned start;
+    longint unsigned predicted[NUM_VIOL_REASONS];
     int unsigned from;
     int unsigned differing;
     int unsigned popped = 0;
-    int unsigned logged[NUM_VIOL_REASONS+1];
-    int unsigned violations[NUM_VIOL_REASONS+1];
+    int unsigned unpinned = 0;
+    int unsigned logged[NUM_VIOL_REASONS];
     int unsigned translate_misses = 0;
+    int unsigned translate_drops = 0;
+    int unsigned reason;
     arn_tb_request in_order[NUM_PORTS][$];
     arn_tb_request req;
     log_entry_t entry;
-    log_entry_t expected;
+    log_entry_t candidates[$];
+    string listed;
+    bit fits;
+    bit differ;
     bit [31:0] count;
     bit [31:0] dropped;
-    bit [15:0] drop_address;
-    reason_e reason;
     int unsigned used[NUM_PORTS];
 
     throughput_setup(others);
@@ -1742,17 +1763,13 @@ class arn_tb_xlat_tests;
           $sformatf("%0d entries added and %0d records dropped, expected a full log with drops",
                     env.log_model.entries_added, env.log_model.records_dropped));
 
-    // Violations of each port in request order, and of each reason, from the responses
-    foreach (logged[r]) begin
-      logged[r] = 0;
-      violations[r] = 0;
-    end
+    // Denied requests of each port in request order
+    foreach (logged[r]) logged[r] = 0;
     foreach (used[p]) used[p] = 0;
     for (int i = from; i < env.sb.history.size(); i++) begin
       req = env.sb.history[i];
       if (!req.responded || !(req.response.status inside {ST_POISON, ST_FAULT})) continue;
       in_order[req.port].push_back(req);
-      violations[reason_slot(req.response.reason)]++;
       if (req.port == 0) begin
         check(req.response.reason == RSN_TRANSLATE, $sformatf(
               "flooding %s denied with reason %0d", req.describe(), req.response.reason));
@@ -1760,7 +1777,7 @@ class arn_tb_xlat_tests;
       end
     end
 
-    // Each port's entries are the first of its violations, in order
+    // Pop every entry and match it to the next denied request of its port
     test.log_read(LogCount, count);
     check(count == LOG_DEPTH, $sformatf("LOG_COUNT %0d after the flood", count));
     $display("[%0d] popping %0d entries", env.now(), count);
@@ -1769,35 +1786,68 @@ class arn_tb_xlat_tests;
       test.log_write(LogPop, 32'h1);
       popped++;
       if (popped % 512 == 0) $display("[%0d] %0d entries popped", env.now(), popped);
-      if (entry.reason inside {[RSN_OPCODE : RSN_PERMISSION], RSN_TRANSLATE})
-        logged[reason_slot(entry.reason)]++;
+      if (is_violation(entry.reason)) logged[drop_counter(entry.reason)]++;
       if (used[entry.port] >= in_order[entry.port].size()) begin
         report_error($sformatf("entry %0d (%s) beyond the %0d violations of its port", i,
                                describe_entry(entry), in_order[entry.port].size()));
         continue;
       end
       req = in_order[entry.port][used[entry.port]++];
-      expected = make_entry(req, req.response.reason, entry.region_hit ? int'(entry.region) : -1,
-                            entry.window_hit ? int'(entry.window) : -1, entry.xlat_page);
-      check(entry == expected, $sformatf("entry %0d is %s, the next violation of its port is %s",
-                                         i, describe_entry(entry), req.describe()));
-    end
 
-    // Logged and dropped add up to the violations of each reason
-    for (int r = 1; r <= NUM_VIOL_REASONS; r++) begin
-      reason = (r == NUM_VIOL_REASONS) ? RSN_TRANSLATE : reason_e'(r);
-      drop_address = (r == NUM_VIOL_REASONS) ? DropCountTranslate : DropCountBase + 16'(4 * (r - 1));
-      test.log_read(drop_address, dropped);
-      $display("reason %0d: %0d violations, %0d logged, %0d dropped", reason, violations[r],
-               logged[r], dropped);
-      check(logged[r] + dropped == violations[r], $sformatf(
-            "reason %0d: %0d logged and %0d dropped, %0d violations answered", reason, logged[r],
-            dropped, violations[r]));
+      // Accept the entry of any table the request may have read
+      flood_entries(req, candidates);
+      fits = 1'b0;
+      differ = 1'b0;
+      foreach (candidates[c]) begin
+        if (entry == candidates[c]) fits = 1'b1;
+        if (candidates[c] != candidates[0]) differ = 1'b1;
+      end
+      if (differ) unpinned++;
+      if (fits) begin
+        checks_passed++;
+      end else begin
+        listed = " no entry, as every one permits it";
+        foreach (candidates[c])
+          listed = (c == 0) ? {" ", describe_entry(candidates[c])} :
+              {listed, " or ", describe_entry(candidates[c])};
+        report_error($sformatf("entry %0d is %s, the tables that %s may have read give%s", i,
+                               describe_entry(entry), req.describe(), listed));
+      end
     end
-    check(translate_misses != 0 && logged[NUM_VIOL_REASONS] != 0, $sformatf(
+    $display("[%0d] %0d entries compared with their tables, %0d of them under tables that log them differently",
+             env.now(), popped, unpinned);
+
+    // Logged and dropped add up to the violations the model predicts for each reason
+    env.log_model.predicted_by_reason(from, predicted);
+    for (int i = 0; i < NUM_VIOL_REASONS; i++) begin
+      reason = (i == drop_counter(RSN_TRANSLATE)) ? RSN_TRANSLATE : i + 1;
+      test.log_read(drop_count_address(i), dropped);
+      if (reason == RSN_TRANSLATE) translate_drops = dropped;
+      $display("reason %0d: %0d violations predicted, %0d logged, %0d dropped", reason,
+               predicted[i], logged[i], dropped);
+      check(logged[i] + dropped == predicted[i], $sformatf(
+            "reason %0d: %0d logged and %0d dropped, the model predicts %0d violations", reason,
+            logged[i], dropped, predicted[i]));
+    end
+    check(translate_misses != 0 && logged[drop_counter(RSN_TRANSLATE)] != 0, $sformatf(
           "%0d TRANSLATE misses on port 0, %0d of them logged", translate_misses,
-          logged[NUM_VIOL_REASONS]));
+          logged[drop_counter(RSN_TRANSLATE)]));
+
+    // Clear the drop counters and read every one back
+    check(translate_drops != 0,
+          "DROP_COUNT_TRANSLATE reads 0 before the drop counters are cleared");
+    $display("[%0d] clearing %0d TRANSLATE drops with LOG_CLEAR bit 1", env.now(),
+             translate_drops);
+    test.log_write(LogClear, 32'h2);
+    for (int i = 0; i < NUM_VIOL_REASONS; i++) begin
+      test.log_read(drop_count_address(i), dropped);
+      check(dropped == 0, $sformatf("drop counter at 0x%04h reads %0d after LOG_CLEAR bit 1",
+                                    drop_count_address(i), dropped));
+    end
     check_tables("xlat_flood", from, differing);
+
+    // Statistics with translation on, once every port is idle
+    test.check_stats_at_idle("xlat_flood at idle", 1'b1);
   endtask
 
   // Log entries
