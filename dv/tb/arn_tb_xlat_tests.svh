@@ -1806,10 +1806,12 @@ class arn_tb_xlat_tests;
       if (fits) begin
         checks_passed++;
       end else begin
-        listed = " no entry, as every one permits it";
-        foreach (candidates[c])
-          listed = (c == 0) ? {" ", describe_entry(candidates[c])} :
-              {listed, " or ", describe_entry(candidates[c])};
+        listed = "";
+        foreach (candidates[c]) begin
+          if (c != 0) listed = {listed, " or"};
+          listed = {listed, " ", describe_entry(candidates[c])};
+        end
+        if (candidates.size() == 0) listed = " no entry, as every one permits it";
         report_error($sformatf("entry %0d is %s, the tables that %s may have read give%s", i,
                                describe_entry(entry), req.describe(), listed));
       end
