@@ -356,8 +356,12 @@ against the reference model totals.
      - A port below 97% of offered load
    * - ``xlat_flood`` (905)
      - The violation flood with TRANSLATE misses on the flooding port
-     - Another port below 97%, an entry lost before the log fills, or a drop
-       counter (DROP_COUNT_TRANSLATE included) that differs from the model
+     - Another port below 97%, an entry lost before the log fills, a popped
+       entry that differs in any field from every entry the tables the
+       request may have read give, a drop counter (DROP_COUNT_TRANSLATE
+       included) that differs from the model or is not zero after LOG_CLEAR
+       bit 1, or a statistics counter that differs from the model at idle
+       (TRANSLATE counted as DENIED)
    * - ``xlat_log`` (906)
      - Log entries with translation fields, an entry read after a commit that
        moved its window, a TRANSLATE entry, FIRST_ENTRY4 and 5, and read-back
