@@ -267,7 +267,7 @@ comments.
      - The request tracker of one port with its decision queue, free lists,
        output stage and tag state (``arn_tracker_*``)
      - 32 tags, 32 fault slots, 32 read lines
-     - 37,124
+     - 37,249
    * - ``bridge``
      - ``arn_axi_bridge_syn``
      - The AXI5 bridge of one port with ``arn_bridge_queue`` and
@@ -440,15 +440,15 @@ a unit above 40,000 cells.
      - +883.0 ps
      - +40.8 ps
    * - ``tracker_small``
-     - 39,448
-     - 5,403
-     - 42.3%
-     - 38,849 of 38,849
+     - 39,522
+     - 5,410
+     - 42.2%
+     - 38,935 of 38,935
      - 0
-     - +391.0 ps
-     - +78.6 ps
-     - +1,179.0 ps
-     - +39.4 ps
+     - +389.2 ps
+     - +78.9 ps
+     - +1,181.1 ps
+     - +39.2 ps
    * - ``bridge``
      - 55,936
      - 10,125
@@ -506,11 +506,13 @@ synthesis, and detailed routing peaked at 13.6 GB of memory. Its release 1.0
 run, without windows, had met every condition as well, with +586.0 ps setup
 at WC and +47.9 ps hold at BC.
 
-``tracker_small`` meets every layout condition on its first run, which took
-50 minutes, 24 of them in detailed routing, with 37,124 cells after synthesis.
-Its figures come from each corner timed alone. The flow's run with both
-corners gave the same WC figures and +1,181.3 ps setup and +39.0 ps hold at
-BC. Detailed routing peaked at 13.4 GB of memory.
+``tracker_small`` meets every layout condition on the RTL with address
+translation, whose decision queue is wider by the translation fields of each
+decision, in 28 minutes, 16 of them in detailed routing, with 37,249 cells
+after synthesis. Its figures come from each corner timed alone, and detailed
+routing peaked at 13.8 GB of memory. Its release 1.0 run had met every
+condition as well, with 37,124 cells after synthesis, +391.0 ps setup at WC
+and +39.4 ps hold at BC.
 
 ``bridge`` meets every layout condition at 25% utilization with a 5 um halo
 on the RTL with address translation, in 34 minutes, 17 of them in detailed
