@@ -2002,6 +2002,70 @@ class arn_tb_xlat_tests;
 
   // Reset
 
+  // Count the window hits and TRANSLATE denials of each port. A hit must be permitted by the
+  // table the scoreboard matched, through a window, and reach AXI at its translated address.
+  function void translation_counts(int unsigned from, output int unsigned hits[NUM_PORTS],
+                                   output int unsigned misses[NUM_PORTS]);
+    arn_tb_request req;
+    decision_t chosen;
+    xlat_transfer_t seen[$];
+    longint unsigned translated;
+    foreach (hits[p]) begin
+      hits[p] = 0;
+      misses[p] = 0;
+    end
+    for (int i = from; i < env.sb.history.size(); i++) begin
+      req = env.sb.history[i];
+      if (!req.responded || req.malformed != RSN_NONE) continue;
+      chosen = env.sb.decision(req, req.chosen_version);
+      if (!chosen.translating) continue;
+      observed(req, seen);
+      if (chosen.permit && chosen.window_hit &&
+          req.response.status inside {ST_OK, ST_FABRIC_ERROR}) begin
+        translated = longint'(chosen.page) * PAGE_BYTES + req.hdr.addr % PAGE_BYTES;
+        if (transfers_fit(req.hdr, translated, seen)) hits[req.port]++;
+      end else if (chosen.reason == RSN_TRANSLATE && req.response.reason == RSN_TRANSLATE &&
+                   seen.size() == 0) begin
+        misses[req.port]++;
+      end
+    end
+  endfunction
+
+  // Commit windows over the traffic pages with translation on every port, run traffic, and
+  // require window hits and TRANSLATE denials on every port
+  task translated_traffic(string label, int unsigned count);
+    region_t regions[$];
+    int unsigned hits[NUM_PORTS];
+    int unsigned misses[NUM_PORTS];
+    int unsigned from;
+    int unsigned differing;
+
+    // Commit the layout, the gap pages left without a window
+    $display("[%0d] %s: translation turned on for every port", env.now(), label);
+    make_layout(GapPages);
+    program_layout();
+    regions.push_back(env.make_region(OutPage, OutPage + Variants * InPages - 1, 1, 1, 1, 1, 0));
+    program_regions(regions);
+    foreach (env.sources[p]) set_translate(p, 1'b1);
+    commit();
+
+    // Run traffic over every page
+    from = env.sb.history.size();
+    test.run_traffic(count, test.all_ports);
+    env.drain();
+    check_tables(label, from, differing);
+
+    // Check hits and misses on every port
+    translation_counts(from, hits, misses);
+    foreach (hits[p]) begin
+      $display("[%0d] %s: port %0d had %0d window hits at translated AXI addresses and %0d TRANSLATE denials",
+               env.now(), label, p, hits[p], misses[p]);
+      check(hits[p] != 0, $sformatf("%s: port %0d had no request permitted through a window",
+                                    label, p));
+      check(misses[p] != 0, $sformatf("%s: port %0d had no request denied TRANSLATE", label, p));
+    end
+  endtask
+
   task xlat_reset();
     arn_tb_request first[NUM_PORTS];
     arn_tb_request req;
@@ -2038,6 +2102,8 @@ class arn_tb_xlat_tests;
       if (env.sb.outstanding[p] == 0 || env.memories[p].idle() || translated == 0) busy = 1'b0;
     end
     check(busy, "not every port had translated requests and AXI transactions in flight at the reset");
+    $display("[%0d] %0d violation records logged and %0d dropped before the reset", env.now(),
+             env.log_model.entries_added, env.log_model.records_dropped);
 
     // Reset, then a header flit on every port and a window write in the first cycle
     $display("[%0d] reset with translated requests in flight", env.now());
@@ -2084,6 +2150,13 @@ class arn_tb_xlat_tests;
     end
     env.apb.read(REG_TABLE_STATUS, value);
     check(value == 0, $sformatf("TABLE_STATUS 0x%08h after reset", value));
+
+    // Read every drop counter, TRANSLATE included
+    for (int r = 0; r < NUM_VIOL_REASONS; r++) begin
+      test.log_read(drop_count_address(r), value);
+      check(value == 0, $sformatf("drop counter at 0x%04h reads %0d after reset",
+                                  drop_count_address(r), value));
+    end
 
     // Pages that were translated before the reset are denied NO_MATCH
     foreach (env.sources[p]) begin
@@ -2136,5 +2209,7 @@ class arn_tb_xlat_tests;
     test.run_traffic(300, test.all_ports);
     env.drain();
     check_tables("xlat_reset", from, differing);
+
+    translated_traffic("translation after reset", 300);
   endtask
 endclass
