@@ -215,12 +215,13 @@ Layout
 after synthesis and each at reduced sizes where its full size is larger. It
 runs them in the order of the table below, and ``make pnr-<unit>`` runs one.
 It is not part of CI. The cell counts are those printed by the synthesis step
-of ``make pnr-<unit>``. The figures of ``translate_small``,
-``matcher_small`` and ``table_small`` were measured on the RTL with address
-translation, and those of the other units on the release 1.0 RTL. Since then
-the code of the logger has changed, and the bridge takes its queue record
-types from the package. The merger, the receive unit and the tracker have changed only in
-comments.
+of ``make pnr-<unit>``. Every unit whose code has changed since release 1.0
+was laid out on the RTL with address translation: ``translate_small``,
+``matcher_small``, ``table_small``, ``tracker_small`` (whose decisions carry
+the translation fields), ``bridge`` (whose queue record types moved to the
+package) and ``logger`` (192-bit entries). The figures of ``merger_small`` and
+``receive`` come from the release 1.0 RTL, because their code has changed only
+in comments since.
 
 .. list-table::
    :header-rows: 1
@@ -240,11 +241,10 @@ comments.
      - 26,618
    * - ``logger``
      - ``arn_viol_logger_syn``
-     - The violation logger with its eight banks, on 32
-       ``fakeregfile_128x64`` with the 128-bit entries of release 1.0 and on
-       48 with the 192-bit entries of translation
+     - The violation logger with its eight banks, on 48
+       ``fakeregfile_128x64`` for the 192-bit entries
      - Full size
-     - 19,042
+     - 26,104
    * - ``table_small``
      - ``arn_shared_table_syn``
      - The registers, the region table and the statistics counters
@@ -400,15 +400,15 @@ a unit above 40,000 cells.
      - +1,032.5 ps
      - +36.1 ps
    * - ``logger``
-     - 41,384
-     - 12,754
-     - 27.6%
-     - 31,979 of 31,979
+     - 63,490
+     - 19,072
+     - 28.1%
+     - 49,784 of 49,784
      - 0
-     - +178.1 ps
-     - +79.7 ps
-     - +858.6 ps
-     - +39.5 ps
+     - +323.3 ps
+     - +80.9 ps
+     - +890.2 ps
+     - +38.5 ps
    * - ``receive``
      - 13,972
      - 5,568
@@ -552,30 +552,33 @@ took 15 minutes, 9 of them in detailed routing, on eight cores beside unit
 builds, with 9,116 cells after synthesis. Detailed routing peaked at 8.5 GB of
 memory. It was laid out on the RTL with address translation.
 
-``logger`` meets every layout condition at 25% utilization with a 5 um halo,
-on its third completed run, which took 63 minutes, 36 of them in detailed
-routing. Clock tree synthesis placed 5,536 hold buffers for the 40 ps margin
-and global routing 12 more, and the cell count after layout also includes the
-cells that the larger die needs. Detailed routing peaked at 22.8 GB of memory,
-so nothing of size can run beside it on a machine with 24 GB. Its figures come
-from each corner timed alone. The flow's run with both corners gave the same
-WC figures and +882.9 ps setup and +38.8 ps hold at BC.
+``logger`` meets every layout condition at 25% utilization with a 5 um halo
+on the RTL with address translation, with 26,104 cells after synthesis and
+48 register files, on the second attempt at that RTL. The first stopped in
+clock tree synthesis, where hold repair reached the tool's limit of 20% of the
+instances with 10,300 buffers placed and -21.2 ps of hold slack left. With the
+limit at 40%, clock tree synthesis placed 11,983 hold buffers for the 40 ps
+margin and global routing 5 more. Detailed routing with eight threads was
+stopped by the kernel's out-of-memory killer at 24.3 GB, and was started
+again from the saved global route with four threads and 8 GB of swap space
+added to the machine. It then took 69 minutes, with a peak of 24.3 GB, and the
+whole layout about 90 minutes. Nothing else can run beside it on a machine
+with 24 GB. The cell count after layout includes the hold buffers and the
+cells that the larger die needs. Its figures come from each corner timed
+alone. The release 1.0 layout, with 128-bit entries on 32 register files and
+19,042 cells after synthesis, had met every condition as well, with +178.1 ps
+setup at WC and +39.5 ps hold at BC.
 
-The worst setup path of ``logger`` at WC starts at the row register of one log
-bank's register file wrapper (``read_row_held``), which selects the macro row
-of the word being read. It runs through that select, buffered twice for its 19
-loads, and four gates of the row and bank multiplexers to the ``log_oldest``
-output. After routing, the clock reaches that register 376.4 ps after the
-edge, and the path takes 1,111.9 ps from its clock pin, against an output
-delay of 416.6 ps that is measured from the ideal edge. The slack is +178.1 ps
-(+72.2 ps after clock tree synthesis, where the clock was estimated at 504.7
-ps). The unit's own register-to-register paths have +1,035.5 ps or more. The
-path is left as it is, because the launch latency is charged to it only at the
+The worst setup path of ``logger`` at WC starts at a read pointer register
+(``read_ptr``) and runs through the row and bank multiplexers of the log
+banks to the ``log_oldest`` output. After routing, the clock reaches that
+register 392.6 ps after the edge, and the path takes 950.5 ps from its clock
+pin, against an output delay of 416.6 ps that is measured from the ideal edge.
+The slack is +323.3 ps. The launch latency is charged to the path only at the
 unit boundary. In the block, ``log_oldest`` feeds the register read
 multiplexer of ``arn_regs`` on the same clock tree, and ``make synth-shared``,
-which holds both, times that path within its worst slack of
-+871.9 ps on the RTL with translation. At ``make synth-logger`` timing no logger path is below
-the 300 ps wire allowance, so the RTL was not changed.
+which holds both, times that path within its worst slack of +871.9 ps on the
+RTL with translation.
 
 Gate-level netlist
 ==================
