@@ -64,7 +64,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 
 ## Measured results
 
-The figures below were measured on the RTL with address translation, with translation disabled unless a row says otherwise, except where a row names the release 1.0 RTL. The RTL with translation is that of commit 745b807, which no later commit has changed, so every run of it was made on the same RTL. Every zero-load latency of the RTL with translation is one cycle longer than in release 1.0, because the translation stage is always present.
+The figures below were measured on the RTL with address translation, with translation disabled unless a row says otherwise, except where a row names the release 1.0 RTL. The RTL with translation is that of commit 745b807. Commit 997ca91 changed two comments in it and nothing else, and every run of the RTL with translation was made on one of these two trees. Every zero-load latency of the RTL with translation is one cycle longer than in release 1.0, because the translation stage is always present.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -90,8 +90,8 @@ The figures below were measured on the RTL with address translation, with transl
 | Worst setup slack of the response merger, as above | 300 ps or more | +392.9 ps | `make synth-merger` |
 | Worst setup slack of the shared units, as above | 300 ps or more | +871.9 ps | `make synth-shared` |
 | Worst setup slack of one port, as above | 300 ps or more | +369.6 ps (726,897 cells, the translation stage 55,450 of them, worst endpoints in the merger's context RAM) | `make synth-port` |
-| Layout of the units with new or changed logic, on the RTL with translation | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `translate_small`, `matcher_small` and `table_small` meet every condition, each timed at each corner alone, with worst slacks of +432.7 ps setup and +77.4 ps hold at WC and +883.0 ps setup and +36.7 ps hold at BC. `logger` and `bridge` have not been laid out again (see Known issues) | `make pnr-translate_small`, `make pnr-matcher_small`, `make pnr-table_small` |
-| Layout of the other units, release 1.0 RTL | as above | `merger_small`, `receive` and `tracker_small`, whose code has changed only in comments since, meet every condition, with worst slacks over the three of +348.5 ps setup and +78.6 ps hold at WC and +1,018.0 ps setup and +32.4 ps hold at BC. `logger` and `bridge` met every condition on the release 1.0 RTL (each unit in the implementation guide) | `make pnr-merger_small`, `make pnr-receive`, `make pnr-tracker_small` |
+| Layout of the units whose code changed since release 1.0, on the RTL with translation | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `translate_small`, `matcher_small`, `table_small`, `tracker_small`, `bridge` and `logger` meet every condition, each timed at each corner alone, with worst slacks over the six of +323.3 ps setup and +77.4 ps hold at WC and +883.0 ps setup and +32.7 ps hold at BC | `make pnr-translate_small`, `make pnr-matcher_small`, `make pnr-table_small`, `make pnr-tracker_small`, `make pnr-bridge`, `make pnr-logger` |
+| Layout of the other units, release 1.0 RTL | as above | `merger_small` and `receive`, whose code has changed only in comments since, meet every condition, with worst slacks over the two of +348.5 ps setup and +83.0 ps hold at WC and +1,018.0 ps setup and +32.4 ps hold at BC (each unit in the implementation guide) | `make pnr-merger_small`, `make pnr-receive` |
 | Line coverage of the shipped RTL | 90% | 99.3% (2,203 of 2,218 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.6% (690 of 707 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 235 of 235 bins hit | `make coverage` |
@@ -107,7 +107,8 @@ The two-core run of the test command took 31 s for lint, 18 min 1 s for test, 49
 
 Each line is a limit of the block or of its verification as built, or work still open, with the reason it stands.
 
-- Release 1.1, with address translation among its features, has not been marked, because the `logger` and `bridge` layout units have not been laid out since their code changed (the logger's 192-bit entries, and the bridge's queue record types taken from the package). Their layout figures are those of the release 1.0 RTL. Every other release run has been made on the RTL with translation: `make synth` for the four units, the layouts of `translate_small`, `matcher_small` and `table_small`, `make gate-netlist`, `make gate-xcheck`, `make gate-smoke`, `make top-macros` and `make model`. `make synth-logger` was not run again, and the logger with its wider entries is timed at full size only within `make synth-shared`.
+- `make synth-logger` was not run again on the RTL with translation, and its figures in the implementation guide are those of release 1.0. The logger with its 192-bit entries is timed at full size within `make synth-shared`, and laid out at full size by `make pnr-logger`.
+- Detailed routing of `logger` needs more memory than the 24 GB of the machine it was run on. With eight threads it was stopped by the out-of-memory killer at 24.3 GB, and `make pnr-logger` completed only from its saved global route, with four threads and 8 GB of swap space added (implementation guide, section Layout).
 - A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds. For the same reason AR or AW of the third or fourth header is valid at cycle 10, which leaves no cycle of the 10-cycle target for a further stage (`make test`, `latency` and `xlat_stage_timing`).
 - The mutant step takes about half of the test command's time on two cores (26 min 52 s of 51 min 37 s in the run of commit 17c5884). In the two-core run of commit 745b807 it spent 4,606 CPU seconds building its 52 copies and 1,690 CPU seconds in the four eqy proofs, so each further mutant row on the check pipeline or the tracker adds minutes there.
 - Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
@@ -121,7 +122,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - Verilator gives continuous assignments and package functions no coverage counter, so `arn_firewall.sv`, `arn_src_check.sv` and `arn_pkg.sv` add nothing to the line and branch figures of `make coverage`.
 - Verilator 5.052 ignores the scope argument of `$assertoff`, so the `viol_logger` unit testbench turns every assertion off for the two clock edges that sample its SLVERR, DECERR and NONE records on the full log. Its drop-counter checks and its model comparison still run on those cycles.
 - The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the three handshakes that cross a unit boundary without a register are timed only in two parts, because the block is laid out unit by unit.
-- The hold checks at the unit boundary are no bound for the block. The minimum input delay of 416.6 ps and the minimum output delay of zero take the clock of a neighbouring unit to arrive at the ideal edge. In the routed layouts of the release 1.0 RTL, however, the clock reached a receive-buffer register file 174.7 ps after the edge at BC (first run of `make pnr-receive`) and the row register of a log bank 376.4 ps after it at WC (`make pnr-logger`). A neighbour with such a tree can launch earlier and capture later than these delays assume. No clock latency has been reported for the layouts of the RTL with translation, and the logger has changed since its layout.
+- The hold checks at the unit boundary are no bound for the block. The minimum input delay of 416.6 ps and the minimum output delay of zero take the clock of a neighbouring unit to arrive at the ideal edge. In the routed layouts, however, the clock reached a receive-buffer register file 174.7 ps after the edge at BC (first run of `make pnr-receive`, release 1.0 RTL) and a read pointer register of the logger 392.6 ps after it at WC (`make pnr-logger`, RTL with translation). A neighbour with such a tree can launch earlier and capture later than these delays assume.
 - Several paths are placed only at reduced depth, because each layout unit must stay within 40,000 cells. The range matcher resolves 16 regions instead of 128, the translation stage picks among 16 windows instead of 64, the tracker reads its per-tag counters through 5 multiplexer levels instead of 10, the register read multiplexer of the table unit holds 8 regions instead of 128, and the merger's path from the pick to the context RAM is shallower. At full size these paths have been timed only after synthesis (`make synth`).
 - A port needs 289 register files and the block 1,204 (`make synth-port`, `make synth`), of which the read data buffer and the slot context take 192 per port (128 and 64, as `arn_ram_1r1w` tiles them at full size). No full-size layout has been run, because the block is far above the 40,000 cells that one layout run here takes, and these two structures are the most likely not to fit.
 - The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle, that unwritten bits stay stable under a masked write, nor that the read data holds in cycles without a read. The design relies on all three, because in the macro build the read data of `arn_ram_1r1w` drives the W data, the response data flits and the receive buffer head with no register of its own, and these must hold while their handshakes wait. The models of `dv/macros/` return the old word, count the same-cycle cases in `make top-macros` and hold their read data. The platform's register files are placeholder macros, so the memories that replace them must be checked for all three at integration.
