@@ -143,13 +143,13 @@ with estimated wires.
      - +871.9 ps
      - +392.9 ps
      - +369.6 ps
-     - +907.1 ps
+     - +828.5 ps
    * - Worst setup slack as synthesized
      - +1,075.4 ps
      - +904.9 ps
      - -6,684.6 ps
      - -6,676.5 ps
-     - +941.3 ps
+     - +829.1 ps
    * - Failing endpoints after buffering
      - 0
      - 0
@@ -161,25 +161,25 @@ with estimated wires.
      - 259,337
      - 225,990
      - 726,897
-     - 19,042
+     - 26,104
    * - Flops
      - 2,334
      - 55,103
      - 21,153
      - 70,247
-     - 2,657
+     - 3,543
    * - Register files
      - 0
      - 48
      - 250
      - 289
-     - 32
+     - 48
    * - Area
      - 14,915 um2
      - 53,617 um2
      - 96,749 um2
      - 167,032 um2
-     - 11,400 um2
+     - 16,702 um2
    * - Worst endpoints
      - Compare-stage registers (``first_hit``, ``first_grant``), from a
        request start page bit through the page compare
@@ -189,8 +189,9 @@ with estimated wires.
        registered context write through the fan-out to the macros
      - Write enable pins of the merger's context RAM register files, from
        the registered context write through the fan-out to the macros
-     - The free entry count, from the valid input of a violation record
-       through the record count and the fit compare
+     - The ``log_threshold_event`` output, from the ``log_threshold`` input
+       through the threshold compare, then the write pointer from the valid
+       inputs of the violation records
 
 The range matcher, shared, merger and port columns were measured on the RTL
 with address translation (commit 745b807). The merger column comes from
@@ -198,10 +199,10 @@ with address translation (commit 745b807). The merger column comes from
 in comments since release 1.0. Of the port's 289 register files, 256 are
 128x64 and 33 are 64x64. The translation stage is 55,450 cells of each port
 (``addr_translate`` in the module table of ``make synth-port``). The logger
-column was measured on the release 1.0 RTL, with its 128-bit entries, and
-``make synth-logger`` has not been run since. The shared units hold the
-logger with its 192-bit entries, so the logger's paths on the RTL with
-translation are timed within the shared column.
+column was measured on the RTL with translation after the two comment
+changes of commit 997ca91, with the 192-bit entries on 48 register files. The
+shared units hold the logger as well, so its paths are also timed within the
+shared column.
 
 The block is four ports and the shared units. Added from the unit runs above,
 it is 3,166,925 cells, 336,091 flops,
