@@ -2,7 +2,7 @@
 
 Arnsberg-FW is a four-port ingress security firewall for a load-store scale-up link between training accelerators. Each port takes 128-byte request flits from a link layer, checks two request headers per cycle against a shared table of 128 address regions, forwards permitted requests to its own AXI5 manager with 1024-bit data and atomics, and answers denied requests with poison or fault responses in stream order. Violations are logged in a shared 2,048-entry log, and those that find it full are counted per reason. The block runs on one 480 MHz clock and targets the ASAP7 PDK.
 
-Release 1.1 is marked at commit 5a39a06, with per-tenant address translation among its features. Every release condition held there: every feature in the RTL and tested at the top level, every test passing, coverage above its thresholds, the 19 proofs passing, two mutants waived, the eight layout units meeting every layout condition, every unit synthesized at full size keeping the 300 ps wire allowance, and the gate-level checks passing. The commit that marks it changes only this paragraph. Release 1.0, without translation, was marked at commit b06347b. Its `bridge` layout had been made before the last bridge change of that release, and the layout on the RTL with translation replaces it. Each figure under Measured results says whether it was measured on the release 1.0 RTL or on the RTL with translation.
+Release 1.1 is marked at commit 0049250, with per-tenant address translation among its features. Every release condition held there: every feature in the RTL and tested at the top level, every test passing, coverage above its thresholds, the 19 proofs passing, two mutants waived, the eight layout units meeting every layout condition, every unit synthesized at full size keeping the 300 ps wire allowance, and the gate-level checks passing. The commit that marks it changes only this paragraph. Release 1.0, without translation, was marked at commit b06347b. Its `bridge` layout had been made before the last bridge change of that release, and the layout on the RTL with translation replaces it. Each figure under Measured results says whether it was measured on the release 1.0 RTL or on the RTL with translation.
 
 ```
              +--------------------------------------- arn_firewall ---------------------------------------+
