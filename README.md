@@ -113,6 +113,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
 - Around a commit, when a request's timing is not pinned, the scoreboard matches the response and the log record of a denied request each against every table that the request may have read, from its zero-load translation cycle up to its response. It picks that table for each request on its own, so two requests of one port could be judged by the new table and then the old one, and the response and log record of one request by two tables, without a failure. `check_tables` in `xlat_commit`, `xlat_flood` and `xlat_reset` checks that the requests of each port read the tables in request order and that the response and AXI bursts of each request fit one table, but it accepts the same open window, so under the churn of `xlat_commit` a request translated one commit late could pass. The exact translation cycle is checked only by `commit_sweep`, `commit_latency` and `xlat_commit_edge`, whose lone requests have pinned timing, and only `xlat_commit_edge` also checks the log entry against that table.
 - Some checks of the translation tests compare the testbench with itself or the design with itself, and count among the passed checks. In `xlat_ports` the per-port outcome counts and the checks that each borrowed identity or enable would change an answer are reference model against reference model, and show only that the stimulus reaches each case, so the design is checked there by the scoreboard alone. In `xlat_stage_timing` the fault latencies with translation on are compared with those with it off. Its fixed budgets and its exact AXI cycles and addresses are the checks against the specification.
+- In `xlat_flood` the log fills about 1,100 cycles after the flood starts and the first commit comes 5,000 cycles later, so every popped entry was read under one table, and its check against the entries of several candidate tables is never met with two that differ (`make top-run TEST=xlat_flood SEED=905`). `xlat_reset` drops no violation before its reset, so it cannot show that DROP_COUNT_TRANSLATE is cleared by reset from a nonzero count.
 - No row of the mutant table is a translation fault caught by a top-level translation test. M61 and M62 are caught by the `range_matcher` unit testbench, and M56 is proved equivalent. Planted faults in scratch copies have been caught by `xlat_corners`, `xlat_ports` and `xlat_commit`, outside the mutant table.
 - Two outstanding requests of one source with the same `rtag`, which the specification allows and answers separately, are never sent, because the scoreboard identifies a response by source and `rtag` and treats a repeated pair as a testbench error.
 - `make test` and `make formal` set no wall-clock limit on a run. A hung simulation is stopped by its cycle watchdog, but a proof that never finishes (the `.sby` files set no timeout) is stopped only by the time limit of CI.
