@@ -326,6 +326,16 @@
     log_read(REG_LOG_ENTRY, value);
   endtask
 
+  // Every drop counter, TRANSLATE included, reads zero
+  task check_drops_zero(string after);
+    bit [31:0] value;
+    for (int i = 0; i < NUM_VIOL_REASONS; i++) begin
+      log_read(drop_count_address(i), value);
+      check(value == 0, $sformatf("drop counter at 0x%04h reads %0d after %s",
+                                  drop_count_address(i), value, after));
+    end
+  endtask
+
   // Logged plus dropped violations of each reason against the reference model alone
   task check_reasons(string label, int unsigned history_from);
     longint unsigned predicted[NUM_VIOL_REASONS];
@@ -1260,11 +1270,7 @@
     check(entry == '0, "FIRST_ENTRY not 0 after reset");
     read_oldest(entry);
     check(entry == '0, "LOG_ENTRY not 0 after reset");
-    for (int i = 0; i < NUM_VIOL_REASONS; i++) begin
-      log_read(drop_count_address(i), value);
-      check(value == 0, $sformatf("drop counter at 0x%04h is %0d after reset",
-                                  drop_count_address(i), value));
-    end
+    check_drops_zero("reset");
     log_read(REG_IRQ_STATUS, value);
     check(value == 0, $sformatf("IRQ_STATUS 0x%0h after reset", value));
     log_read(REG_IRQ_ENABLE, value);

@@ -255,15 +255,6 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
     program_regions(regions);
   endtask
 
-  // Entry the log must hold for a denied outcome under a bank
-  function log_entry_t outcome_entry(arn_tb_request req, xlat_outcome_t outcome,
-                                     arn_tb_xlat_bank bank);
-    longint unsigned page = outcome.page;
-    if (bank.translate_enable[req.port] && !outcome.window_hit) page = 0;
-    return make_entry(req, outcome.reason, outcome.region_hit ? int'(outcome.region) : -1,
-                      outcome.window_hit ? int'(outcome.window) : -1, page);
-  endfunction
-
   task xlat_commit_edge();
     arn_tb_flit_source source = env.sources[0];
     arn_tb_request probe;

@@ -587,6 +587,15 @@ class arn_tb_xlat_tests;
     return entry;
   endfunction
 
+  // Entry the log must hold for a denied outcome under a bank
+  function log_entry_t outcome_entry(arn_tb_request req, xlat_outcome_t outcome,
+                                     arn_tb_xlat_bank bank);
+    longint unsigned page = outcome.page;
+    if (bank.translate_enable[req.port] && !outcome.window_hit) page = 0;
+    return make_entry(req, outcome.reason, outcome.region_hit ? int'(outcome.region) : -1,
+                      outcome.window_hit ? int'(outcome.window) : -1, page);
+  endfunction
+
   function string describe_entry(log_entry_t entry);
     return $sformatf(
         "port %0d reason %0d region %0d (hit %0d) window %0d (hit %0d) xlat_page 0x%0h addr 0x%0h op %0d len %0d src 0x%0h part 0x%0h stream %0d rtag 0x%0h reserved 0x%0h/0x%0h",
@@ -1677,7 +1686,6 @@ class arn_tb_xlat_tests;
     int unsigned low = bank_at(translation_cycle(req.header_cycle, req.ordinal));
     int unsigned high = bank_at(req.response_cycle);
     xlat_outcome_t outcome;
-    longint unsigned page;
     candidates.delete();
     if (req.malformed != RSN_NONE) begin
       candidates.push_back(make_entry(req, req.malformed, -1, -1, 0));
@@ -1685,28 +1693,19 @@ class arn_tb_xlat_tests;
     end
     for (int unsigned b = low; b <= high; b++) begin
       outcome = judge(req.port, req.hdr, banks[b]);
-      if (outcome.permit) continue;
-
-      // A translating port that no window hits logs page 0
-      page = (banks[b].translate_enable[req.port] && !outcome.window_hit) ? 0 : outcome.page;
-      candidates.push_back(make_entry(req, outcome.reason,
-                                      outcome.region_hit ? int'(outcome.region) : -1,
-                                      outcome.window_hit ? int'(outcome.window) : -1, page));
+      if (!outcome.permit) candidates.push_back(outcome_entry(req, outcome, banks[b]));
     end
   endfunction
 
   task xlat_flood();
     bit others[NUM_PORTS] = '{0, 1, 1, 1};
     longint unsigned start;
-    longint unsigned predicted[NUM_VIOL_REASONS];
     int unsigned from;
     int unsigned differing;
     int unsigned popped = 0;
     int unsigned unpinned = 0;
-    int unsigned logged[NUM_VIOL_REASONS];
     int unsigned translate_misses = 0;
-    int unsigned translate_drops = 0;
-    int unsigned reason;
+    bit [31:0] translate_drops;
     arn_tb_request in_order[NUM_PORTS][$];
     arn_tb_request req;
     log_entry_t entry;
@@ -1715,7 +1714,6 @@ class arn_tb_xlat_tests;
     bit fits;
     bit differ;
     bit [31:0] count;
-    bit [31:0] dropped;
     int unsigned used[NUM_PORTS];
 
     throughput_setup(others);
@@ -1764,7 +1762,7 @@ class arn_tb_xlat_tests;
                     env.log_model.entries_added, env.log_model.records_dropped));
 
     // Denied requests of each port in request order
-    foreach (logged[r]) logged[r] = 0;
+    foreach (test.logged_by_reason[r]) test.logged_by_reason[r] = 0;
     foreach (used[p]) used[p] = 0;
     for (int i = from; i < env.sb.history.size(); i++) begin
       req = env.sb.history[i];
@@ -1786,7 +1784,7 @@ class arn_tb_xlat_tests;
       test.log_write(LogPop, 32'h1);
       popped++;
       if (popped % 512 == 0) $display("[%0d] %0d entries popped", env.now(), popped);
-      if (is_violation(entry.reason)) logged[drop_counter(entry.reason)]++;
+      if (is_violation(entry.reason)) test.logged_by_reason[drop_counter(entry.reason)]++;
       if (used[entry.port] >= in_order[entry.port].size()) begin
         report_error($sformatf("entry %0d (%s) beyond the %0d violations of its port", i,
                                describe_entry(entry), in_order[entry.port].size()));
@@ -1820,32 +1818,19 @@ class arn_tb_xlat_tests;
              env.now(), popped, unpinned);
 
     // Logged and dropped add up to the violations the model predicts for each reason
-    env.log_model.predicted_by_reason(from, predicted);
-    for (int i = 0; i < NUM_VIOL_REASONS; i++) begin
-      reason = (i == drop_counter(RSN_TRANSLATE)) ? RSN_TRANSLATE : i + 1;
-      test.log_read(drop_count_address(i), dropped);
-      if (reason == RSN_TRANSLATE) translate_drops = dropped;
-      $display("reason %0d: %0d violations predicted, %0d logged, %0d dropped", reason,
-               predicted[i], logged[i], dropped);
-      check(logged[i] + dropped == predicted[i], $sformatf(
-            "reason %0d: %0d logged and %0d dropped, the model predicts %0d violations", reason,
-            logged[i], dropped, predicted[i]));
-    end
-    check(translate_misses != 0 && logged[drop_counter(RSN_TRANSLATE)] != 0, $sformatf(
-          "%0d TRANSLATE misses on port 0, %0d of them logged", translate_misses,
-          logged[drop_counter(RSN_TRANSLATE)]));
+    test.check_reasons("xlat_flood", from);
+    check(translate_misses != 0 && test.logged_by_reason[drop_counter(RSN_TRANSLATE)] != 0,
+          $sformatf("%0d TRANSLATE misses on port 0, %0d of them logged", translate_misses,
+                    test.logged_by_reason[drop_counter(RSN_TRANSLATE)]));
 
     // Clear the drop counters and read every one back
+    test.log_read(drop_count_address(drop_counter(RSN_TRANSLATE)), translate_drops);
     check(translate_drops != 0,
           "DROP_COUNT_TRANSLATE reads 0 before the drop counters are cleared");
     $display("[%0d] clearing %0d TRANSLATE drops with LOG_CLEAR bit 1", env.now(),
              translate_drops);
     test.log_write(LogClear, 32'h2);
-    for (int i = 0; i < NUM_VIOL_REASONS; i++) begin
-      test.log_read(drop_count_address(i), dropped);
-      check(dropped == 0, $sformatf("drop counter at 0x%04h reads %0d after LOG_CLEAR bit 1",
-                                    drop_count_address(i), dropped));
-    end
+    test.check_drops_zero("LOG_CLEAR bit 1");
     check_tables("xlat_flood", from, differing);
 
     // Statistics with translation on, once every port is idle
@@ -2204,11 +2189,7 @@ class arn_tb_xlat_tests;
     check(value == 0, $sformatf("TABLE_STATUS 0x%08h after reset", value));
 
     // Read every drop counter, TRANSLATE included
-    for (int r = 0; r < NUM_VIOL_REASONS; r++) begin
-      test.log_read(drop_count_address(r), value);
-      check(value == 0, $sformatf("drop counter at 0x%04h reads %0d after reset",
-                                  drop_count_address(r), value));
-    end
+    test.check_drops_zero("reset");
 
     // Pages that were translated before the reset are denied NO_MATCH
     foreach (env.sources[p]) begin
