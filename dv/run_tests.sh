@@ -120,12 +120,9 @@ echo "== $slots jobs"
 # the cores that its largest files leave idle.
 top_slots=$(( slots > 1 ? slots / 2 : 1 ))
 unit_jobs=$(( slots > 2 ? 2 : 1 ))
-top_pid=
-if [ -f dv/tb/tests.txt ]; then
-  start_task "$top_slots" run_one top-build make --no-print-directory -s "$build/top/sim" \
-    BUILD="$build" JOBS="$slots"
-  top_pid=$!
-fi
+start_task "$top_slots" run_one top-build make --no-print-directory -s "$build/top/sim" \
+  BUILD="$build" JOBS="$slots"
+top_pid=$!
 
 # Unit testbenches beside it, each built with a few jobs, the two longest builds first
 long_units="range_matcher rsp_merger"
@@ -147,22 +144,20 @@ done
 
 # Top-level tests, one job each, the long ones first
 names=()
-if [ -n "$top_pid" ]; then
-  wait "$top_pid"
-  reap
-  if [ "$(cat "$build/logs/top-build.log.verdict")" != pass ]; then
-    echo "top-level testbench did not build"
-    tail -n 40 "$build/logs/top-build.log"
-    failed=$((failed + 1))
-    failures+=("top-level build")
-  else
-    while read -r test seed; do
-      start_task 1 run_one "top-$test-$seed" make --no-print-directory -s top-run \
-        BUILD="$build" TEST="$test" SEED="$seed"
-      names+=("top-$test-$seed")
-    done < <(awk -v first="$long_tests" 'BEGIN { count = split(first, names, " "); for (i = 1; i <= count; i++) rank[names[i]] = i }
-      /^[^#]/ && NF >= 2 { print ($1 in rank ? rank[$1] : 1000), NR, $1, $2 }' dv/tb/tests.txt | sort -k1,1n -k2,2n | cut -d " " -f 3-)
-  fi
+wait "$top_pid"
+reap
+if [ "$(cat "$build/logs/top-build.log.verdict")" != pass ]; then
+  echo "top-level testbench did not build"
+  tail -n 40 "$build/logs/top-build.log"
+  failed=$((failed + 1))
+  failures+=("top-level build")
+else
+  while read -r test seed; do
+    start_task 1 run_one "top-$test-$seed" make --no-print-directory -s top-run \
+      BUILD="$build" TEST="$test" SEED="$seed"
+    names+=("top-$test-$seed")
+  done < <(awk -v first="$long_tests" 'BEGIN { count = split(first, names, " "); for (i = 1; i <= count; i++) rank[names[i]] = i }
+    /^[^#]/ && NF >= 2 { print ($1 in rank ? rank[$1] : 1000), NR, $1, $2 }' dv/tb/tests.txt | sort -k1,1n -k2,2n | cut -d " " -f 3-)
 fi
 wait
 
