@@ -99,7 +99,7 @@ The figures below were measured on the RTL with address translation, with transl
 | Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed (5,411, 73,711 and 334 checks), with the same latency as the default build (9, 10 and 12 cycles) | `make top-macros` |
 | Control outputs of the proof-size netlist after reset from X | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
 | Top-level tests `smoke` and `xlat_ports` on the proof-size netlist | every run passes | Both passed: `smoke` with 6,331 checks and 300 of 300 requests answered, `xlat_ports` with 15,204 checks and 1,200 of 1,200 requests answered on four ports with translation enabled per port | `make gate-smoke` |
-| Run time of the test command | 30 minutes on eight cores, within 75 minutes on two | 16 min 9 s on eight cores (commit ebd00cd) and 51 min 37 s pinned to two cores (`taskset -c 0,1`, commit 17c5884), each on a fresh clone with an empty HOME and no other run on the machine. Commit ebd00cd differs from this one in documents, and in test code that later commits restructured without changing a check (`make test` on eight cores then passed 87 of 87 in 4 min 3 s with a warm compiler cache). Every step passed at ebd00cd: 87 tests, 19 proofs and the matcher harness simulation, coverage as above, 50 of 52 mutants killed or proved equivalent and 2 waived. Commit 17c5884, which passed every step as well, holds the RTL before the two comment changes and the testbench before the `xlat_flood` and `xlat_reset` checks, the log model's drop count by the matched table, the two unit testbench checks and the stricter pass rules of the test and mutant scripts. Measured one run at a time beside a layout, these changes took `xlat_flood` from 33.1 to 32.6 CPU seconds and `xlat_reset` from 2.8 to 3.7 | `.ci/run` |
+| Run time of the test command | 30 minutes on eight cores, within 75 minutes on two | 16 min 9 s on eight cores (commit ebd00cd) and 51 min 37 s pinned to two cores (`taskset -c 0,1`, commit 17c5884), each on a fresh clone with an empty HOME and no other run on the machine. Commit ebd00cd differs from this one in documents, and in test code that later commits restructured without removing a check, where `xlat_flood` now reads DROP_COUNT_TRANSLATE once more (`make test` on eight cores then passed 87 of 87 in 4 min 3 s with a warm compiler cache). Every step passed at ebd00cd: 87 tests, 19 proofs and the matcher harness simulation, coverage as above, 50 of 52 mutants killed or proved equivalent and 2 waived. Commit 17c5884, which passed every step as well, holds the RTL before the two comment changes and the testbench before the `xlat_flood` and `xlat_reset` checks, the log model's drop count by the matched table, the two unit testbench checks and the stricter pass rules of the test and mutant scripts. Measured one run at a time beside a layout, these changes took `xlat_flood` from 33.1 to 32.6 CPU seconds and `xlat_reset` from 2.8 to 3.7 | `.ci/run` |
 
 The two-core run of the test command took 31 s for lint, 18 min 1 s for test, 49 s for elab, 5 s for coverage, 5 min 16 s for formal and 26 min 52 s for mutants. The eight-core run of commit ebd00cd took 24 s for lint, 5 min 29 s for test, 47 s for elab, 4 s for coverage, 1 min 38 s for formal and 7 min 45 s for mutants. In the two-core run of commit 745b807, on the same RTL with two fewer top-level tests, the top-level build took 409 CPU seconds, the ten unit testbenches 701 s (the check pipeline 177 s of them) and the 75 top-level runs 1,044 s, of which the ten longest took 794 s, and the mutant step spent 4,606 CPU seconds building its 52 copies through the compiler cache, 128 s running them and 1,690 s in the four eqy proofs. The two tests added since (`xlat_corners` and `xlat_ports`) take about 6 CPU seconds together. Before the testbench and build changes of this RTL, lint, test and elab alone took about 7,200 CPU seconds and 28 minutes on eight cores. The AXI memory model and the scoreboard then spent 40 to 65% of a long top-level test searching lists that grow with the requests in flight, and the check-pipeline unit testbench took 484 CPU seconds to build. A long top-level test now simulates about 1,250 cycles per CPU second (`throughput`, seed 30), about half of it in the RTL model. Line and covergroup coverage add about 40% to a run, and the translation stage with its checker is about 4% of the generated evaluation code, so it is estimated at about 2% of a run whether translation is enabled or not. These last figures were measured test by test on a shared machine.
 
