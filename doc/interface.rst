@@ -66,9 +66,12 @@ also work at small values.
      - 1024
      - Permitted requests outstanding per port, and the AXI ID space
        (``TagW`` = log2 ``NumTags`` ID bits)
+   * - ``NumRegulators``
+     - 16
+     - Bandwidth regulators per port (1 to 16)
    * - ``NumFaultSlots``
-     - 1024
-     - Denied or malformed requests awaiting their response per port
+     - 2048
+     - Denied, malformed or refused requests awaiting their response per port
    * - ``NumReadLines``
      - 1024
      - 128-byte lines of read data held per port
@@ -960,6 +963,191 @@ A logged region of "none" is ``region_hit`` = 0 and ``region`` = 0 in the log
 entry, and "the winner" is ``region_hit`` = 1 and ``region`` = its index.
 Malformed headers also log none.
 
+Bandwidth regulators
+====================
+
+Each port has ``NumRegulators`` regulators (16). A regulator limits the data
+rate and the outstanding requests of one partition on its port, which is one
+tenant of the link. Policing is its only action. A permitted request that its
+regulator does not accept is refused and answered with FAULT and reason RATE,
+and no request is ever held back, because every tenant of a link shares one
+receive buffer in request order. Each port regulates on its own, so a tenant
+that uses several ports gets the sum of their settings.
+
+Settings and state
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ENABLE
+     - 1
+     - The regulator governs requests
+   * - PARTITION
+     - 8
+     - Partition whose requests it governs
+   * - RATE
+     - 17
+     - Refill per cycle in units of 2\ :sup:`-16` AXI data beats, so up to
+       just under two beats per cycle
+   * - BURST
+     - 14
+     - Largest level in beats, 3 or more
+   * - LIMIT
+     - 11
+     - Largest number of accepted requests outstanding. A value above the
+       port's 1,024 tags never binds
+   * - LEVEL
+     - 30
+     - Bucket level, 14 integer and 16 fraction bits of beats, read only
+   * - OUTSTANDING
+     - 11
+     - Accepted requests whose response has not retired, read only
+   * - REFUSALS
+     - 32
+     - Refused requests, read only, wraps
+
+A request costs the AXI data beats it moves, which is the number of 128-byte
+lines it touches (1 to 3, see `Request geometry`_). Every atomic costs 1.
+Below, a cost or the burst compared with LEVEL is taken in the same units as
+LEVEL, that is multiplied by 2\ :sup:`16`.
+
+Lookup and check
+----------------
+
+In a request's lookup cycle, the lowest-indexed regulator of its port whose
+ENABLE is set and whose PARTITION equals the request's ``partition`` governs
+the request. A request that no regulator governs is not regulated.
+
+Only a request that the access decision permits meets its regulator. In the
+request's decision cycle it is accepted when both of these hold, with LEVEL,
+OUTSTANDING and LIMIT as held in that cycle:
+
+* LEVEL is at least its cost,
+* OUTSTANDING is below LIMIT.
+
+Two headers of a port share a decision cycle as a pair, lane A being the
+older (see `Decision cycle`_). When lane A is accepted by the same regulator
+that governs lane B, lane B is accepted only when LEVEL minus lane A's cost is
+at least lane B's cost and OUTSTANDING + 1 is below LIMIT. In every other case
+lane B is checked like lane A. A refused lane A therefore leaves the level and
+the count to lane B, and lane B can be accepted when lane A is refused.
+
+A permitted request that is not accepted is refused with reason RATE. A
+denied or malformed request is answered as in `Decision and reasons`_, and it
+never changes LEVEL, OUTSTANDING or REFUSALS.
+
+Update rule
+-----------
+
+At the end of every cycle, every regulator of the port, enabled or not,
+updates its state:
+
+* LEVEL becomes min(LEVEL - *C* + RATE, BURST), where *C* is the cost of the
+  requests it accepted in the cycle (0 to 6 beats).
+* OUTSTANDING grows by the requests it accepted in the cycle (0 to 2) and
+  falls by its requests that retired in the cycle (0 to 2).
+* REFUSALS grows by the requests it refused in the cycle before (0 to 2).
+
+The check keeps *C* at or below LEVEL, so LEVEL never falls below zero, and
+it never exceeds BURST. A write of the settings then acts on this result at
+the end of its access phase:
+
+* A write that sets ENABLE while it is clear sets LEVEL to BURST.
+* A write of BURST sets LEVEL to the smaller of LEVEL and the new BURST.
+
+A request retires when its response header does (see `Statistics`_, where
+each response header is counted as it retires). An accepted request is
+counted against the regulator that accepted it until it retires, whatever is
+written to that regulator meanwhile, so OUTSTANDING stays exact when a
+regulator is disabled and enabled again. A disabled regulator is never found
+by a lookup, but its OUTSTANDING goes on falling as its requests retire, and
+its LEVEL goes on refilling.
+
+Decision cycle
+--------------
+
+Every header's lookup and decision cycles are fixed relative to
+``rx_credit_return``. Each accepted flit is returned by exactly one pulse, in
+flit order (see `Link flow control and credits`_), and a header flit's pulse
+comes in the cycle after the unpacker takes the flit. Let *K* be the cycle of
+that pulse. The non-NOP headers of the flit, in slot order, are then handled
+as follows, whatever the load:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 20 18 20
+
+   * - Headers of the flit
+     - Lane
+     - Translation cycle
+     - Lookup cycle
+     - Decision cycle
+   * - first and second
+     - A and B
+     - *K*
+     - *K* + 1
+     - *K* + 3
+   * - third and fourth
+     - A and B
+     - *K* + 1
+     - *K* + 2
+     - *K* + 4
+
+The translation cycle is the one in which the request reads its windows and
+is counted under an epoch (see `Table commit and epochs`_). At zero load *K*
+is cycle 2 of the stage table in `Latency and throughput`_, the lookup is
+cycle 3 and the decision cycle 5.
+
+When settings take effect
+-------------------------
+
+A register write takes effect at the end of its APB access phase. A write in
+access cycle *w* therefore governs:
+
+* through ENABLE and PARTITION, every request whose lookup cycle is *w* + 1
+  or later,
+* through RATE, BURST and LIMIT, every decision in cycle *w* + 1 or later.
+
+A request looked up before the write keeps the regulator it found, even when
+the write disables that regulator or moves it to another partition, and is
+checked in its decision cycle against that regulator's state and settings of
+that cycle.
+
+A write that would change PARTITION while OUTSTANDING is not zero in its access
+cycle is answered with PSLVERR and changes nothing, ENABLE included, so that
+one tenant's requests are never counted against another's. A write whose new
+BURST is below 3 is answered with PSLVERR and changes nothing, because a
+three-line request could never be accepted. Writes that change only ENABLE,
+and writes that leave PARTITION as it is, are never refused.
+
+Refusal response
+----------------
+
+A refused request is answered with status FAULT, reason RATE and no data flits,
+whatever its opcode, and in stream order like a denied request. It takes a
+fault slot, no tag and no read line, never reaches AXI, and its data flits are
+dropped. It is not a violation, so it is not logged and has no drop counter.
+It is counted in the port's REFUSED statistics counter and in REFUSALS of the
+regulator that governs it. The requester can tell a refusal from a denial and
+from a link fault by its reason and send the request again.
+
+Sizing the settings
+-------------------
+
+The limits of a port's regulators share its 1,024 tags and 1,024 read lines.
+When the limits of the enabled regulators add up to more than 1,024, or to
+more than 341 where tenants send three-line reads, one tenant can still take
+every tag or read line and stop the port's intake for all tenants (see `Flow
+control and freedom from deadlock`_). A burst below the largest cost of a
+tenant's requests refuses those requests for good, which the PSLVERR rule on
+BURST prevents for 3 beats. Over any interval of *T* cycles a regulator
+accepts at most RATE x *T* / 2\ :sup:`16` + BURST beats.
+
 Responses
 =========
 
@@ -1032,7 +1220,7 @@ Status and reason codes
      - Denied READ
    * - 2
      - FAULT
-     - Denied WRITE or atomic, or malformed header
+     - Denied WRITE or atomic, malformed header, or refused request
    * - 3
      - FABRIC_ERROR
      - Permitted and the fabric answered SLVERR or DECERR
@@ -1083,9 +1271,12 @@ Status and reason codes
    * - 12
      - TRANSLATE
      - POISON, FAULT
+   * - 13
+     - RATE
+     - FAULT
 
-Reason codes follow no precedence. TRANSLATE was given the next free code, so
-the codes 1 to 11 keep their meaning.
+Reason codes follow no precedence. TRANSLATE and RATE were given the next free
+codes, so the codes 1 to 11 keep their meaning.
 
 Response data
 -------------
@@ -1107,6 +1298,10 @@ Response data
      - lines touched
      - all zero
    * - WRITE or atomic, denied
+     - FAULT
+     - 0
+     -
+   * - Refused (any opcode)
      - FAULT
      - 0
      -
@@ -1354,9 +1549,13 @@ whenever the port's 64-entry receive buffer has a free entry and the block is
 out of reset, and a flit is accepted in a cycle with ``rx_valid`` and
 ``rx_ready`` both high. After reset the link layer holds ``RxDepth`` (64)
 credits and spends one per accepted flit. ``rx_credit_return`` pulses high for
-one cycle for each receive buffer entry freed, at most once per cycle, and
-every accepted flit is returned by exactly one pulse, whether it is a header
-flit, a data flit or dropped data. A link layer that sends only while it holds
+one cycle for each flit that leaves the head of the receive buffer, at most
+once per cycle, in the cycle after it leaves. Every accepted flit is returned
+by exactly one pulse, in flit order, whether it is a header flit, a data flit
+or dropped data. A header flit leaves the head when the unpacker takes it, so
+its pulse also fixes the decision cycles of its headers (see `Decision
+cycle`_). A data flit leaves the head when the write data buffer takes it or
+it is dropped. A link layer that sends only while it holds
 a credit never finds ``rx_ready`` low.
 
 The response link is standard valid/ready. While ``tx_valid`` is high and
@@ -1446,8 +1645,10 @@ register returns to its reset value, both banks of the region table return to
 the values below, the epoch and all counts become 0, and the
 violation log is emptied.
 
-After reset every region and every window of both banks is disabled, every
-translation enable is clear, and every port identity is
+After reset every regulator is disabled with the register reset values of
+`Regulators`_, LEVEL, OUTSTANDING and REFUSALS zero. After reset every region
+and every window of both banks is disabled, every translation enable is
+clear, and every port identity is
 permissive (``source_low`` 0, ``source_high`` 0xFFF, every partition bit set),
 so every well-formed request is denied with NO_MATCH until software commits a
 table.
@@ -1485,7 +1686,8 @@ access phase. A write takes effect at the end of its access phase. Reads of
 unmapped addresses and of WO registers return 0, and writes to unmapped
 addresses and to RO registers are ignored. PSTRB applies to RW registers only.
 IRQ_STATUS and the WO registers act on PWDATA regardless of PSTRB. PSLVERR is
-high only for a refused COMMIT. Bits not listed read 0.
+high only for a refused COMMIT and for the refused regulator writes of `When
+settings take effect`_. Bits not listed read 0.
 
 PADDR[1:0] are ignored, so every access acts on the whole 32-bit word.
 
@@ -1509,8 +1711,9 @@ Control and status
    * - 0x0004
      - PARAMS
      - RO
-     - 0x04040080
-     - [15:0] ``NumRegions``, [19:16] ports (4), [27:20] ``NumWindows``
+     - 0xF4040080
+     - [15:0] ``NumRegions``, [19:16] ports (4), [27:20] ``NumWindows``,
+       [31:28] ``NumRegulators`` - 1
    * - 0x0010
      - IRQ_STATUS
      - W1C
@@ -1817,6 +2020,64 @@ status bit is seen from cycle *u* + 1.
   not fit.
 * Pops do not stop the timer.
 
+Regulators
+----------
+
+Regulator *r* of port *p* has its registers at 0x2000 + 0x200 * *p* + 0x20 *
+*r*, for *r* below ``NumRegulators``. The fields are those of `Settings and
+state`_, and the rules for writes are in `When settings take effect`_. A read
+with its setup phase in cycle *k* returns the value held in cycle *k*, so it
+sees every update made at the end of cycle *k* - 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 8 10 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - REGULATOR_CONTROL
+     - RW
+     - 0
+     - [0] ENABLE, [15:8] PARTITION
+   * - +0x04
+     - REGULATOR_RATE
+     - RW
+     - 0
+     - [16:0] RATE
+   * - +0x08
+     - REGULATOR_BURST
+     - RW
+     - 3
+     - [13:0] BURST
+   * - +0x0C
+     - REGULATOR_LIMIT
+     - RW
+     - 0x400
+     - [10:0] LIMIT
+   * - +0x10
+     - REGULATOR_LEVEL
+     - RO
+     - 0
+     - [29:0] LEVEL
+   * - +0x14
+     - REGULATOR_OUTSTANDING
+     - RO
+     - 0
+     - [10:0] OUTSTANDING
+   * - +0x18
+     - REGULATOR_REFUSALS
+     - RO
+     - 0
+     - [31:0] REFUSALS
+
+Offset +0x1C is reserved. STATS_CLEAR in cycle *c* also sets every
+REFUSALS of every port to zero at the end of cycle *c*, so afterwards they
+hold exactly the refusals whose decision cycle is *c* or later.
+
 Statistics
 ----------
 
@@ -1851,6 +2112,9 @@ compare them with your model once the port is idle.
    * - 5
      - RESPONSES
      - response headers sent on ``tx_flit``
+   * - 6
+     - REFUSED
+     - permitted requests refused by their regulator (reason RATE)
 
 A write to STATS_CLEAR (0x0380, WO) with bit 0 set clears every counter of
 every port.
@@ -1872,7 +2136,9 @@ the change. STATS_CLEAR in cycle *c* clears the counters at the end of cycle
 *c*, discards every event at the boundary before cycle *c*, and keeps every
 event from cycle *c* on, so the counters afterwards hold exactly the events
 at the boundary from cycle *c* on. ACCEPTED is always PERMITTED + DENIED +
-MALFORMED once the port is idle.
+MALFORMED + REFUSED once the port is idle. A refused request counts as
+neither PERMITTED nor DENIED, and its decision event is at the boundary in
+the same cycle as it would be for a denied one.
 
 Violation log entry
 ===================
@@ -2218,8 +2484,8 @@ The port stops taking requests, in decision order, when the next decided
 request needs a tag, read lines, a fault slot or an order-list way and none is
 free. The receive buffer then fills and the link is held off through
 ``rx_ready`` and the credits. Reaching this takes ``NumTags`` permitted
-requests, ``NumReadLines`` read lines or ``NumFaultSlots`` waiting faults
-outstanding on one port, or a full order-list table, which needs at least 40
+requests, ``NumReadLines`` read lines or ``NumFaultSlots`` (2,048) waiting
+faults and refusals outstanding on one port, or a full order-list table, which needs at least 40
 live ordered keys with nine or more of them in one set (see `Order-list
 table`_). Only in these cases can a fault wait for a fabric response that its
 own key does not require. Fairness between tenants of one link under such
@@ -2236,6 +2502,18 @@ leaves as a W beat or is dropped. A write at the buffer's head has all its
 data flits in the buffer when it is full, so its AW is presented and the
 subordinate accepts the beat. Each W beat accepted or entry dropped frees one
 entry, and the data flit at the head of the receive buffer then enters.
+
+A fault slot is held from the decision until the response leaves, which for
+an ordered request is after the responses of every earlier request of its
+key. The fault slots are sized for two denied or refused requests per cycle
+held for such an order wait of up to about 1,000 cycles behind fabric
+requests. One key drains at most one response per cycle, so a requester that
+sends more than one denied or refused request per cycle on one ordered stream
+backs up into the fault slots without bound. That is a stated limit of the
+block. When the fault slots run out, the port's intake stops for every tenant
+of the link until slots free, as above. The bandwidth regulators keep one
+tenant from taking the fabric bandwidth of the others, but not from
+exceeding this limit.
 
 Protocol model findings
 =======================

@@ -27,6 +27,7 @@ interface arn_alloc_if
   reason_e [1:0] reason;
   logic [1:0][DCOUNT_W-1:0] dcount;
   logic [1:0][EPOCH_W-1:0] epoch;
+  regulator_t [1:0] regulator;
 
   // Read lines in flit order
   logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] line;
@@ -47,6 +48,7 @@ interface arn_alloc_if
       output reason,
       output dcount,
       output epoch,
+      output regulator,
       output line,
       input ready
   );
@@ -63,6 +65,7 @@ interface arn_alloc_if
       input reason,
       input dcount,
       input epoch,
+      input regulator,
       input line,
       output ready
   );

@@ -11,12 +11,13 @@ interface arn_epoch_if
   // Retired responses, one epoch each
   logic [1:0] uncount_valid;
   logic [1:0][EPOCH_W-1:0] uncount_epoch;
+  regulator_t [1:0] uncount_regulator;
 
   // Epochs with outstanding requests
   logic [NUM_EPOCHS-1:0] busy;
 
   modport compare(output count_valid, output count_epoch);
-  modport retire(output uncount_valid, output uncount_epoch);
+  modport retire(output uncount_valid, output uncount_epoch, output uncount_regulator);
   modport counter(
       input count_valid,
       input count_epoch,
@@ -25,5 +26,6 @@ interface arn_epoch_if
       output busy
   );
   modport status(input busy);
+  modport rate(input uncount_valid, input uncount_regulator);
 
 endinterface

@@ -3,6 +3,7 @@ rtl/arn_flit_if.sv
 rtl/arn_req_if.sv
 rtl/arn_xlat_if.sv
 rtl/arn_dec_if.sv
+rtl/arn_rate_if.sv
 rtl/arn_table_if.sv
 rtl/arn_epoch_if.sv
 rtl/arn_viol_if.sv

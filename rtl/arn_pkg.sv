@@ -6,8 +6,9 @@ package arn_pkg;
   localparam int unsigned NUM_PORTS = 4;
   localparam int unsigned NUM_REGIONS = 128;
   localparam int unsigned NUM_WINDOWS = 64;
+  localparam int unsigned NUM_REGULATORS = 16;
   localparam int unsigned NUM_TAGS = 1024;
-  localparam int unsigned NUM_FAULT_SLOTS = 1024;
+  localparam int unsigned NUM_FAULT_SLOTS = 2048;
   localparam int unsigned NUM_READ_LINES = 1024;
   localparam int unsigned NUM_ORDER_SETS = 256;
   localparam int unsigned NUM_ORDER_WAYS = 8;
@@ -57,6 +58,18 @@ package arn_pkg;
   localparam int unsigned REGION_IDX_W = 7;
   localparam int unsigned WINDOW_IDX_W = 6;
   localparam int unsigned WINDOW_SIZE_W = 6;
+
+  // Bandwidth regulators. The level holds 14 integer and 16 fraction bits of AXI data beats.
+  localparam int unsigned REGULATOR_IDX_W = 4;
+  localparam int unsigned RATE_W = 17;
+  localparam int unsigned BURST_W = 14;
+  localparam int unsigned LEVEL_FRAC_W = 16;
+  localparam int unsigned LEVEL_W = BURST_W + LEVEL_FRAC_W;
+  localparam int unsigned LIMIT_W = 11;
+  localparam int unsigned OUTSTANDING_W = 11;
+  localparam int unsigned REFUSAL_W = 32;
+  localparam int unsigned MIN_BURST = 3;
+  localparam int unsigned RESET_LIMIT = 1024;
 
   // AXI5 manager
   localparam int unsigned AXI_DATA_W = FLIT_W;
@@ -131,7 +144,8 @@ package arn_pkg;
     RSN_PERMISSION = 4'd9,
     RSN_SLVERR     = 4'd10,
     RSN_DECERR     = 4'd11,
-    RSN_TRANSLATE  = 4'd12
+    RSN_TRANSLATE  = 4'd12,
+    RSN_RATE       = 4'd13
   } reason_e;
 
   // Drop counters, TRANSLATE last
@@ -205,10 +219,17 @@ package arn_pkg;
     logic [WINDOW_IDX_W-1:0] window;
   } xlat_t;
 
+  // Governing regulator of a request
+  typedef struct packed {
+    logic valid;
+    logic [REGULATOR_IDX_W-1:0] index;
+  } regulator_t;
+
   // Range matcher decision
   typedef struct packed {
     req_t req;
     xlat_t xlat;
+    regulator_t regulator;
     logic permit;
     reason_e reason;
     logic region_hit;
@@ -317,10 +338,11 @@ package arn_pkg;
     STAT_DENIED       = 3'd2,
     STAT_MALFORMED    = 3'd3,
     STAT_FABRIC_ERROR = 3'd4,
-    STAT_RESPONSES    = 3'd5
+    STAT_RESPONSES    = 3'd5,
+    STAT_REFUSED      = 3'd6
   } stat_e;
 
-  localparam int unsigned NUM_STATS = 6;
+  localparam int unsigned NUM_STATS = 7;
 
   // Statistics events of one cycle
   typedef struct packed {
@@ -330,6 +352,7 @@ package arn_pkg;
     logic [1:0] malformed;
     logic [1:0] fabric_error;
     logic [1:0] responses;
+    logic [1:0] refused;
   } stat_event_t;
 
   // Opcode classes
@@ -363,6 +386,7 @@ package arn_pkg;
       RSN_SLVERR: select = '0;
       RSN_DECERR: select = '0;
       RSN_TRANSLATE: select[9] = 1'b1;
+      RSN_RATE: select = '0;
       default: select = '0;
     endcase
     return select;
