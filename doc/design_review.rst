@@ -14,7 +14,8 @@ change that fixed it. Case 34 came from the synthesis figures of a whole port,
 and case 35 from the change that registers the merger's head bits. Cases 36
 to 40 came from a review of the address translation plan, which was worked
 again after translation was given its own stage (cycle 2) ahead of the region
-compare. Case 41 came from a code review of the formal proofs.
+compare. Case 41 came from a code review of the formal proofs, and cases 42
+to 46 from a review of the bandwidth regulator plan.
 The last column names the test that shows the fix holds. Top-level tests are
 listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
 
@@ -505,3 +506,70 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - ``make formal`` (19 proofs and the simulation of the matcher harness),
        with a deliberate test bug shown to fail each property on a copy of
        the RTL
+   * - 42
+     - One tenant offers 1.5 one-line reads per cycle far above its rate,
+       behind its own accepted reads at the 400-cycle mean AXI model. Each
+       refusal holds a fault slot until the earlier reads of its key are
+       answered, about 950 on average and 1,190 at the peak, which with other
+       tenants' denials empties 1,024 fault slots. Intake stops and the other
+       tenants get about half their load.
+     - High (isolation)
+     - 2,048 fault slots, shared by denials and refusals. The specification
+       states that one key drains one response per cycle, so more than one
+       refused or denied request per cycle on one ordered stream backs up
+       into the fault slots without bound.
+     - Top-level tests ``reg_isolation`` (1.5 requests per cycle over several
+       ordered streams) and ``reg_corners`` (one ordered stream refused at
+       more than one per cycle)
+   * - 43
+     - BURST is written from 64 down to 2 while LEVEL is 64, and a pair of
+       three-line reads is accepted in that cycle. min(64.5, 2) - 6 wraps the
+       30-bit level to about 16,380 beats, and the regulator stops limiting.
+       Topping up before the charge also puts a 30-bit add, a compare and a
+       subtract in series, about 2.7 ns.
+     - High (conformance, timing)
+     - Charge first, then cap: min(LEVEL - cost + RATE, BURST), with BURST -
+       RATE held in a register so that the add and the compare run side by
+       side. A BURST write clamps LEVEL.
+     - ``rate_regulator`` unit testbench (BURST written below the level in
+       the cycle of an accepted pair, every level kept within 0 and BURST),
+       top-level test ``reg_corners`` and ``make synth-port``
+   * - 44
+     - A burst of 2 never accepts a three-line request, and a burst of 3
+       accepts 78% of the rate at random sizes. A 16-bit rate tops out just
+       under one beat per cycle, below the 1.06 beats per cycle that a lone
+       tenant's mix moves on R and W, so a regulator set only for its limit
+       cuts the throughput target to about 94%.
+     - High (no over-policing), medium (throughput)
+     - A BURST below 3 is answered with PSLVERR. RATE has 17 bits, up to two
+       beats per cycle. The no-over-policing target is stated for a burst of
+       at least 6 beats.
+     - Top-level tests ``reg_registers`` and ``reg_corners`` (the refused
+       BURST write), ``reg_throughput`` (every tenant at the largest rate)
+       and ``reg_no_overpolicing`` (burst of 6)
+   * - 45
+     - A read is decided one cycle later because its header flit waited in
+       the receive buffer, and its regulator refills across the three-beat
+       threshold in that cycle, so it is accepted instead of refused. The
+       testbench sees only the flit handshake and cannot tell which is right
+       under load.
+     - Medium (verifiability)
+     - A header flit's link credit returns in the cycle after the unpacker
+       takes it, and the specification gives every header's lookup and
+       decision cycle relative to that pulse.
+     - The top-level reference model predicts every acceptance and refusal
+       exactly in ``reg_corners``, ``reg_conformance``, ``reg_isolation`` and
+       the random tests
+   * - 46
+     - Software moves regulator 0 from partition 5 to 9 with 64 requests
+       outstanding. A partition-5 read looked up before the write and decided
+       after it is charged to partition 9, which is then refused for hundreds
+       of cycles because of partition 5's outstanding requests.
+     - Medium (legal requests refused)
+     - ENABLE and PARTITION are read in the lookup cycle, RATE, BURST and
+       LIMIT in the decision cycle, each from a cycle the specification
+       gives. A PARTITION change while OUTSTANDING is not zero is answered
+       with PSLVERR.
+     - Top-level test ``reg_corners`` (every setting written in each cycle
+       around a request's lookup and decision, the refused PARTITION write
+       with requests outstanding) and the ``rate_regulator`` unit testbench
