@@ -13,6 +13,7 @@ rtl/arn_merger_slot_ram_checker.sv
 rtl/arn_owner_track.sv
 rtl/arn_port_checker.sv
 rtl/arn_range_matcher_checker.sv
+rtl/arn_rate_regulator_checker.sv
 rtl/arn_region_table_checker.sv
 rtl/arn_regs_checker.sv
 rtl/arn_req_tracker_checker.sv

@@ -25,6 +25,7 @@ rtl/arn_src_check.sv
 rtl/arn_addr_translate.sv
 rtl/arn_range_matcher.sv
 rtl/arn_region_table.sv
+rtl/arn_rate_regulator.sv
 rtl/arn_regs.sv
 rtl/arn_viol_logger.sv
 rtl/arn_stats.sv
