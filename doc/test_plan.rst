@@ -679,6 +679,156 @@ held back. The order-list bins come from the testbench's own allocation of
 ways and overflow entries, made by the rules of the specification as each
 ordered key becomes live and freed when its last response leaves.
 
+Rate regulator testbench
+========================
+
+The ``rate_regulator`` unit testbench drives one port's regulators, at 16
+regulators and at 2, from plain classes: a driver, a monitor, a cycle model, a
+scoreboard and a random stimulus source. The model holds every register of
+every regulator and advances by the update rule of the interface
+specification at each clock edge, with register writes applied on top of that
+cycle's update. The scoreboard compares these in every cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Output
+     - Compared when
+   * - ``lookup_result``
+     - Every cycle on both lanes. The index is compared only when valid is
+       set.
+   * - ``check_accept``
+     - On each lane whose ``check_valid`` is set
+   * - ``cfg.rdata``
+     - In the cycle after each read strobe, against the word held in the
+       strobe cycle. A LEVEL word must also be at most BURST.
+   * - ``cfg.error``
+     - In every write cycle
+
+The stimulus is legal for a port. A retire names a request that its
+regulator accepted in an earlier cycle and that has not retired, and a check is
+dropped when its acceptance would put more than 1,024 requests (the port's
+tags) outstanding. Checks may name any regulator, enabled or not. Lanes
+without a valid flag carry random values.
+
+Directed cases run first at each size, each from a reset, and compare the
+block with values worked out by hand as well as with the model:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Stimulus and expected result
+   * - Reset values
+     - Every word of every regulator index, with 0 for indices at or above
+       ``NumRegulators``
+   * - Level for one of two
+     - Costs 3 and 2 at LEVEL 4, so lane A is accepted and lane B refused.
+       Then costs 2 and 2 at LEVEL 4, both accepted.
+   * - Lane A refused, lane B accepted
+     - Costs 3 and 2 at LEVEL 2. Lane B refused by OUTSTANDING + 1 at LIMIT 3,
+       and lane B on another regulator checked on its own.
+   * - LIMIT 0
+     - Eight checks, every one refused and counted in REFUSALS, then one pair
+       at LIMIT 1
+   * - RATE 0 and RATE 1
+     - No refill at RATE 0, and exactly one step of 2\ :sup:`-16` per cycle
+       at RATE 1
+   * - BURST below LEVEL
+     - BURST 5 written in the cycle of an accepted pair at LEVEL 100, then 60
+       reads of LEVEL beside random traffic, each at most 5 beats
+   * - BURST below 3
+     - Writes of 2, 0 and of a field of 1 under other bits, and a strobed
+       byte that merges to 2, each refused with no change
+   * - PARTITION with requests outstanding
+     - Refused with 2 and 1 outstanding and beside the last retire, accepted
+       with none. Writes of ENABLE alone are not refused.
+   * - Disable and enable
+     - Checks and retires while disabled, refill while disabled, and LEVEL set
+       to BURST by the enable, with OUTSTANDING exact throughout
+   * - Two in, two out
+     - A pair accepted beside two retires of the same regulator
+   * - Shared partition
+     - Three regulators (two at size 2) on one partition, the lowest enabled
+       one found
+   * - REFUSALS clear
+     - Refusals two cycles and one cycle before a clear and in its cycle,
+       clears in consecutive cycles and a read set up in the clear cycle
+   * - Largest settings
+     - RATE 2\ :sup:`17` - 1 and BURST 2\ :sup:`14` - 1, with LEVEL read
+       along a refill from 3 beats to the top
+   * - LIMIT above 1,024
+     - LIMIT 1,025, 1,030 and 2,047, with all 1,024 tags accepted on one
+       regulator, then LIMIT 1,024 binding on lane B at the last tag
+   * - Other words
+     - Writes to LEVEL, OUTSTANDING, REFUSALS and the reserved word ignored
+       without PSLVERR, strobed writes of RATE, LIMIT and CONTROL, and
+       writes to indices at or above ``NumRegulators``
+
+The random run follows in phases of 2,000 cycles. They are mixed traffic,
+scarce settings (low RATE, BURST 3 to 6 and LIMIT 0 to 4), frequent register
+writes, and a fill of one regulator at the largest RATE and BURST with a
+LIMIT above 1,024 until it holds 1,023 requests or more. One reset is placed in mid-run.
+Half of the random BURST writes carry a pair on the written regulator.
+
+Rate regulator cover points
+---------------------------
+
+The testbench counts each case below in the random run on its own and fails
+when a case is reached fewer than 20 times at 16 regulators or 5 times at 2.
+The same cases are sampled into covergroup ``cg_regulator_case``, and
+``cg_regulator_check`` crosses the lane, the cost and the result of every
+valid check. Both are written to ``unit-rate_regulator.dat``. Note that
+``make coverage`` checks only the covergroups of ``dv/tb/arn_tb_coverage.svh``
+against its target, so you must read these bins from that file or from the
+counts that the testbench prints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Bin of ``cg_regulator_case``
+     - Reached when
+   * - ``pair_one_level``
+     - Both lanes check one regulator, lane A is accepted and lane B is
+       refused while OUTSTANDING + 1 is below LIMIT
+   * - ``a_refused_b_accepted``
+     - Both lanes check one regulator, lane A is refused and lane B accepted
+   * - ``limit_zero``
+     - A check meets LIMIT 0
+   * - ``rate_zero``
+     - A check is accepted at RATE 0
+   * - ``burst_below_level``
+     - A BURST write clamps LEVEL in a cycle in which its regulator accepts
+       a pair
+   * - ``burst_refused``
+     - A BURST write is refused
+   * - ``partition_refused``
+     - A CONTROL write is refused
+   * - ``partition_moved``
+     - A regulator that refused a PARTITION write accepts one
+   * - ``disable_outstanding``
+     - ENABLE is cleared with requests outstanding
+   * - ``enable_outstanding``
+     - ENABLE is set with requests outstanding
+   * - ``two_in_two_out``
+     - One regulator accepts two requests and retires two in one cycle
+   * - ``shared_partition``
+     - A lookup finds two or more enabled regulators on its partition
+   * - ``clear_after_refusal``
+     - A clear comes in the cycle after a refusal
+   * - ``clear_with_refusal``
+     - A clear comes in the cycle of a refusal
+   * - ``largest_settings``
+     - At the largest RATE and BURST, LEVEL + RATE reaches 2\ :sup:`30`
+   * - ``limit_above_tags``
+     - A check is accepted at LIMIT above 1,024 with at least 1,008
+       outstanding
+
+REFUSALS is never driven to its wrap, which needs 2\ :sup:`32` refusals.
+
 Resets
 ======
 

@@ -87,6 +87,13 @@ README.
        pops and clears (also in the last cycle of the coalescing timer),
        beside a second logger with 5-bit drop counters (``DropCountW``) that
        must saturate and hold at their maximum
+   * - ``rate_regulator``
+     - The bandwidth regulators at 16 and at 2 regulators against an exact
+       cycle model. Every lookup result, every check result of a valid check,
+       every read word and the PSLVERR of every write are compared in the
+       cycle they appear. The directed cases and a random run of 200,000
+       cycles (40,000 at 2 regulators) with a reset in mid-run are described
+       in the test plan.
    * - ``stats``
      - The statistics counters at 6 bits, so that they wrap, with clears and
        resets in mid-run
