@@ -23,6 +23,7 @@ module arn_stats
     counts[STAT_MALFORMED] = events.malformed;
     counts[STAT_FABRIC_ERROR] = events.fabric_error;
     counts[STAT_RESPONSES] = events.responses;
+    counts[STAT_REFUSED] = events.refused;
     return counts;
   endfunction
 
