@@ -5,13 +5,15 @@ module arn_regs
 #(
     parameter int unsigned NumRegions = NUM_REGIONS,
     parameter int unsigned NumWindows = NUM_WINDOWS,
-    parameter int unsigned NumPorts   = NUM_PORTS
+    parameter int unsigned NumRegulators = NUM_REGULATORS,
+    parameter int unsigned NumPorts = NUM_PORTS
 ) (
     input logic clk,
     input logic rst_n,
 
     arn_apb_if.completer apb,
     arn_cfg_if.requester table_cfg,
+    arn_cfg_if.requester rate_cfg,
     arn_log_if.regs log,
     arn_stats_if.regs stats,
 
@@ -51,6 +53,9 @@ module arn_regs
   localparam logic [4:0] WindowBlock = 5'b00001;
   localparam logic [3:0] RegionBlock = 4'h1;
 
+  // Regulator window, 0x2000 to 0x27FF
+  localparam logic [4:0] RegulatorBlock = 5'b00100;
+
   // Local words below 0x0400
   localparam int unsigned WordOffsetW = 2;
   localparam int unsigned LocalIndexW = 8;
@@ -74,18 +79,22 @@ module arn_regs
   } irq_e;
 
   typedef struct packed {
-    logic [3:0]  reserved;
+    logic [3:0]  regulators;
     logic [7:0]  windows;
     logic [3:0]  ports;
     logic [15:0] regions;
   } params_word_t;
 
   localparam params_word_t ParamsValue = '{
-      reserved: '0,
+      regulators: 4'(NumRegulators - 1),
       windows: 8'(NumWindows),
       ports: 4'(NumPorts),
       regions: 16'(NumRegions)
   };
+
+  if (NumRegulators < 1 || NumRegulators > (1 << REGULATOR_IDX_W)) begin : g_size_check
+    $error("arn_regs: NumRegulators outside the regulator index range");
+  end
 
   function automatic int unsigned local_index(logic [APB_ADDR_W-1:0] addr);
     return int'(addr) >> WordOffsetW;
@@ -107,12 +116,14 @@ module arn_regs
   logic read_strobe;
   logic write_access;
   logic table_window;
+  logic rate_window;
   logic local_window;
   logic [APB_ADDR_W-1:0] word_addr;
   logic [LocalWords-1:0][APB_DATA_W-1:0] local_words;
   logic [APB_DATA_W-1:0] local_value;
   logic [APB_DATA_W-1:0] local_rdata;
   logic table_selected;
+  logic rate_selected;
 
   logic [LOG_COUNT_W-1:0] coal_threshold;
   logic [COAL_TIMER_W-1:0] coal_timer;
@@ -130,6 +141,7 @@ module arn_regs
   assign write_access = apb.psel && apb.penable && apb.pwrite && apb.pready;
   assign table_window = apb.paddr[15:8] == CommitPage || apb.paddr[15:8] == IdentPage
       || apb.paddr[15:11] == WindowBlock || apb.paddr[15:12] == RegionBlock;
+  assign rate_window = apb.paddr[15:11] == RegulatorBlock;
   assign local_window = apb.paddr[APB_ADDR_W-1:WordOffsetW+LocalIndexW] == '0;
 
   // Route the table windows
@@ -139,7 +151,15 @@ module arn_regs
   assign table_cfg.wdata = apb.pwdata;
   assign table_cfg.wstrb = apb.pstrb;
 
-  assign apb.pslverr = table_cfg.write && table_cfg.error;
+  // Route the regulator window
+  assign rate_cfg.read = read_strobe && rate_window;
+  assign rate_cfg.write = write_access && rate_window;
+  assign rate_cfg.addr = apb.paddr;
+  assign rate_cfg.wdata = apb.pwdata;
+  assign rate_cfg.wstrb = apb.pstrb;
+
+  // Refuse a commit or a regulator write
+  assign apb.pslverr = (table_cfg.write && table_cfg.error) || (rate_cfg.write && rate_cfg.error);
 
   // Raise the software strobes
   assign log.pop = write_access && word_addr == LogPopAddr && apb.pwdata[PopBit];
@@ -190,10 +210,13 @@ module arn_regs
     if (read_strobe) begin
       local_rdata <= local_value;
       table_selected <= table_window;
+      rate_selected <= rate_window;
     end
   end
 
-  assign apb.prdata = table_selected ? table_cfg.rdata : local_rdata;
+  // Select the read data
+  assign apb.prdata = table_selected ? table_cfg.rdata
+      : rate_selected ? rate_cfg.rdata : local_rdata;
 
   // Write the coalescing settings
   always_ff @(posedge clk) begin

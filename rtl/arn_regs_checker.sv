@@ -17,6 +17,8 @@ module arn_regs_checker
     input logic clear_log,
     input logic clear_drops,
     input logic stats_clear,
+    input logic rate_read,
+    input logic rate_write,
     input logic [3:0] irq_status,
     input logic [3:0] irq_enable
 );
@@ -25,19 +27,36 @@ module arn_regs_checker
   localparam logic [APB_ADDR_W-1:0] LogPopAddr = 16'h0204;
   localparam logic [APB_ADDR_W-1:0] LogClearAddr = 16'h0208;
   localparam logic [APB_ADDR_W-1:0] StatsClearAddr = 16'h0380;
+  localparam logic [4:0] RegulatorBlock = 5'b00100;
 
   logic write_phase;
+  logic read_setup;
   logic [APB_ADDR_W-1:0] word_addr;
+  logic regulator_window;
 
   assign write_phase = rst_n && psel && penable && pwrite;
-  assign word_addr   = {paddr_word, 2'b00};
+  assign read_setup = psel && !penable && !pwrite;
+  assign word_addr = {paddr_word, 2'b00};
+  assign regulator_window = word_addr[15:11] == RegulatorBlock;
 
   // Ready and error
   assert property (@(posedge clk) pready == rst_n)
   else $error("arn_regs: PREADY does not follow reset");
 
-  assert property (@(posedge clk) pslverr |-> write_phase && word_addr == CommitAddr && commit_bit)
-  else $error("arn_regs: PSLVERR outside the access phase of a COMMIT write");
+  assert property (@(posedge clk) pslverr |-> write_phase
+      && (word_addr == CommitAddr && commit_bit || regulator_window))
+  else $error("arn_regs: PSLVERR outside the access phase of a COMMIT or regulator write");
+
+  // Regulator window strobes
+  assert property (@(posedge clk) disable iff (!rst_n) rate_read |-> read_setup && regulator_window)
+  else $error("arn_regs: regulator read strobe outside the setup phase of a regulator read");
+
+  assert property (@(posedge clk) rate_write |-> write_phase && regulator_window)
+  else $error("arn_regs: regulator write strobe outside the access phase of a regulator write");
+
+  assert property (@(posedge clk) disable iff (!rst_n) psel && regulator_window
+      |-> rate_read == read_setup && rate_write == write_phase)
+  else $error("arn_regs: regulator access without its strobe");
 
   // Interrupt
   assert property (@(posedge clk) !rst_n |-> !irq)
@@ -91,6 +110,8 @@ bind arn_regs arn_regs_checker checker_inst (
     .clear_log(log.clear_log),
     .clear_drops(log.clear_drops),
     .stats_clear(stats.clear),
+    .rate_read(rate_cfg.read),
+    .rate_write(rate_cfg.write),
     .irq_status(irq_status),
     .irq_enable(irq_enable)
 );
