@@ -5,6 +5,7 @@ module arn_firewall
 #(
     parameter int unsigned NumRegions = NUM_REGIONS,
     parameter int unsigned NumWindows = NUM_WINDOWS,
+    parameter int unsigned NumRegulators = NUM_REGULATORS,
     parameter int unsigned NumTags = NUM_TAGS,
     parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS,
     parameter int unsigned NumReadLines = NUM_READ_LINES,
@@ -15,7 +16,8 @@ module arn_firewall
     parameter int unsigned WdbDepth = WDB_DEPTH,
     parameter int unsigned DqDepth = DQ_DEPTH,
     localparam int unsigned NumPorts = NUM_PORTS,
-    localparam int unsigned TagW = $clog2(NumTags)
+    localparam int unsigned TagW = $clog2(NumTags),
+    localparam int unsigned PortSelW = $clog2(NumPorts)
 ) (
     input logic clk,
     input logic rst_n,
@@ -99,6 +101,8 @@ module arn_firewall
   ) table_bus ();
   arn_apb_if apb ();
   arn_cfg_if table_cfg ();
+  arn_cfg_if rate_cfg ();
+  arn_cfg_if port_rate_cfg[NumPorts] ();
   arn_log_if log ();
   arn_stats_if stats ();
   arn_viol_if viol[NumPorts] ();
@@ -108,6 +112,13 @@ module arn_firewall
   logic [NumPorts-1:0][NUM_EPOCHS-1:0] epoch_busy;
   logic commit_accepted;
   logic commit_drained;
+
+  localparam int unsigned RatePortLsb = 9;
+
+  logic [PortSelW-1:0] rate_port;
+  logic [PortSelW-1:0] rate_read_port;
+  logic [NumPorts-1:0][APB_DATA_W-1:0] rate_rdata;
+  logic [NumPorts-1:0] rate_error;
 
   // Configuration
   assign apb.psel = psel;
@@ -124,12 +135,14 @@ module arn_firewall
   arn_regs #(
       .NumRegions(NumRegions),
       .NumWindows(NumWindows),
-      .NumPorts  (NumPorts)
+      .NumRegulators(NumRegulators),
+      .NumPorts(NumPorts)
   ) regs (
       .clk(clk),
       .rst_n(rst_n),
       .apb(apb),
       .table_cfg(table_cfg),
+      .rate_cfg(rate_cfg),
       .log(log),
       .stats(stats),
       .commit_accepted(commit_accepted),
@@ -169,6 +182,20 @@ module arn_firewall
       .stat_event(stat_event),
       .stats(stats)
   );
+
+  // Steer the regulator window by port
+  assign rate_port = rate_cfg.addr[RatePortLsb+:PortSelW];
+
+  // Hold the port of a read, because its completer returns the data in the next cycle.
+  always_ff @(posedge clk) begin
+    if (rate_cfg.read) begin
+      rate_read_port <= rate_port;
+    end
+  end
+
+  // Answer from the addressed port
+  assign rate_cfg.rdata = rate_rdata[rate_read_port];
+  assign rate_cfg.error = rate_error[rate_port];
 
   // Ports
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
@@ -225,10 +252,20 @@ module arn_firewall
     assign axi.bid = m_axi_bid[port];
     assign axi.bresp = m_axi_bresp[port];
 
+    // Regulator window of the port
+    assign port_rate_cfg[port].read = rate_cfg.read && rate_port == PortSelW'(port);
+    assign port_rate_cfg[port].write = rate_cfg.write && rate_port == PortSelW'(port);
+    assign port_rate_cfg[port].addr = rate_cfg.addr;
+    assign port_rate_cfg[port].wdata = rate_cfg.wdata;
+    assign port_rate_cfg[port].wstrb = rate_cfg.wstrb;
+    assign rate_rdata[port] = port_rate_cfg[port].rdata;
+    assign rate_error[port] = port_rate_cfg[port].error;
+
     arn_port #(
         .PortIndex(port),
         .NumRegions(NumRegions),
         .NumWindows(NumWindows),
+        .NumRegulators(NumRegulators),
         .NumTags(NumTags),
         .NumFaultSlots(NumFaultSlots),
         .NumReadLines(NumReadLines),
@@ -246,6 +283,8 @@ module arn_firewall
         .link_tx(link_tx),
         .axi(axi),
         .table_in(table_bus),
+        .rate_cfg(port_rate_cfg[port]),
+        .refusal_clear(stats.clear),
         .epoch_busy(epoch_busy[port]),
         .viol(viol[port]),
         .stat_event(stat_event[port])
