@@ -5,7 +5,8 @@ module arn_shared_syn
 #(
     parameter  int unsigned NumRegions = NUM_REGIONS,
     parameter  int unsigned NumWindows = NUM_WINDOWS,
-    localparam int unsigned NumPorts   = NUM_PORTS
+    parameter  int unsigned NumRegulators = NUM_REGULATORS,
+    localparam int unsigned NumPorts = NUM_PORTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,6 +35,16 @@ module arn_shared_syn
     output logic [resolve_groups(NumRegions)-1:0][resolve_group_pairs(NumRegions)-1:0] order_stage1,
     input logic [NumPorts-1:0][NUM_EPOCHS-1:0] epoch_busy,
 
+    // Regulator window towards the ports
+    output logic rate_read,
+    output logic rate_write,
+    output logic [APB_ADDR_W-1:0] rate_addr,
+    output logic [APB_DATA_W-1:0] rate_wdata,
+    output logic [APB_STRB_W-1:0] rate_wstrb,
+    input logic [APB_DATA_W-1:0] rate_rdata,
+    input logic rate_error,
+    output logic refusal_clear,
+
     // Port boundary events
     input logic [NumPorts-1:0][1:0] viol_valid,
     input viol_t [NumPorts-1:0][1:0] viol_record,
@@ -47,6 +58,7 @@ module arn_shared_syn
   ) table_bus ();
   arn_apb_if apb ();
   arn_cfg_if table_cfg ();
+  arn_cfg_if rate_cfg ();
   arn_log_if log ();
   arn_stats_if stats ();
   arn_viol_if viol[NumPorts] ();
@@ -76,6 +88,16 @@ module arn_shared_syn
   assign priority_stage1 = table_bus.priority_stage1;
   assign order_stage1 = table_bus.order_stage1;
 
+  // Regulator window
+  assign rate_read = rate_cfg.read;
+  assign rate_write = rate_cfg.write;
+  assign rate_addr = rate_cfg.addr;
+  assign rate_wdata = rate_cfg.wdata;
+  assign rate_wstrb = rate_cfg.wstrb;
+  assign rate_cfg.rdata = rate_rdata;
+  assign rate_cfg.error = rate_error;
+  assign refusal_clear = stats.clear;
+
   for (genvar port = 0; port < NumPorts; port++) begin : g_viol
     assign viol[port].valid  = viol_valid[port];
     assign viol[port].record = viol_record[port];
@@ -84,12 +106,14 @@ module arn_shared_syn
   arn_regs #(
       .NumRegions(NumRegions),
       .NumWindows(NumWindows),
-      .NumPorts  (NumPorts)
+      .NumRegulators(NumRegulators),
+      .NumPorts(NumPorts)
   ) regs (
       .clk(clk),
       .rst_n(rst_n),
       .apb(apb),
       .table_cfg(table_cfg),
+      .rate_cfg(rate_cfg),
       .log(log),
       .stats(stats),
       .commit_accepted(commit_accepted),

@@ -5,7 +5,8 @@ module arn_shared_table_syn
 #(
     parameter  int unsigned NumRegions = NUM_REGIONS,
     parameter  int unsigned NumWindows = NUM_WINDOWS,
-    localparam int unsigned NumPorts   = NUM_PORTS
+    parameter  int unsigned NumRegulators = NUM_REGULATORS,
+    localparam int unsigned NumPorts = NUM_PORTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,6 +35,16 @@ module arn_shared_table_syn
     output logic [resolve_groups(NumRegions)-1:0][resolve_group_pairs(NumRegions)-1:0] order_stage1,
     input logic [NumPorts-1:0][NUM_EPOCHS-1:0] epoch_busy,
 
+    // Regulator window towards the ports
+    output logic rate_read,
+    output logic rate_write,
+    output logic [APB_ADDR_W-1:0] rate_addr,
+    output logic [APB_DATA_W-1:0] rate_wdata,
+    output logic [APB_STRB_W-1:0] rate_wstrb,
+    input logic [APB_DATA_W-1:0] rate_rdata,
+    input logic rate_error,
+    output logic refusal_clear,
+
     // Port statistics events
     input stat_event_t [NumPorts-1:0] stat_event,
 
@@ -60,6 +71,7 @@ module arn_shared_table_syn
   ) table_bus ();
   arn_apb_if apb ();
   arn_cfg_if table_cfg ();
+  arn_cfg_if rate_cfg ();
   arn_log_if log ();
   arn_stats_if stats ();
 
@@ -88,6 +100,16 @@ module arn_shared_table_syn
   assign priority_stage1 = table_bus.priority_stage1;
   assign order_stage1 = table_bus.order_stage1;
 
+  // Regulator window
+  assign rate_read = rate_cfg.read;
+  assign rate_write = rate_cfg.write;
+  assign rate_addr = rate_cfg.addr;
+  assign rate_wdata = rate_cfg.wdata;
+  assign rate_wstrb = rate_cfg.wstrb;
+  assign rate_cfg.rdata = rate_rdata;
+  assign rate_cfg.error = rate_error;
+  assign refusal_clear = stats.clear;
+
   // Log
   assign log_pop = log.pop;
   assign log_clear_log = log.clear_log;
@@ -106,12 +128,14 @@ module arn_shared_table_syn
   arn_regs #(
       .NumRegions(NumRegions),
       .NumWindows(NumWindows),
-      .NumPorts  (NumPorts)
+      .NumRegulators(NumRegulators),
+      .NumPorts(NumPorts)
   ) regs (
       .clk(clk),
       .rst_n(rst_n),
       .apb(apb),
       .table_cfg(table_cfg),
+      .rate_cfg(rate_cfg),
       .log(log),
       .stats(stats),
       .commit_accepted(commit_accepted),
