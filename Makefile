@@ -8,10 +8,12 @@ TOP := arn_firewall
 RTL_LIST := rtl/arn_firewall.f
 CHECKER_LIST := rtl/arn_checkers.f
 LINT_WAIVERS := rtl/lint_waivers.vlt
-SMALL_PARAMS := -GNumRegions=8 -GNumWindows=4 -GNumTags=8 -GNumFaultSlots=8 -GNumReadLines=8 \
-	-GNumOrderSets=2 -GNumOrderWays=2 -GNumOrderOverflow=2 -GRxDepth=4 -GWdbDepth=4 -GDqDepth=8
-SLANG_SMALL := -G NumRegions=8 -G NumWindows=4 -G NumTags=8 -G NumFaultSlots=8 -G NumReadLines=8 \
-	-G NumOrderSets=2 -G NumOrderWays=2 -G NumOrderOverflow=2 -G RxDepth=4 -G WdbDepth=4 -G DqDepth=8
+SMALL_PARAMS := -GNumRegions=8 -GNumWindows=4 -GNumRegulators=2 -GNumTags=8 -GNumFaultSlots=8 \
+	-GNumReadLines=8 -GNumOrderSets=2 -GNumOrderWays=2 -GNumOrderOverflow=2 -GRxDepth=4 -GWdbDepth=4 \
+	-GDqDepth=8
+SLANG_SMALL := -G NumRegions=8 -G NumWindows=4 -G NumRegulators=2 -G NumTags=8 -G NumFaultSlots=8 \
+	-G NumReadLines=8 -G NumOrderSets=2 -G NumOrderWays=2 -G NumOrderOverflow=2 -G RxDepth=4 \
+	-G WdbDepth=4 -G DqDepth=8
 
 UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 
@@ -195,10 +197,10 @@ pnr-%:
 
 # Netlist of the top at proof size with full receive buffers, simulated at gate level, outside CI
 GATE_DIR = $(abspath $(BUILD))/gate
-GATE_PARAMS := NumRegions 8 NumWindows 4 NumTags 8 NumFaultSlots 8 NumReadLines 8 NumOrderSets 2 \
-	NumOrderWays 2 NumOrderOverflow 2 RxDepth 64 WdbDepth 4 DqDepth 8
-GATE_TB_PARAMS := -GNumRegions=8 -GNumWindows=4 -GNumTags=8 -GNumFaultSlots=8 -GNumReadLines=8 \
-	-GNumOrderSets=2 -GNumOrderWays=2 -GRxDepth=64 -GWdbDepth=4 -GDqDepth=8
+GATE_PARAMS := NumRegions 8 NumWindows 4 NumRegulators 2 NumTags 8 NumFaultSlots 8 NumReadLines 8 \
+	NumOrderSets 2 NumOrderWays 2 NumOrderOverflow 2 RxDepth 64 WdbDepth 4 DqDepth 8
+GATE_TB_PARAMS := -GNumRegions=8 -GNumWindows=4 -GNumRegulators=2 -GNumTags=8 -GNumFaultSlots=8 \
+	-GNumReadLines=8 -GNumOrderSets=2 -GNumOrderWays=2 -GRxDepth=64 -GWdbDepth=4 -GDqDepth=8
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 TB_FILES := $(filter dv/tb/%,$(shell cat dv/tb/tb.f))
