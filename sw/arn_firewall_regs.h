@@ -12,8 +12,9 @@
 #define ARN_LOG_DEPTH 2048u
 #define ARN_LOG_ENTRY_WORDS 6u
 #define ARN_NUM_VIOL_REASONS 10u
-#define ARN_NUM_STATS 6u
+#define ARN_NUM_STATS 7u
 #define ARN_PARTITION_MASK_WORDS 8u
+#define ARN_MAX_REGULATORS 16u
 
 /* Control and status */
 #define ARN_REG_ID 0x0000u
@@ -26,6 +27,9 @@
 #define ARN_PARAMS_PORTS_MASK 0x000F0000u
 #define ARN_PARAMS_WINDOWS_SHIFT 20u
 #define ARN_PARAMS_WINDOWS_MASK 0x0FF00000u
+/* The field holds the regulators per port less one. */
+#define ARN_PARAMS_REGULATORS_SHIFT 28u
+#define ARN_PARAMS_REGULATORS_MASK 0xF0000000u
 
 #define ARN_REG_IRQ_STATUS 0x0010u
 #define ARN_REG_IRQ_ENABLE 0x0014u
@@ -115,6 +119,56 @@
 #define ARN_ATTR_PARTITION_SHIFT 16u
 #define ARN_ATTR_PARTITION_MASK 0x00FF0000u
 
+/* Bandwidth regulators */
+#define ARN_REGULATOR_BASE 0x2000u
+#define ARN_REGULATOR_PORT_STRIDE 0x0200u
+#define ARN_REGULATOR_STRIDE 0x0020u
+#define ARN_REGULATOR_ADDR(port, regulator, offset) \
+  (ARN_REGULATOR_BASE + ARN_REGULATOR_PORT_STRIDE * (uint32_t)(port) + \
+   ARN_REGULATOR_STRIDE * (uint32_t)(regulator) + (offset))
+#define ARN_REG_REGULATOR_CONTROL(port, regulator) ARN_REGULATOR_ADDR(port, regulator, 0x00u)
+#define ARN_REG_REGULATOR_RATE(port, regulator) ARN_REGULATOR_ADDR(port, regulator, 0x04u)
+#define ARN_REG_REGULATOR_BURST(port, regulator) ARN_REGULATOR_ADDR(port, regulator, 0x08u)
+#define ARN_REG_REGULATOR_LIMIT(port, regulator) ARN_REGULATOR_ADDR(port, regulator, 0x0Cu)
+#define ARN_REG_REGULATOR_LEVEL(port, regulator) ARN_REGULATOR_ADDR(port, regulator, 0x10u)
+#define ARN_REG_REGULATOR_OUTSTANDING(port, regulator) ARN_REGULATOR_ADDR(port, regulator, 0x14u)
+#define ARN_REG_REGULATOR_REFUSALS(port, regulator) ARN_REGULATOR_ADDR(port, regulator, 0x18u)
+
+/* Word offsets within one regulator */
+#define ARN_REGULATOR_CONTROL_WORD 0u
+#define ARN_REGULATOR_RATE_WORD 1u
+#define ARN_REGULATOR_BURST_WORD 2u
+#define ARN_REGULATOR_LIMIT_WORD 3u
+#define ARN_REGULATOR_LEVEL_WORD 4u
+#define ARN_REGULATOR_OUTSTANDING_WORD 5u
+#define ARN_REGULATOR_REFUSALS_WORD 6u
+
+#define ARN_REGULATOR_ENABLE_SHIFT 0u
+#define ARN_REGULATOR_ENABLE_MASK 0x00000001u
+#define ARN_REGULATOR_PARTITION_SHIFT 8u
+#define ARN_REGULATOR_PARTITION_MASK 0x0000FF00u
+
+/* RATE counts 2^-16 beats per cycle. LEVEL holds 14 integer and 16 fraction bits of beats. */
+#define ARN_REGULATOR_RATE_SHIFT 0u
+#define ARN_REGULATOR_RATE_MASK 0x0001FFFFu
+#define ARN_REGULATOR_RATE_FRAC_BITS 16u
+#define ARN_REGULATOR_BURST_SHIFT 0u
+#define ARN_REGULATOR_BURST_MASK 0x00003FFFu
+#define ARN_REGULATOR_LIMIT_SHIFT 0u
+#define ARN_REGULATOR_LIMIT_MASK 0x000007FFu
+#define ARN_REGULATOR_LEVEL_SHIFT 0u
+#define ARN_REGULATOR_LEVEL_MASK 0x3FFFFFFFu
+#define ARN_REGULATOR_LEVEL_FRAC_BITS 16u
+#define ARN_REGULATOR_OUTSTANDING_SHIFT 0u
+#define ARN_REGULATOR_OUTSTANDING_MASK 0x000007FFu
+#define ARN_REGULATOR_REFUSALS_SHIFT 0u
+#define ARN_REGULATOR_REFUSALS_MASK 0xFFFFFFFFu
+
+/* Reset values, and the smallest BURST that a write may set without PSLVERR */
+#define ARN_REGULATOR_BURST_RESET 3u
+#define ARN_REGULATOR_LIMIT_RESET 0x400u
+#define ARN_REGULATOR_BURST_MIN 3u
+
 /* Violation logger */
 #define ARN_REG_LOG_COUNT 0x0200u
 #define ARN_LOG_COUNT_SHIFT 0u
@@ -166,6 +220,7 @@
 #define ARN_STAT_MALFORMED 3u
 #define ARN_STAT_FABRIC_ERROR 4u
 #define ARN_STAT_RESPONSES 5u
+#define ARN_STAT_REFUSED 6u
 
 #define ARN_REG_STATS_CLEAR 0x0380u
 #define ARN_STATS_CLEAR_SHIFT 0u
@@ -185,6 +240,7 @@
 #define ARN_REASON_SLVERR 10u
 #define ARN_REASON_DECERR 11u
 #define ARN_REASON_TRANSLATE 12u
+#define ARN_REASON_RATE 13u
 
 /* Log entry fields, as bit positions in the 192-bit entry (word k holds bits 32k to 32k+31) */
 #define ARN_ENTRY_RTAG_LSB 0u
