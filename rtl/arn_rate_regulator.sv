@@ -68,7 +68,7 @@ module arn_rate_regulator
   logic [OUTSTANDING_W-1:0] access_outstanding;
   logic [REFUSAL_W-1:0] access_refusals;
   logic [APB_DATA_W-1:0] read_value;
-  logic [APB_DATA_W-1:0] write_word;
+  logic [APB_DATA_W-1:0] control_word;
   logic write_enable_bit;
   logic [PART_W-1:0] write_partition;
   logic [RATE_W-1:0] write_rate;
@@ -209,12 +209,16 @@ module arn_rate_regulator
   end
 
   // Merge the strobed bytes
-  assign write_word = apply_strobe(read_value, cfg.wdata, cfg.wstrb);
-  assign write_enable_bit = write_word[EnableBit];
-  assign write_partition = write_word[PartitionLsb+:PART_W];
-  assign write_rate = write_word[RATE_W-1:0];
-  assign write_burst = write_word[BURST_W-1:0];
-  assign write_limit = write_word[LIMIT_W-1:0];
+  // Merge the strobed bytes. Each word is merged on its own, so the burst clamp does not wait
+  // for the word select of the read data.
+  assign control_word = apply_strobe(
+      APB_DATA_W'({access_partition, (PartitionLsb - 1)'(0), access_enable}), cfg.wdata, cfg.wstrb
+  );
+  assign write_enable_bit = control_word[EnableBit];
+  assign write_partition = control_word[PartitionLsb+:PART_W];
+  assign write_rate = RATE_W'(apply_strobe(APB_DATA_W'(access_rate), cfg.wdata, cfg.wstrb));
+  assign write_burst = BURST_W'(apply_strobe(APB_DATA_W'(access_burst), cfg.wdata, cfg.wstrb));
+  assign write_limit = LIMIT_W'(apply_strobe(APB_DATA_W'(access_limit), cfg.wdata, cfg.wstrb));
 
   // Refuse a short burst or a partition move under load
   always_comb begin
@@ -242,7 +246,9 @@ module arn_rate_regulator
     write_burst_less_rate = {next_burst, LEVEL_FRAC_W'(0)} - level_t'(next_rate);
   end
 
-  assign burst_lowered = write_accepted && access_word == WORD_BURST && write_burst < access_burst;
+  // Decode a lowered burst apart from the refusal logic
+  assign burst_lowered = cfg.write && access_mapped && access_word == WORD_BURST
+      && write_burst >= BURST_W'(MIN_BURST) && write_burst < access_burst;
 
   // Strobe the addressed regulator
   always_comb begin
@@ -309,11 +315,15 @@ module arn_rate_regulator
         if (check.check_index[lane] == REGULATOR_IDX_W'(r)) begin
           lane_level[lane] = level[r];
           lane_rate[lane] = rate[r];
-          lane_cap[lane] = level_cap[r];
-          lane_threshold[lane] = level_threshold[r];
+          lane_cap[lane] = burst[r];
+          lane_threshold[lane] = burst_less_rate[r];
           lane_outstanding[lane] = outstanding[r];
           lane_limit[lane] = limit[r];
         end
+      end
+      if (burst_lowered && access_index == check.check_index[lane]) begin
+        lane_cap[lane] = write_burst;
+        lane_threshold[lane] = write_burst_less_rate;
       end
     end
   end
