@@ -68,17 +68,18 @@ module arn_rate_regulator
   logic [OUTSTANDING_W-1:0] access_outstanding;
   logic [REFUSAL_W-1:0] access_refusals;
   logic [APB_DATA_W-1:0] read_value;
-  logic [APB_DATA_W-1:0] control_word;
-  logic write_enable_bit;
-  logic [PART_W-1:0] write_partition;
-  logic [RATE_W-1:0] write_rate;
-  logic [BURST_W-1:0] write_burst;
-  logic [LIMIT_W-1:0] write_limit;
-  level_t write_burst_less_rate;
-  logic write_refused;
-  logic write_accepted;
-  logic burst_lowered;
+  logic [NumRegulators-1:0] staged_enable;
+  logic [NumRegulators-1:0][PART_W-1:0] staged_partition;
+  logic [NumRegulators-1:0][RATE_W-1:0] staged_rate;
+  logic [NumRegulators-1:0][BURST_W-1:0] staged_burst;
+  logic [NumRegulators-1:0][LIMIT_W-1:0] staged_limit;
+  level_t [NumRegulators-1:0] rate_threshold;
+  level_t [NumRegulators-1:0] burst_threshold;
   logic [NumRegulators-1:0] write_hit;
+  logic [NumRegulators-1:0] write_refused;
+  logic [NumRegulators-1:0] write_taken;
+  logic burst_write;
+  logic [NumRegulators-1:0] burst_lowered;
   logic [NumRegulators-1:0] level_load;
 
   // Update terms
@@ -97,6 +98,8 @@ module arn_rate_regulator
   // Check terms
   level_t [1:0] lane_level;
   logic [1:0][RATE_W-1:0] lane_rate;
+  logic [1:0][BURST_W-1:0] lane_burst;
+  level_t [1:0] lane_burst_less_rate;
   logic [1:0][BURST_W-1:0] lane_cap;
   level_t [1:0] lane_threshold;
   logic [1:0][OUTSTANDING_W-1:0] lane_outstanding;
@@ -122,6 +125,14 @@ module arn_rate_regulator
 
   function automatic level_t beats(charge_t cost);
     return level_t'(cost) << LEVEL_FRAC_W;
+  endfunction
+
+  // Form burst - rate for the update. The fraction bits of the burst are zero, so only the
+  // whole beats take a borrow of at most two, and no full-width subtract is needed.
+  function automatic level_t less_rate(logic [BURST_W-1:0] cap, logic [RATE_W-1:0] refill_rate);
+    logic [1:0] borrow;
+    borrow = 2'(refill_rate[RATE_W-1]) + 2'(refill_rate[LEVEL_FRAC_W-1:0] != '0);
+    return {cap - BURST_W'(borrow), LEVEL_FRAC_W'(0) - refill_rate[LEVEL_FRAC_W-1:0]};
   endfunction
 
   // Charge first, then compare and refill side by side. Topping up before the charge would
@@ -208,55 +219,46 @@ module arn_rate_regulator
     end
   end
 
-  // Merge the strobed bytes
-  // Merge the strobed bytes. Each word is merged on its own, so the burst clamp does not wait
-  // for the word select of the read data.
-  assign control_word = apply_strobe(
-      APB_DATA_W'({access_partition, (PartitionLsb - 1)'(0), access_enable}), cfg.wdata, cfg.wstrb
-  );
-  assign write_enable_bit = control_word[EnableBit];
-  assign write_partition = control_word[PartitionLsb+:PART_W];
-  assign write_rate = RATE_W'(apply_strobe(APB_DATA_W'(access_rate), cfg.wdata, cfg.wstrb));
-  assign write_burst = BURST_W'(apply_strobe(APB_DATA_W'(access_burst), cfg.wdata, cfg.wstrb));
-  assign write_limit = LIMIT_W'(apply_strobe(APB_DATA_W'(access_limit), cfg.wdata, cfg.wstrb));
+  // Stage the write on every regulator
+  // Each regulator merges the write data with its own settings and judges the write on its
+  // own, so the level clamp, the level load and the threshold wait only for the address
+  // compare and never for the select of the addressed regulator.
+  always_comb begin
+    for (int r = 0; r < NumRegulators; r++) begin
+      logic [APB_DATA_W-1:0] control_word;
+      control_word = apply_strobe(APB_DATA_W'({partition[r], (PartitionLsb - 1)'(0), enable[r]}),
+                                  cfg.wdata, cfg.wstrb);
+      staged_enable[r] = control_word[EnableBit];
+      staged_partition[r] = control_word[PartitionLsb+:PART_W];
+      staged_rate[r] = RATE_W'(apply_strobe(APB_DATA_W'(rate[r]), cfg.wdata, cfg.wstrb));
+      staged_burst[r] = BURST_W'(apply_strobe(APB_DATA_W'(burst[r]), cfg.wdata, cfg.wstrb));
+      staged_limit[r] = LIMIT_W'(apply_strobe(APB_DATA_W'(limit[r]), cfg.wdata, cfg.wstrb));
+      rate_threshold[r] = less_rate(burst[r], staged_rate[r]);
+      burst_threshold[r] = less_rate(staged_burst[r], rate[r]);
+    end
+  end
 
   // Refuse a short burst or a partition move under load
   always_comb begin
-    write_refused = 1'b0;
-    if (cfg.write && access_mapped) begin
-      if (access_word == WORD_BURST && write_burst < BURST_W'(MIN_BURST)) begin
-        write_refused = 1'b1;
-      end
-      if (access_word == WORD_CONTROL && write_partition != access_partition
-          && access_outstanding != '0) begin
-        write_refused = 1'b1;
-      end
-    end
-  end
-
-  assign cfg.error = write_refused;
-  assign write_accepted = cfg.write && access_mapped && !write_refused;
-
-  // Form the new burst less rate
-  always_comb begin
-    logic [BURST_W-1:0] next_burst;
-    logic [ RATE_W-1:0] next_rate;
-    next_burst = (access_word == WORD_BURST) ? write_burst : access_burst;
-    next_rate = (access_word == WORD_RATE) ? write_rate : access_rate;
-    write_burst_less_rate = {next_burst, LEVEL_FRAC_W'(0)} - level_t'(next_rate);
-  end
-
-  // Decode a lowered burst apart from the refusal logic
-  assign burst_lowered = cfg.write && access_mapped && access_word == WORD_BURST
-      && write_burst >= BURST_W'(MIN_BURST) && write_burst < access_burst;
-
-  // Strobe the addressed regulator
-  always_comb begin
     for (int r = 0; r < NumRegulators; r++) begin
-      write_hit[r] = write_accepted && access_index == REGULATOR_IDX_W'(r);
-      level_load[r] = write_hit[r] && access_word == WORD_CONTROL && write_enable_bit && !enable[r];
+      write_hit[r] = cfg.write && access_mapped && access_index == REGULATOR_IDX_W'(r);
+      write_refused[r] = 1'b0;
+      if (access_word == WORD_BURST && staged_burst[r] < BURST_W'(MIN_BURST)) begin
+        write_refused[r] = 1'b1;
+      end
+      if (access_word == WORD_CONTROL && staged_partition[r] != partition[r]
+          && outstanding[r] != '0) begin
+        write_refused[r] = 1'b1;
+      end
+      write_taken[r] = write_hit[r] && !write_refused[r];
+      level_load[r] = write_taken[r] && access_word == WORD_CONTROL && staged_enable[r]
+          && !enable[r];
+      burst_lowered[r] = write_taken[r] && access_word == WORD_BURST && staged_burst[r] < burst[r];
     end
   end
+
+  assign cfg.error   = |(write_hit & write_refused);
+  assign burst_write = cfg.write && access_mapped && access_word == WORD_BURST;
 
   // Write the settings
   for (genvar r = 0; r < NumRegulators; r++) begin : g_settings
@@ -268,21 +270,21 @@ module arn_rate_regulator
         burst[r] <= BURST_W'(MIN_BURST);
         limit[r] <= LIMIT_W'(RESET_LIMIT);
         burst_less_rate[r] <= ResetBurstLessRate;
-      end else if (write_hit[r]) begin
+      end else if (write_taken[r]) begin
         case (access_word)
           WORD_CONTROL: begin
-            enable[r] <= write_enable_bit;
-            partition[r] <= write_partition;
+            enable[r] <= staged_enable[r];
+            partition[r] <= staged_partition[r];
           end
           WORD_RATE: begin
-            rate[r] <= write_rate;
-            burst_less_rate[r] <= write_burst_less_rate;
+            rate[r] <= staged_rate[r];
+            burst_less_rate[r] <= rate_threshold[r];
           end
           WORD_BURST: begin
-            burst[r] <= write_burst;
-            burst_less_rate[r] <= write_burst_less_rate;
+            burst[r] <= staged_burst[r];
+            burst_less_rate[r] <= burst_threshold[r];
           end
-          WORD_LIMIT: limit[r] <= write_limit;
+          WORD_LIMIT: limit[r] <= staged_limit[r];
           default: ;
         endcase
       end
@@ -293,12 +295,8 @@ module arn_rate_regulator
   // the clamp of the written level without a compare after the late select.
   always_comb begin
     for (int r = 0; r < NumRegulators; r++) begin
-      level_cap[r] = burst[r];
-      level_threshold[r] = burst_less_rate[r];
-      if (burst_lowered && access_index == REGULATOR_IDX_W'(r)) begin
-        level_cap[r] = write_burst;
-        level_threshold[r] = write_burst_less_rate;
-      end
+      level_cap[r] = burst_lowered[r] ? staged_burst[r] : burst[r];
+      level_threshold[r] = burst_lowered[r] ? burst_threshold[r] : burst_less_rate[r];
     end
   end
 
@@ -306,8 +304,8 @@ module arn_rate_regulator
   always_comb begin
     lane_level = '0;
     lane_rate = '0;
-    lane_cap = '0;
-    lane_threshold = '0;
+    lane_burst = '0;
+    lane_burst_less_rate = '0;
     lane_outstanding = '0;
     lane_limit = '0;
     for (int lane = 0; lane < 2; lane++) begin
@@ -315,16 +313,27 @@ module arn_rate_regulator
         if (check.check_index[lane] == REGULATOR_IDX_W'(r)) begin
           lane_level[lane] = level[r];
           lane_rate[lane] = rate[r];
-          lane_cap[lane] = burst[r];
-          lane_threshold[lane] = burst_less_rate[r];
+          lane_burst[lane] = burst[r];
+          lane_burst_less_rate[lane] = burst_less_rate[r];
           lane_outstanding[lane] = outstanding[r];
           lane_limit[lane] = limit[r];
         end
       end
-      if (burst_lowered && access_index == check.check_index[lane]) begin
-        lane_cap[lane] = write_burst;
-        lane_threshold[lane] = write_burst_less_rate;
-      end
+    end
+  end
+
+  // Lower the cap of a checked regulator under a burst write. The write data is merged after
+  // the select, because the check index settles long before the write data.
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      logic [BURST_W-1:0] written;
+      logic lowered;
+      written = BURST_W'(apply_strobe(APB_DATA_W'(lane_burst[lane]), cfg.wdata, cfg.wstrb));
+      lowered = burst_write && access_index == check.check_index[lane]
+          && written >= BURST_W'(MIN_BURST) && written < lane_burst[lane];
+      lane_cap[lane] = lowered ? written : lane_burst[lane];
+      lane_threshold[lane] = lowered ? less_rate(written, lane_rate[lane]) :
+          lane_burst_less_rate[lane];
     end
   end
 
