@@ -159,12 +159,13 @@ module arn_flit_rx
       .read_data(ram_entry)
   );
 
-  // Credit flits entering the head
+  // Credit flits leaving the head. The head register is an entry beyond RxDepth, so the link
+  // still never finds the buffer full while it holds a credit.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credit_pending <= 1'b0;
     end else begin
-      credit_pending <= ram_read || bypass;
+      credit_pending <= head_pop;
     end
   end
 

@@ -23,6 +23,7 @@ module arn_flit_rx_checker
     input logic ram_write,
     input logic ram_read,
     input logic [CountW-1:0] ram_count,
+    input logic head_valid,
     input logic credit_pending,
     input logic [DataLeftW-1:0] data_left
 );
@@ -94,8 +95,12 @@ module arn_flit_rx_checker
   assert property (credit_return |-> credits_owed != '0)
   else $error("arn_flit_rx: credit returned for no flit");
 
-  assert property (credits_owed == OwedW'(ram_count) + OwedW'(credit_pending))
+  assert property (credits_owed == OwedW'(ram_count) + OwedW'(head_valid) + OwedW'(credit_pending))
   else $error("arn_flit_rx: credits owed differ from buffered flits");
+
+  // Credit only for a flit that left the head
+  assert property (credit_return |-> $past(head_open && (header_valid || data_valid)))
+  else $error("arn_flit_rx: credit without a flit leaving the head");
 
   // Framing count in range
   assert property (data_left <= DataLeftW'(MaxDataFlits))
@@ -121,6 +126,7 @@ bind arn_flit_rx arn_flit_rx_checker #(
     .ram_write(ram_write),
     .ram_read(ram_read),
     .ram_count(ram_count),
+    .head_valid(head_valid),
     .credit_pending(credit_pending),
     .data_left(data_left)
 );

@@ -45,6 +45,7 @@ module tb_flit_rx;
   int link_credits;
   int taken;
   int returned;
+  bit head_left;
 
   // Consumers
   int header_ready_percent;
@@ -213,6 +214,7 @@ module tb_flit_rx;
       data_was_stalled = 1'b0;
       taken = 0;
       returned = 0;
+      head_left = 1'b0;
       first_after_reset = check_first_after_reset;
     end else begin
       reset_seen   = 1'b0;
@@ -264,6 +266,13 @@ module tb_flit_rx;
           report_error("more credits returned than flits taken");
         end
       end
+
+      // Credit in the cycle after a flit leaves the head
+      if (credit_return !== head_left) begin
+        report_error($sformatf(
+                     "credit %b in the cycle after a head exit of %b", credit_return, head_left));
+      end
+      head_left = (header_out.valid && header_out.ready) || (data_out.valid && data_out.ready);
     end
   end
 
@@ -480,7 +489,7 @@ module tb_flit_rx;
                    RxDepth
                    ));
     end
-    if (taken - returned != RxDepth) begin
+    if (taken - returned != RxDepth + 1) begin
       report_error($sformatf("%0d credits outstanding with the buffer full", taken - returned));
     end
     if (link_rx.ready !== 1'b0) begin
