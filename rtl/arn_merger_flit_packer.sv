@@ -21,6 +21,7 @@ module arn_merger_flit_packer
     input rsp_hdr_t [1:0] push_header,
     input logic [1:0][SlotW-1:0] push_slot,
     input logic [1:0][EPOCH_W-1:0] push_epoch,
+    input regulator_t [1:0] push_regulator,
     input logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] push_line,
     output logic [QueueCountW-1:0] room,
 
@@ -53,12 +54,14 @@ module arn_merger_flit_packer
     header_fields_t header;
     logic [SlotW-1:0] slot;
     logic [EPOCH_W-1:0] epoch;
+    regulator_t regulator;
     logic [MAX_LINES-1:0][LineIdxW-1:0] line;
   } response_t;
 
   typedef struct packed {
-    logic [SlotW-1:0]   slot;
+    logic [SlotW-1:0] slot;
     logic [EPOCH_W-1:0] epoch;
+    regulator_t regulator;
   } retirement_t;
 
   typedef enum logic [1:0] {
@@ -130,6 +133,7 @@ module arn_merger_flit_packer
           },
           slot: push_slot[lane],
           epoch: push_epoch[lane],
+          regulator: push_regulator[lane],
           line: push_line[lane]
       };
     end
@@ -221,7 +225,8 @@ module arn_merger_flit_packer
           flit_header[slot] <= response_head[slot].header;
           flit_retire[slot] <= '{
               slot: response_head[slot].slot,
-              epoch: response_head[slot].epoch
+              epoch: response_head[slot].epoch,
+              regulator: response_head[slot].regulator
           };
           flit_line[slot] <= response_head[slot].line;
           flit_data_stored[slot] <= response_head[slot].header.status == ST_OK;
@@ -339,6 +344,10 @@ module arn_merger_flit_packer
       retire.fault[lane] = FaultW'(retire_lane[lane].slot - SlotW'(NumTags));
       epoch_uncount.uncount_valid[lane] = retire_lane_valid[lane];
       epoch_uncount.uncount_epoch[lane] = retire_lane[lane].epoch;
+      epoch_uncount.uncount_regulator[lane] = '{
+          valid: retire_lane_valid[lane] && is_tag && retire_lane[lane].regulator.valid,
+          index: retire_lane[lane].regulator.index
+      };
     end
   end
 

@@ -6,6 +6,7 @@ module arn_port
     parameter int unsigned PortIndex = 0,
     parameter int unsigned NumRegions = NUM_REGIONS,
     parameter int unsigned NumWindows = NUM_WINDOWS,
+    parameter int unsigned NumRegulators = NUM_REGULATORS,
     parameter int unsigned NumTags = NUM_TAGS,
     parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS,
     parameter int unsigned NumReadLines = NUM_READ_LINES,
@@ -29,6 +30,8 @@ module arn_port
     arn_axi_if.manager axi,
 
     arn_table_if.lookup table_in,
+    arn_cfg_if.completer rate_cfg,
+    input logic refusal_clear,
     output logic [NUM_EPOCHS-1:0] epoch_busy,
 
     arn_viol_if.source viol,
@@ -40,6 +43,7 @@ module arn_port
   arn_req_if request ();
   arn_xlat_if translated ();
   arn_dec_if decision ();
+  arn_rate_if rate ();
   arn_epoch_if epoch ();
   arn_issue_if #(.TagW(TagW)) issue ();
   arn_fabric_rsp_if #(.TagW(TagW)) fabric_rsp ();
@@ -101,7 +105,19 @@ module arn_port
       .rst_n(rst_n),
       .req_in(translated),
       .table_in(table_in),
+      .rate(rate),
       .dec_out(decision)
+  );
+
+  arn_rate_regulator #(
+      .NumRegulators(NumRegulators)
+  ) rate_regulator (
+      .clk(clk),
+      .rst_n(rst_n),
+      .check(rate),
+      .retire(epoch),
+      .cfg(rate_cfg),
+      .clear_refusals(refusal_clear)
   );
 
   // Fabric side
@@ -123,7 +139,7 @@ module arn_port
   );
 
   arn_axi_bridge #(
-      .NumTags(NumTags),
+      .NumTags (NumTags),
       .WdbDepth(WdbDepth)
   ) axi_bridge (
       .clk(clk),
@@ -152,6 +168,7 @@ module arn_port
   );
 
   stat_event_t stat_next;
+  logic [1:0] refused;
   logic [1:0][ADDR_W-1:0] received_addr;
   logic [1:0][PAGE_W-1:0] judged_page;
 
@@ -171,13 +188,21 @@ module arn_port
     end
   end
 
+  // Find refusals
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      refused[lane] = decision.valid[lane] && !decision.dec[lane].permit
+          && decision.dec[lane].reason == RSN_RATE;
+    end
+  end
+
   // Register the violation records
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       viol.valid <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        viol.valid[lane] <= decision.valid[lane] && !decision.dec[lane].permit;
+        viol.valid[lane] <= decision.valid[lane] && !decision.dec[lane].permit && !refused[lane];
       end
     end
   end
@@ -210,6 +235,8 @@ module arn_port
         stat_next.accepted = stat_next.accepted + 1'b1;
         if (decision.dec[lane].permit) begin
           stat_next.permitted = stat_next.permitted + 1'b1;
+        end else if (refused[lane]) begin
+          stat_next.refused = stat_next.refused + 1'b1;
         end else if (decision.dec[lane].req.malformed != RSN_NONE) begin
           stat_next.malformed = stat_next.malformed + 1'b1;
         end else begin

@@ -27,7 +27,10 @@ module arn_port_checker
     input logic [1:0][SRC_W-1:0] alloc_source,
     input logic [1:0][STREAM_W-1:0] alloc_stream,
     input opcode_e [1:0] alloc_opcode,
+    input status_e [1:0] alloc_status,
+    input reason_e [1:0] alloc_reason,
     input logic [1:0][DCOUNT_W-1:0] alloc_dcount,
+    input regulator_t [1:0] alloc_regulator,
     input logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] alloc_line,
     input logic retire_line_valid,
     input logic [LineIdxW-1:0] retire_line,
@@ -35,6 +38,10 @@ module arn_port_checker
     input logic [1:0][TagW-1:0] retire_tag,
     input logic [1:0] retire_fault_valid,
     input logic [1:0][FaultW-1:0] retire_fault,
+    input regulator_t [1:0] uncount_regulator,
+    input logic [1:0] issue_valid,
+    input logic [1:0] issue_permit,
+    input logic [1:0][TagW-1:0] issue_tag,
     input logic arvalid,
     input logic arready,
     input logic [TagW-1:0] arid,
@@ -302,7 +309,8 @@ module arn_port_checker
     for (int lane = 0; lane < 2; lane++) begin
       decided_malformed[lane] = decision[lane].reason inside {RSN_OPCODE, RSN_LENGTH, RSN_ALIGN,
                                                               RSN_DCOUNT};
-      record_due[lane] = decision_valid[lane] && !decision[lane].permit;
+      record_due[lane] = decision_valid[lane] && !decision[lane].permit
+          && decision[lane].reason != RSN_RATE;
       expect_addr[lane] = {
         decision[lane].xlat.received_page, decision[lane].req.addr[PAGE_OFFSET_W-1:0]
       };
@@ -364,14 +372,17 @@ module arn_port_checker
   logic [1:0] expect_permitted;
   logic [1:0] expect_denied;
   logic [1:0] expect_malformed;
+  logic [1:0] expect_refused;
   logic [1:0] held_permitted;
   logic [1:0] held_denied;
   logic [1:0] held_malformed;
+  logic [1:0] held_refused;
 
   always_comb begin
     expect_permitted = '0;
     expect_denied = '0;
     expect_malformed = '0;
+    expect_refused = '0;
     for (int lane = 0; lane < 2; lane++) begin
       if (decision_valid[lane]) begin
         if (decision[lane].reason == RSN_NONE) begin
@@ -381,6 +392,8 @@ module arn_port_checker
         end else if (decision[lane].reason inside {RSN_SOURCE, RSN_PARTITION, RSN_TRANSLATE,
                                                    RSN_NO_MATCH, RSN_STRADDLE, RSN_PERMISSION}) begin
           expect_denied = expect_denied + 1'b1;
+        end else if (decision[lane].reason == RSN_RATE) begin
+          expect_refused = expect_refused + 1'b1;
         end
       end
     end
@@ -391,27 +404,97 @@ module arn_port_checker
       held_permitted <= '0;
       held_denied <= '0;
       held_malformed <= '0;
+      held_refused <= '0;
     end else begin
       held_permitted <= expect_permitted;
       held_denied <= expect_denied;
       held_malformed <= expect_malformed;
+      held_refused <= expect_refused;
     end
   end
 
   // Check the decision counts
   assert property (@(posedge clk) disable iff (!rst_n)
       stat_event.permitted == held_permitted && stat_event.denied == held_denied
-      && stat_event.malformed == held_malformed)
+      && stat_event.malformed == held_malformed && stat_event.refused == held_refused)
   else
     $error(
-        "arn_port: decision statistics %0d/%0d/%0d, expected %0d/%0d/%0d by reason",
+        "arn_port: decision statistics %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d by reason",
         stat_event.permitted,
         stat_event.denied,
         stat_event.malformed,
+        stat_event.refused,
         held_permitted,
         held_denied,
-        held_malformed
+        held_malformed,
+        held_refused
     );
+
+  // Refusals answered from a fault slot
+  for (genvar lane = 0; lane < 2; lane++) begin : g_refusal
+    assert property (@(posedge clk) disable iff (!rst_n)
+        decision_valid[lane] && decision[lane].reason == RSN_RATE |-> !decision[lane].permit
+        && decision[lane].region_hit && decision[lane].req.malformed == RSN_NONE)
+    else $error("arn_port: lane %0d refusal without a permitting region", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid[lane] && alloc_reason[lane] == RSN_RATE |-> alloc_fault[lane]
+        && alloc_status[lane] == ST_FAULT && alloc_dcount[lane] == '0)
+    else $error("arn_port: lane %0d refusal not answered by FAULT without data", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid[lane] && alloc_regulator[lane].valid |-> !alloc_fault[lane])
+    else $error("arn_port: lane %0d fault slot charged to a regulator", lane);
+  end
+
+  // Return each tag's regulator at its retirement
+  regulator_t tag_regulator[NumTags];
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (tag_taken[lane]) begin
+        tag_regulator[TagW'(alloc_index[lane])] <= alloc_regulator[lane];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_regulator_retire
+    assert property (@(posedge clk) disable iff (!rst_n)
+        retire_tag_valid[lane] |-> uncount_regulator[lane] == tag_regulator[retire_tag[lane]])
+    else
+      $error(
+          "arn_port: lane %0d tag %0d retired with regulator %0d/%0d, expected %0d/%0d",
+          lane,
+          retire_tag[lane],
+          uncount_regulator[lane].valid,
+          uncount_regulator[lane].index,
+          tag_regulator[retire_tag[lane]].valid,
+          tag_regulator[retire_tag[lane]].index
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !retire_tag_valid[lane] |-> !uncount_regulator[lane].valid)
+    else $error("arn_port: lane %0d regulator retired without a tag", lane);
+  end
+
+  // Permitted issues match a tag of the same cycle, so a refusal, which has a fault slot, never
+  // reaches the bridge as permitted.
+  for (genvar lane = 0; lane < 2; lane++) begin : g_issue
+    logic tag_match;
+
+    always_comb begin
+      tag_match = 1'b0;
+      for (int alloc_lane = 0; alloc_lane < 2; alloc_lane++) begin
+        tag_match |= alloc_valid[alloc_lane] && !alloc_fault[alloc_lane]
+            && alloc_reason[alloc_lane] == RSN_NONE
+            && TagW'(alloc_index[alloc_lane]) == issue_tag[lane];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue_valid[lane] && issue_permit[lane] |-> tag_match)
+    else $error("arn_port: lane %0d permitted issue without its tag allocation", lane);
+  end
 
 endmodule
 
@@ -434,7 +517,10 @@ bind arn_port arn_port_checker #(
     .alloc_source(alloc.source_id),
     .alloc_stream(alloc.stream),
     .alloc_opcode(alloc.opcode),
+    .alloc_status(alloc.status),
+    .alloc_reason(alloc.reason),
     .alloc_dcount(alloc.dcount),
+    .alloc_regulator(alloc.regulator),
     .alloc_line(alloc.line),
     .retire_line_valid(retire.line_valid),
     .retire_line(retire.line),
@@ -442,6 +528,10 @@ bind arn_port arn_port_checker #(
     .retire_tag(retire.tag),
     .retire_fault_valid(retire.fault_valid),
     .retire_fault(retire.fault),
+    .uncount_regulator(epoch.uncount_regulator),
+    .issue_valid(issue.valid),
+    .issue_permit(issue.permit),
+    .issue_tag(issue.tag),
     .arvalid(axi.arvalid),
     .arready(axi.arready),
     .arid(axi.arid),

@@ -11,6 +11,7 @@ module arn_range_matcher
 
     arn_xlat_if.sink req_in,
     arn_table_if.lookup table_in,
+    arn_rate_if.matcher rate,
     arn_dec_if.source dec_out
 );
 
@@ -43,6 +44,7 @@ module arn_range_matcher
     xlat_t xlat;
     reason_e early_reason;
     logic [EPOCH_W-1:0] epoch;
+    regulator_t regulator;
   } carry_t;
 
   // Compare stage
@@ -68,6 +70,8 @@ module arn_range_matcher
   group_winner_t [NumLanes-1:0][NumGroups-1:0] second_group;
   logic [NumLanes-1:0][NumGroups-1:0] final_win;
   winner_t [NumLanes-1:0] final_best;
+  dec_t [NumLanes-1:0] table_decision;
+  logic [NumLanes-1:0] governed;
   dec_t [NumLanes-1:0] decision;
 
   if (NumRegions > (1 << REGION_IDX_W)) begin : g_size_check
@@ -118,9 +122,9 @@ module arn_range_matcher
       always_comb begin
         logic [PAGE_W-1:0] same_bits;
         logic [PAGE_W-1:0] carry_bits;
-        same_bits = ~(table_in.region[r].base_page ^ request.start_page);
+        same_bits  = ~(table_in.region[r].base_page ^ request.start_page);
         carry_bits = (table_in.region[r].base_page | ~request.start_page) << 1;
-        next_bits = ~(same_bits ^ carry_bits);
+        next_bits  = ~(same_bits ^ carry_bits);
       end
 
       assign base_is_next = &next_bits;
@@ -139,11 +143,15 @@ module arn_range_matcher
       assign grant[lane][r] = covered[lane][r] && allowed;
     end
 
+    // Look up the governing regulator
+    assign rate.lookup_partition[lane] = request.partition;
+
     // Settle the early reasons
     always_comb begin
-      compare_carry[lane].req   = request;
-      compare_carry[lane].xlat  = xlat;
-      compare_carry[lane].epoch = req_in.epoch;
+      compare_carry[lane].req       = request;
+      compare_carry[lane].xlat      = xlat;
+      compare_carry[lane].epoch     = req_in.epoch;
+      compare_carry[lane].regulator = rate.lookup_result[lane];
       if (request.malformed != RSN_NONE) begin
         compare_carry[lane].early_reason = request.malformed;
       end else if (source_fail[lane]) begin
@@ -259,30 +267,53 @@ module arn_range_matcher
     end
   end
 
-  // Decide
+  // Decide on the table
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      decision[lane].req = second_carry[lane].req;
-      decision[lane].xlat = second_carry[lane].xlat;
-      decision[lane].epoch = second_carry[lane].epoch;
-      decision[lane].permit = 1'b0;
-      decision[lane].region_hit = 1'b0;
-      decision[lane].region = '0;
+      table_decision[lane].req = second_carry[lane].req;
+      table_decision[lane].xlat = second_carry[lane].xlat;
+      table_decision[lane].epoch = second_carry[lane].epoch;
+      table_decision[lane].regulator = second_carry[lane].regulator;
+      table_decision[lane].permit = 1'b0;
+      table_decision[lane].region_hit = 1'b0;
+      table_decision[lane].region = '0;
       if (second_carry[lane].early_reason != RSN_NONE) begin
-        decision[lane].reason = second_carry[lane].early_reason;
+        table_decision[lane].reason = second_carry[lane].early_reason;
       end else if (!final_best[lane].valid) begin
-        decision[lane].reason = RSN_NO_MATCH;
+        table_decision[lane].reason = RSN_NO_MATCH;
       end else begin
-        decision[lane].region_hit = 1'b1;
-        decision[lane].region = REGION_IDX_W'(final_best[lane].index);
+        table_decision[lane].region_hit = 1'b1;
+        table_decision[lane].region = REGION_IDX_W'(final_best[lane].index);
         if (!final_best[lane].covered) begin
-          decision[lane].reason = RSN_STRADDLE;
+          table_decision[lane].reason = RSN_STRADDLE;
         end else if (!final_best[lane].grant) begin
-          decision[lane].reason = RSN_PERMISSION;
+          table_decision[lane].reason = RSN_PERMISSION;
         end else begin
-          decision[lane].reason = RSN_NONE;
-          decision[lane].permit = 1'b1;
+          table_decision[lane].reason = RSN_NONE;
+          table_decision[lane].permit = 1'b1;
         end
+      end
+    end
+  end
+
+  // Check permitted, governed requests
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_police
+    assign governed[lane] = second_carry[lane].regulator.valid;
+    assign rate.check_valid[lane] = second_valid[lane] && table_decision[lane].permit
+        && governed[lane];
+    assign rate.check_index[lane] = second_carry[lane].regulator.index;
+    assign rate.check_cost[lane] = second_carry[lane].req.lines;
+  end
+
+  // Refuse what the regulator does not accept
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      decision[lane] = table_decision[lane];
+      decision[lane].permit = table_decision[lane].permit
+          && (!governed[lane] || rate.check_accept[lane]);
+      decision[lane].regulator.valid = governed[lane] && decision[lane].permit;
+      if (table_decision[lane].permit && !decision[lane].permit) begin
+        decision[lane].reason = RSN_RATE;
       end
     end
   end

@@ -20,7 +20,13 @@ module arn_range_matcher_checker
     input logic [1:0][NumRegions-1:0] first_hit,
     input logic [1:0][resolve_groups(NumRegions)-1:0][resolve_group_size(NumRegions)-1:0] group_win,
     input logic [1:0] second_valid,
-    input logic [1:0][resolve_groups(NumRegions)-1:0] final_win
+    input logic [1:0][resolve_groups(NumRegions)-1:0] final_win,
+    input logic [1:0] table_permit,
+    input logic [1:0] governed,
+    input logic [1:0] check_valid,
+    input logic [1:0] check_accept,
+    input logic [1:0] decision_permit,
+    input reason_e [1:0] decision_reason
 );
 
   localparam int unsigned Latency = 3;
@@ -149,6 +155,32 @@ module arn_range_matcher_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         dec_valid[lane] && dec[lane].region_hit |-> int'(dec[lane].region) < NumRegions)
     else $error("arn_range_matcher: lane %0d region out of range", lane);
+
+    // Regulator check only for permitted, governed requests
+    assert property (@(posedge clk) disable iff (!rst_n)
+        check_valid[lane] == (second_valid[lane] && table_permit[lane] && governed[lane]))
+    else $error("arn_range_matcher: lane %0d regulator check valid differs", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        second_valid[lane] |-> decision_permit[lane] == (table_permit[lane]
+        && (!governed[lane] || check_accept[lane])))
+    else $error("arn_range_matcher: lane %0d final permit differs from table and regulator",
+                lane);
+
+    // Refusals only from a permitting table and a regulator
+    assert property (@(posedge clk) disable iff (!rst_n)
+        second_valid[lane] && decision_reason[lane] == RSN_RATE |-> table_permit[lane]
+        && governed[lane] && check_valid[lane] && !check_accept[lane])
+    else $error("arn_range_matcher: lane %0d RATE without a table permit and a refusal", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        second_valid[lane] && table_permit[lane] && !decision_permit[lane]
+        |-> decision_reason[lane] == RSN_RATE)
+    else $error("arn_range_matcher: lane %0d refusal without reason RATE", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_valid[lane] && dec[lane].regulator.valid |-> dec[lane].permit)
+    else $error("arn_range_matcher: lane %0d regulator kept without a permit", lane);
   end
 
 endmodule
@@ -171,5 +203,11 @@ bind arn_range_matcher arn_range_matcher_checker #(
     .first_hit(first_hit),
     .group_win(group_win),
     .second_valid(second_valid),
-    .final_win(final_win)
+    .final_win(final_win),
+    .table_permit({table_decision[1].permit, table_decision[0].permit}),
+    .governed(governed),
+    .check_valid(rate.check_valid),
+    .check_accept(rate.check_accept),
+    .decision_permit({decision[1].permit, decision[0].permit}),
+    .decision_reason({decision[1].reason, decision[0].reason})
 );

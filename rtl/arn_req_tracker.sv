@@ -54,6 +54,7 @@ module arn_req_tracker
     reason_e reason;
     logic [DCOUNT_W-1:0] dcount;
     logic [EPOCH_W-1:0] epoch;
+    regulator_t regulator;
     line_set_t line;
   } alloc_record_t;
 
@@ -466,15 +467,17 @@ module arn_req_tracker
       alloc_record[lane].rtag = candidate[lane].req.rtag;
       alloc_record[lane].opcode = candidate[lane].req.opcode;
       alloc_record[lane].epoch = candidate[lane].epoch;
+      alloc_record[lane].regulator = candidate[lane].permit ? candidate[lane].regulator : '0;
       alloc_record[lane].line = lines;
 
-      // Give denials their final status
+      // Give denials and refusals their final status
       if (candidate[lane].permit) begin
         alloc_record[lane].status = ST_OK;
         alloc_record[lane].reason = RSN_NONE;
         alloc_record[lane].dcount = DCOUNT_W'(need_lines[lane]);
       end else if (candidate[lane].req.opcode == OP_READ
-                   && candidate[lane].req.malformed == RSN_NONE) begin
+                   && candidate[lane].req.malformed == RSN_NONE
+                   && candidate[lane].reason != RSN_RATE) begin
         alloc_record[lane].status = ST_POISON;
         alloc_record[lane].reason = candidate[lane].reason;
         alloc_record[lane].dcount = candidate[lane].req.lines;
@@ -537,6 +540,7 @@ module arn_req_tracker
       alloc.reason[lane] = record_out.alloc[lane].reason;
       alloc.dcount[lane] = record_out.alloc[lane].dcount;
       alloc.epoch[lane] = record_out.alloc[lane].epoch;
+      alloc.regulator[lane] = record_out.alloc[lane].regulator;
       alloc.line[lane] = record_out.alloc[lane].line;
 
       issue.valid[lane] = record_out_valid && record_advance && record_out.issue_valid[lane];

@@ -47,6 +47,7 @@ module arn_rsp_merger
     reason_e reason;
     logic [DCOUNT_W-1:0] dcount;
     logic [EPOCH_W-1:0] epoch;
+    regulator_t regulator;
     logic [MAX_LINES-1:0][LineIdxW-1:0] line;
   } request_t;
 
@@ -62,6 +63,7 @@ module arn_rsp_merger
     reason_e reason;
     logic [DCOUNT_W-1:0] dcount;
     logic [EPOCH_W-1:0] epoch;
+    regulator_t regulator;
     logic [MAX_LINES-1:0][LineIdxW-1:0] line;
   } context_t;
 
@@ -150,11 +152,13 @@ module arn_rsp_merger
   logic [1:0][SlotW-1:0] handoff_slot;
   rsp_hdr_t [1:0] emit_header;
   logic [1:0][EPOCH_W-1:0] emit_epoch;
+  regulator_t [1:0] emit_regulator;
   logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] emit_line;
   logic [1:0] push_valid;
   rsp_hdr_t [1:0] push_header;
   logic [1:0][SlotW-1:0] push_slot;
   logic [1:0][EPOCH_W-1:0] push_epoch;
+  regulator_t [1:0] push_regulator;
   logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] push_line;
   logic [RoomW-1:0] room;
 
@@ -173,6 +177,7 @@ module arn_rsp_merger
           reason: alloc.reason[lane],
           dcount: alloc.dcount[lane],
           epoch: alloc.epoch[lane],
+          regulator: alloc.regulator[lane],
           line: alloc.line[lane]
       };
     end
@@ -296,6 +301,7 @@ module arn_rsp_merger
           reason: request[lane].reason,
           dcount: request[lane].dcount,
           epoch: request[lane].epoch,
+          regulator: request[lane].regulator,
           line: request[lane].line
       };
     end
@@ -668,6 +674,7 @@ module arn_rsp_merger
           opcode: emit_context[port].opcode
       };
       emit_epoch[port] = emit_context[port].epoch;
+      emit_regulator[port] = is_tag ? emit_context[port].regulator : '0;
       emit_line[port] = emit_context[port].line;
     end
   end
@@ -678,11 +685,13 @@ module arn_rsp_merger
     push_header = emit_header;
     push_slot = emit_slot;
     push_epoch = emit_epoch;
+    push_regulator = emit_regulator;
     push_line = emit_line;
     if (!emit_valid[0]) begin
       push_header[0] = emit_header[1];
       push_slot[0] = emit_slot[1];
       push_epoch[0] = emit_epoch[1];
+      push_regulator[0] = emit_regulator[1];
       push_line[0] = emit_line[1];
     end
   end
@@ -700,6 +709,7 @@ module arn_rsp_merger
       .push_header(push_header),
       .push_slot(push_slot),
       .push_epoch(push_epoch),
+      .push_regulator(push_regulator),
       .push_line(push_line),
       .room(room),
       .data_valid(done.data_valid),

@@ -26,6 +26,7 @@ module arn_rsp_merger_checker
     input logic [1:0] retire_fault_valid,
     input logic retire_line_valid,
     input logic [1:0] uncount_valid,
+    input regulator_t [1:0] uncount_regulator,
     input logic [1:0] held_valid,
     input logic [1:0] lookup_valid,
     input logic lookup_stale,
@@ -212,6 +213,10 @@ module arn_rsp_merger_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         uncount_valid[lane] == (retire_tag_valid[lane] || retire_fault_valid[lane]))
     else $error("arn_rsp_merger: epoch uncount without retirement");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        uncount_regulator[lane].valid |-> retire_tag_valid[lane])
+    else $error("arn_rsp_merger: regulator retire without a tag retirement");
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) uncount_valid[1] |-> uncount_valid[0])
@@ -283,6 +288,7 @@ bind arn_rsp_merger arn_rsp_merger_checker #(
     .retire_fault_valid(retire.fault_valid),
     .retire_line_valid(retire.line_valid),
     .uncount_valid(epoch_uncount.uncount_valid),
+    .uncount_regulator(epoch_uncount.uncount_regulator),
     .held_valid(held_valid),
     .lookup_valid(lookup_valid),
     .lookup_stale(lookup_stale),

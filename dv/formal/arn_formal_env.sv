@@ -87,10 +87,20 @@ module arn_formal_env
       .committed(committed)
   );
 
+  // Leave every regulator disabled
+  arn_cfg_if rate_cfg ();
+
+  assign rate_cfg.read  = 1'b0;
+  assign rate_cfg.write = 1'b0;
+  assign rate_cfg.addr  = '0;
+  assign rate_cfg.wdata = '0;
+  assign rate_cfg.wstrb = '0;
+
   arn_port #(
       .PortIndex(0),
       .NumRegions(FormalRegions),
       .NumWindows(FormalWindows),
+      .NumRegulators(1),
       .NumTags(NumTags),
       .NumFaultSlots(8),
       .NumReadLines(8),
@@ -108,6 +118,8 @@ module arn_formal_env
       .link_tx(link_tx),
       .axi(axi),
       .table_in(table_bus),
+      .rate_cfg(rate_cfg),
+      .refusal_clear(1'b0),
       .epoch_busy(epoch_busy),
       .viol(viol),
       .stat_event(stat_event)

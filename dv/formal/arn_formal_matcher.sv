@@ -33,6 +33,7 @@ module arn_formal_matcher
   arn_epoch_if epoch ();
   arn_xlat_if translated ();
   arn_dec_if decision ();
+  arn_rate_if rate ();
 
   logic rst_n;
   logic started = 1'b0;
@@ -63,6 +64,10 @@ module arn_formal_matcher
   assign request.req = free.req;
   assign decision.release_count = '0;
 
+  // Find no regulator
+  assign rate.lookup_result = '0;
+  assign rate.check_accept = '0;
+
   arn_addr_translate #(
       .PortIndex (MatcherPort),
       .NumWindows(MatcherWindows)
@@ -83,6 +88,7 @@ module arn_formal_matcher
       .rst_n(rst_n),
       .req_in(translated),
       .table_in(table_bus),
+      .rate(rate),
       .dec_out(decision)
   );
 

@@ -121,6 +121,7 @@ module arn_formal_merger
       alloc.reason[lane] = f_alloc_reason[lane];
       alloc.dcount[lane] = f_alloc_dcount[lane];
       alloc.epoch[lane] = f_alloc_epoch[lane];
+      alloc.regulator[lane] = '0;
       alloc.line[lane] = f_alloc_line[lane];
     end
     done.valid = f_done_valid;

@@ -9,7 +9,7 @@ mkdir -p "$build"
 # Simulate the matcher harness with its checks as concurrent assertions. It runs beside the
 # proofs and leaves its verdict and time in files.
 sim_files="rtl/arn_pkg.sv rtl/arn_table_if.sv rtl/arn_req_if.sv rtl/arn_xlat_if.sv rtl/arn_epoch_if.sv
-  rtl/arn_dec_if.sv rtl/arn_src_check.sv rtl/arn_addr_translate.sv rtl/arn_range_matcher.sv
+  rtl/arn_dec_if.sv rtl/arn_rate_if.sv rtl/arn_src_check.sv rtl/arn_addr_translate.sv rtl/arn_range_matcher.sv
   dv/formal/arn_formal_pkg.sv dv/formal/arn_formal_matcher_pkg.sv dv/formal/arn_formal_matcher.sv
   dv/formal/arn_formal_matcher_sim.sv"
 run_sim() {

@@ -6,6 +6,7 @@ module arn_port_syn
     parameter int unsigned PortIndex = 0,
     parameter int unsigned NumRegions = NUM_REGIONS,
     parameter int unsigned NumWindows = NUM_WINDOWS,
+    parameter int unsigned NumRegulators = NUM_REGULATORS,
     parameter int unsigned NumTags = NUM_TAGS,
     parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS,
     parameter int unsigned NumReadLines = NUM_READ_LINES,
@@ -86,6 +87,16 @@ module arn_port_syn
     input logic [resolve_groups(NumRegions)-1:0][resolve_group_pairs(NumRegions)-1:0] order_stage1,
     output logic [NUM_EPOCHS-1:0] epoch_busy,
 
+    // Regulator registers
+    input logic rate_read,
+    input logic rate_write,
+    input logic [APB_ADDR_W-1:0] rate_addr,
+    input logic [APB_DATA_W-1:0] rate_wdata,
+    input logic [APB_STRB_W-1:0] rate_wstrb,
+    output logic [APB_DATA_W-1:0] rate_rdata,
+    output logic rate_error,
+    input logic refusal_clear,
+
     // Boundary events
     output logic [1:0] viol_valid,
     output viol_t [1:0] viol_record,
@@ -100,6 +111,7 @@ module arn_port_syn
       .NumWindows(NumWindows)
   ) table_bus ();
   arn_viol_if viol ();
+  arn_cfg_if rate_cfg ();
 
   // Link
   assign link_rx.valid = rx_valid;
@@ -168,13 +180,22 @@ module arn_port_syn
     assign table_bus.translate_enable[p] = (p == PortIndex) ? translate_enable : 1'b0;
   end
 
-  assign viol_valid  = viol.valid;
+  assign rate_cfg.read = rate_read;
+  assign rate_cfg.write = rate_write;
+  assign rate_cfg.addr = rate_addr;
+  assign rate_cfg.wdata = rate_wdata;
+  assign rate_cfg.wstrb = rate_wstrb;
+  assign rate_rdata = rate_cfg.rdata;
+  assign rate_error = rate_cfg.error;
+
+  assign viol_valid = viol.valid;
   assign viol_record = viol.record;
 
   arn_port #(
       .PortIndex(PortIndex),
       .NumRegions(NumRegions),
       .NumWindows(NumWindows),
+      .NumRegulators(NumRegulators),
       .NumTags(NumTags),
       .NumFaultSlots(NumFaultSlots),
       .NumReadLines(NumReadLines),
@@ -192,6 +213,8 @@ module arn_port_syn
       .link_tx(link_tx),
       .axi(axi),
       .table_in(table_bus),
+      .rate_cfg(rate_cfg),
+      .refusal_clear(refusal_clear),
       .epoch_busy(epoch_busy),
       .viol(viol),
       .stat_event(stat_event)

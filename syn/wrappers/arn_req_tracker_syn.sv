@@ -46,6 +46,7 @@ module arn_req_tracker_syn
     output reason_e [1:0] alloc_reason,
     output logic [1:0][DCOUNT_W-1:0] alloc_dcount,
     output logic [1:0][EPOCH_W-1:0] alloc_epoch,
+    output regulator_t [1:0] alloc_regulator,
     output logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] alloc_line,
     input logic alloc_ready,
 
@@ -125,6 +126,7 @@ module arn_req_tracker_syn
   assign alloc_reason = alloc.reason;
   assign alloc_dcount = alloc.dcount;
   assign alloc_epoch = alloc.epoch;
+  assign alloc_regulator = alloc.regulator;
   assign alloc_line = alloc.line;
   assign alloc.ready = alloc_ready;
 

@@ -29,6 +29,7 @@ module arn_rsp_merger_syn
     input reason_e [1:0] alloc_reason,
     input logic [1:0][DCOUNT_W-1:0] alloc_dcount,
     input logic [1:0][EPOCH_W-1:0] alloc_epoch,
+    input regulator_t [1:0] alloc_regulator,
     input logic [1:0][MAX_LINES-1:0][LineIdxW-1:0] alloc_line,
     output logic alloc_ready,
 
@@ -49,6 +50,7 @@ module arn_rsp_merger_syn
 
     output logic [1:0] uncount_valid,
     output logic [1:0][EPOCH_W-1:0] uncount_epoch,
+    output regulator_t [1:0] uncount_regulator,
 
     output logic tx_valid,
     input logic tx_ready,
@@ -85,6 +87,7 @@ module arn_rsp_merger_syn
   assign alloc.reason = alloc_reason;
   assign alloc.dcount = alloc_dcount;
   assign alloc.epoch = alloc_epoch;
+  assign alloc.regulator = alloc_regulator;
   assign alloc.line = alloc_line;
   assign alloc_ready = alloc.ready;
 
@@ -106,6 +109,7 @@ module arn_rsp_merger_syn
   assign retire_line = retire.line;
   assign uncount_valid = epoch.uncount_valid;
   assign uncount_epoch = epoch.uncount_epoch;
+  assign uncount_regulator = epoch.uncount_regulator;
 
   // Response link
   assign tx_valid = link_tx.valid;

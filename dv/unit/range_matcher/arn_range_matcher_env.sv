@@ -50,6 +50,7 @@ module arn_range_matcher_env
   arn_epoch_if epoch_bus ();
   arn_xlat_if translated ();
   arn_dec_if decision ();
+  arn_rate_if rate ();
 
   arn_addr_translate #(
       .PortIndex (PortIndex),
@@ -71,10 +72,13 @@ module arn_range_matcher_env
       .rst_n(rst_n),
       .req_in(translated),
       .table_in(table_bus),
+      .rate(rate),
       .dec_out(decision)
   );
 
   assign decision.release_count = '0;
+  assign rate.lookup_result = '0;
+  assign rate.check_accept = '0;
   assign epoch_bus.uncount_valid = '0;
   assign epoch_bus.uncount_epoch = '0;
   assign epoch_bus.busy = '0;

@@ -5,6 +5,7 @@ rtl/arn_req_if.sv
 rtl/arn_xlat_if.sv
 rtl/arn_epoch_if.sv
 rtl/arn_dec_if.sv
+rtl/arn_rate_if.sv
 rtl/arn_src_check.sv
 rtl/arn_addr_translate.sv
 rtl/arn_range_matcher.sv

@@ -390,6 +390,7 @@ module rsp_merger_env
         alloc.reason[lane] = item.reason;
         alloc.dcount[lane] = item.dcount;
         alloc.epoch[lane] = item.epoch;
+        alloc.regulator[lane] = '0;
         for (int beat = 0; beat < MAX_LINES; beat++) begin
           alloc.line[lane][beat] = LineIdxW'(item.line[beat]);
         end
