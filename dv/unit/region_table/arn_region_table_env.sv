@@ -50,6 +50,7 @@ module arn_region_table_env
 
   arn_apb_if apb ();
   arn_cfg_if table_cfg ();
+  arn_cfg_if rate_cfg ();
   arn_log_if log ();
   arn_stats_if stats ();
   arn_table_if #(
@@ -66,6 +67,7 @@ module arn_region_table_env
       .rst_n(rst_n),
       .apb(apb),
       .table_cfg(table_cfg),
+      .rate_cfg(rate_cfg),
       .log(log),
       .stats(stats),
       .commit_accepted(commit_accepted),
@@ -88,6 +90,8 @@ module arn_region_table_env
   assign log.timer_event = 1'b0;
   assign log.drop_event = 1'b0;
   assign stats.count = '0;
+  assign rate_cfg.rdata = '0;
+  assign rate_cfg.error = 1'b0;
 
   arn_region_table #(
       .NumRegions(NumRegions),
@@ -326,7 +330,7 @@ module arn_region_table_env
   endfunction
 
   function automatic logic [31:0] params_word();
-    return {4'b0, 8'(NumWindows), 4'(NUM_PORTS), 16'(NumRegions)};
+    return {4'(NUM_REGULATORS - 1), 8'(NumWindows), 4'(NUM_PORTS), 16'(NumRegions)};
   endfunction
 
   function automatic logic [31:0] expected_read(logic [15:0] addr, logic [31:0] status_word,
@@ -713,7 +717,7 @@ module arn_region_table_env
   task automatic check_reset_values();
     apb_read_check(IdAddr, 32'h4152_4E01);
     apb_read_check(ParamsAddr, params_word());
-    if (NumRegions == 128 && NumWindows == 64) apb_read_check(ParamsAddr, 32'h0404_0080);
+    if (NumRegions == 128 && NumWindows == 64) apb_read_check(ParamsAddr, 32'hF404_0080);
     apb_read_check(IrqStatusAddr, 0);
     apb_read_check(IrqEnableAddr, 0);
     apb_read_check(CommitAddr, 0);

@@ -55,6 +55,7 @@ module arn_stats_env
       STAT_DENIED: return events.denied;
       STAT_MALFORMED: return events.malformed;
       STAT_FABRIC_ERROR: return events.fabric_error;
+      STAT_REFUSED: return events.refused;
       default: return events.responses;
     endcase
   endfunction
@@ -75,6 +76,7 @@ module arn_stats_env
     events.malformed = counts[STAT_MALFORMED];
     events.fabric_error = counts[STAT_FABRIC_ERROR];
     events.responses = counts[STAT_RESPONSES];
+    events.refused = counts[STAT_REFUSED];
     return events;
   endfunction
 
