@@ -54,8 +54,8 @@
     case (addr)
       16'h0000: return '{ACCESS_RO, 32'h4152_4E01, 32'hFFFF_FFFF, "ID"};
       16'h0004:
-      return '{ACCESS_RO, {4'b0, 8'(env.model.num_windows), 4'(NUM_PORTS), 16'(env.num_regions)},
-               32'h0FFF_FFFF, "PARAMS"};
+      return '{ACCESS_RO, {4'(NUM_REGULATORS - 1), 8'(env.model.num_windows), 4'(NUM_PORTS),
+                            16'(env.num_regions)}, 32'hFFFF_FFFF, "PARAMS"};
       16'h0010: return '{ACCESS_W1C, 32'h0, 32'h0000_000F, "IRQ_STATUS"};
       16'h0014: return '{ACCESS_RW, 32'h0, 32'h0000_000F, "IRQ_ENABLE"};
       16'h0100: return '{ACCESS_WO, 32'h0, 32'h0, "COMMIT"};
@@ -115,6 +115,23 @@
         8: return '{ACCESS_RW, 32'h0, 32'hFFFF_FFFF, $sformatf("window %0d OUT_BASE_LO", index)};
         12: return '{ACCESS_RW, 32'h0, 32'h0000_00FF, $sformatf("window %0d OUT_BASE_HI", index)};
         16: return '{ACCESS_RW, 32'h0, 32'h00FF_3F01, $sformatf("window %0d ATTR", index)};
+        default: return info;
+      endcase
+    end
+
+    // Regulator settings and state at their reset values
+    if (addr >= 16'h2000 && addr < 16'h2800) begin
+      index = (addr - 16'h2000) / 32;
+      offset = (addr - 16'h2000) % 32;
+      if (index % 16 >= NUM_REGULATORS) return info;
+      case (offset)
+        0: return '{ACCESS_RW, 32'h0, 32'h0000_FF01, $sformatf("regulator %0d CONTROL", index)};
+        4: return '{ACCESS_RW, 32'h0, 32'h0001_FFFF, $sformatf("regulator %0d RATE", index)};
+        8: return '{ACCESS_RW, 32'h3, 32'h0000_3FFF, $sformatf("regulator %0d BURST", index)};
+        12: return '{ACCESS_RW, 32'h400, 32'h0000_07FF, $sformatf("regulator %0d LIMIT", index)};
+        16: return '{ACCESS_RO, 32'h0, 32'h3FFF_FFFF, $sformatf("regulator %0d LEVEL", index)};
+        20: return '{ACCESS_RO, 32'h0, 32'h0000_07FF, $sformatf("regulator %0d OUTSTANDING", index)};
+        24: return '{ACCESS_RO, 32'h0, 32'hFFFF_FFFF, $sformatf("regulator %0d REFUSALS", index)};
         default: return info;
       endcase
     end

@@ -20,6 +20,7 @@ function automatic int unsigned stat_field(stat_event_t events, int unsigned kin
     STAT_DENIED: return events.denied;
     STAT_MALFORMED: return events.malformed;
     STAT_FABRIC_ERROR: return events.fabric_error;
+    STAT_REFUSED: return events.refused;
     default: return events.responses;
   endcase
 endfunction
@@ -31,6 +32,7 @@ function automatic string stat_name(int unsigned kind);
     STAT_DENIED: return "DENIED";
     STAT_MALFORMED: return "MALFORMED";
     STAT_FABRIC_ERROR: return "FABRIC_ERROR";
+    STAT_REFUSED: return "REFUSED";
     default: return "RESPONSES";
   endcase
 endfunction
