@@ -23,7 +23,12 @@ module arn_range_matcher_checker
     input logic [1:0][resolve_groups(NumRegions)-1:0] final_win,
     input logic [1:0] table_permit,
     input logic [1:0] governed,
+    input regulator_t [1:0] lookup_result,
+    input regulator_t [1:0] second_regulator,
+    input req_t [1:0] second_req,
     input logic [1:0] check_valid,
+    input logic [1:0][REGULATOR_IDX_W-1:0] check_index,
+    input logic [1:0][1:0] check_cost,
     input logic [1:0] check_accept,
     input logic [1:0] decision_permit,
     input reason_e [1:0] decision_reason
@@ -181,6 +186,25 @@ module arn_range_matcher_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         dec_valid[lane] && dec[lane].regulator.valid |-> dec[lane].permit)
     else $error("arn_range_matcher: lane %0d regulator kept without a permit", lane);
+
+    // Decide on the regulator of the lookup two cycles before
+    assert property (@(posedge clk) disable iff (!rst_n)
+        second_valid[lane] |-> second_regulator[lane] == $past(lookup_result[lane], 2))
+    else $error("arn_range_matcher: lane %0d regulator differs from its lookup", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        check_valid[lane] |-> check_index[lane] == second_regulator[lane].index)
+    else $error("arn_range_matcher: lane %0d checked on another regulator", lane);
+
+    // Cost one to three beats, one for an atomic
+    assert property (@(posedge clk) disable iff (!rst_n)
+        check_valid[lane] |-> check_cost[lane] inside {2'd1, 2'd2, 2'd3}
+        && check_cost[lane] == second_req[lane].lines)
+    else $error("arn_range_matcher: lane %0d cost %0d out of range", lane, check_cost[lane]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        check_valid[lane] && is_atomic(second_req[lane].opcode) |-> check_cost[lane] == 2'd1)
+    else $error("arn_range_matcher: lane %0d atomic costs %0d", lane, check_cost[lane]);
   end
 
 endmodule
@@ -206,7 +230,12 @@ bind arn_range_matcher arn_range_matcher_checker #(
     .final_win(final_win),
     .table_permit({table_decision[1].permit, table_decision[0].permit}),
     .governed(governed),
+    .lookup_result(rate.lookup_result),
+    .second_regulator({second_carry[1].regulator, second_carry[0].regulator}),
+    .second_req({second_carry[1].req, second_carry[0].req}),
     .check_valid(rate.check_valid),
+    .check_index(rate.check_index),
+    .check_cost(rate.check_cost),
     .check_accept(rate.check_accept),
     .decision_permit({decision[1].permit, decision[0].permit}),
     .decision_reason({decision[1].reason, decision[0].reason})

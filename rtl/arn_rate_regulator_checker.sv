@@ -8,6 +8,8 @@ module arn_rate_regulator_checker
     input logic clk,
     input logic rst_n,
 
+    input logic [1:0][PART_W-1:0] lookup_partition,
+    input regulator_t [1:0] lookup_result,
     input logic [1:0] check_valid,
     input logic [1:0][REGULATOR_IDX_W-1:0] check_index,
     input logic [1:0][1:0] check_cost,
@@ -15,6 +17,8 @@ module arn_rate_regulator_checker
     input logic [1:0] uncount_valid,
     input regulator_t [1:0] uncount_regulator,
 
+    input logic [NumRegulators-1:0] enable,
+    input logic [NumRegulators-1:0][PART_W-1:0] partition,
     input logic [NumRegulators-1:0] level_load,
     input logic [NumRegulators-1:0][RATE_W-1:0] rate,
     input logic [NumRegulators-1:0][BURST_W-1:0] burst,
@@ -43,6 +47,7 @@ module arn_rate_regulator_checker
   count_t [NumRegulators-1:0] retired;
   count_t [NumRegulators-1:0] expected_outstanding;
   logic [1:0] retire_unmapped;
+  regulator_t [1:0] expected_lookup;
 
   // Look up the checked regulators
   always_comb begin
@@ -101,6 +106,20 @@ module arn_rate_regulator_checker
     end
   end
 
+  // Find the lowest enabled regulator of each partition
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      expected_lookup[lane] = '0;
+      for (int r = 0; r < NumRegulators; r++) begin
+        if (!expected_lookup[lane].valid && enable[r] && partition[r] == lookup_partition[lane])
+        begin
+          expected_lookup[lane].valid = 1'b1;
+          expected_lookup[lane].index = REGULATOR_IDX_W'(r);
+        end
+      end
+    end
+  end
+
   // Check inputs
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(check_valid))
   else $error("arn_rate_regulator: check_valid unknown");
@@ -125,6 +144,19 @@ module arn_rate_regulator_checker
         check_valid[lane] && lane_mapped[lane] |-> check_accept[lane] == allowed[lane])
     else
       $error("arn_rate_regulator: lane %0d accept %0b against the rule", lane, check_accept[lane]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !$isunknown(lookup_partition[lane]) |-> lookup_result[lane] == expected_lookup[lane])
+    else
+      $error(
+          "arn_rate_regulator: lane %0d lookup of partition %0d gave %0d/%0d, expected %0d/%0d",
+          lane,
+          lookup_partition[lane],
+          lookup_result[lane].valid,
+          lookup_result[lane].index,
+          expected_lookup[lane].valid,
+          expected_lookup[lane].index
+      );
 
     assert property (@(posedge clk) disable iff (!rst_n) !retire_unmapped[lane])
     else $error("arn_rate_regulator: lane %0d retires on an unmapped regulator", lane);
@@ -166,12 +198,16 @@ bind arn_rate_regulator arn_rate_regulator_checker #(
 ) checker_inst (
     .clk(clk),
     .rst_n(rst_n),
+    .lookup_partition(check.lookup_partition),
+    .lookup_result(check.lookup_result),
     .check_valid(check.check_valid),
     .check_index(check.check_index),
     .check_cost(check.check_cost),
     .check_accept(check.check_accept),
     .uncount_valid(retire.uncount_valid),
     .uncount_regulator(retire.uncount_regulator),
+    .enable(enable),
+    .partition(partition),
     .level_load(level_load),
     .rate(rate),
     .burst(burst),
