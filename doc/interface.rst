@@ -132,19 +132,19 @@ two per word, and written through the register file bit mask.
      - 1,048,576
    * - Slot context
      - ``arn_merger_slot_ram``
-     - 2 parity banks of 1,024 x 79, two copies each
-     - 64 x 128x64
-     - 323,584
+     - 2 parity banks of 1,536 x 87, two copies each
+     - 96 x 128x64
+     - 534,528
    * - Slot successor
      - ``arn_merger_lane_ram``
-     - 2,048 x 11, four copies
-     - 16 x 128x64
-     - 90,112
+     - 3,072 x 12, four copies
+     - 24 x 128x64
+     - 147,456
    * - Event queues
      - ``arn_merger_event_lane``
-     - 2 x 1,024 x 11, 2 x 512 x 11, 2 x 1,024 x 11
-     - 10 x 128x64
-     - 56,320
+     - 2 x 1,536 x 12, 2 x 512 x 12, 2 x 1,536 x 12
+     - 14 x 128x64
+     - 86,016
    * - Read-line free list
      - ``arn_tracker_free_list``
      - 2 x 512 x 10
@@ -152,9 +152,9 @@ two per word, and written through the register file bit mask.
      - 10,240
    * - Fault-slot free lists
      - ``arn_tracker_free_list``
-     - 4 x 256 x 9
-     - flops
-     - 9,216
+     - 4 x 512 x 10
+     - 4 x 128x64
+     - 20,480
    * - Read-line sets
      - ``arn_tracker_tag_state``
      - 2 x 512 x 30
@@ -177,20 +177,25 @@ two per word, and written through the register file bit mask.
      - 6,144
    * - Order-list keys and tails
      - ``arn_merger_lane_ram``
-     - 8 ways x 256 sets x 29, four copies each
+     - 8 ways x 256 sets x 30, four copies each
      - 32 x 128x64
-     - 237,568
+     - 245,760
    * - Order-list valid, mark and lane bits, overflow table
      - ``arn_merger_order_table``, ``arn_merger_lane_ram``
-     - 256 x 8 valid, 256 marks, 256 x 8 lanes, 32 x 30 overflow entries
+     - 256 x 8 valid, 256 marks, 256 x 8 lanes, 32 x 31 overflow entries
      - flops
-     - 5,312
+     - 5,344
 
-A port uses 289 register files (33 of 64x64 and 256 of 128x64), as counted by
-``make synth-port`` on the RTL with translation.
+The slot space of 3,072 (1,024 tags and 2,048 fault slots) is not a power of
+two, so the slot pointer is 12 bits wide and the merger arrays indexed by slot
+have 3,072 entries. A port uses 337 register files (33 of 64x64 and 304 of
+128x64). This count is calculated from the arrays in the table by the tiling
+rule of ``arn_ram_1r1w``, and ``make synth-port`` has not been run on it. The
+figure of 289 register files that ``make synth-port`` counted before applies
+to 1,024 fault slots.
 
 The shared violation log, 8 banks of 256 x 192 bits, takes 48 more register
-files of 128x64 (each bank three 64-bit words wide), so the block uses 1,204.
+files of 128x64 (each bank three 64-bit words wide), so the block uses 1,396.
 The windows and regions of both banks are flops.
 
 The slot successor and the order-list keys and tails are written by two lanes
@@ -220,8 +225,9 @@ the read address and looks up the lane in the next cycle.
 
 No full-size layout has been run. The read data buffer and the slot context
 are the structures that a full-size layout is least likely to hold, because
-together they need 192 register files per port and 768 in the block. With the 2 um
-placement halo the register files of one port cover about 0.17 mm2.
+together they need 224 register files per port and 896 in the block. With the
+2 um placement halo the 289 register files of the earlier 1,024-slot port
+covered about 0.17 mm2, and that figure has not been redone for 337.
 
 Slot context
 ~~~~~~~~~~~~
@@ -244,55 +250,48 @@ written in one cycle can have the same parity, so it is a lane-banked RAM
 (``arn_merger_lane_ram``) rather than a parity-banked one. The merger forwards
 a next pointer written in the pick cycle instead of using the value read.
 
-The table gives the storage of one port at the default sizes. RAM bits are
-the arrays behind ``arn_ram_1r1w``, and flops are every other register of the
-structure, the free-list prefetch rings included. The figures are calculated
-from the RTL widths as shown in the last column (79-bit context, 11-bit slot
-pointer), and they agree with a Yosys elaboration of each module alone
-(``read_slang``, ``proc``, ``memory_collect``).
+The table gives the storage of the slot structures of one port at the default
+sizes. RAM bits are the arrays behind ``arn_ram_1r1w``, and flops are every
+other register of the structure, the free-list prefetch rings included. The
+figures are calculated from the RTL widths (87-bit context, 12-bit slot
+pointer, 10-bit fault-slot index) as the last column shows, and the read data
+register of each ``arn_ram_1r1w`` is left out.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 13 9 13 9 34
+   :widths: 22 13 9 56
 
    * - Structure
-     - RAM bits before
-     - Flops before
-     - RAM bits after
-     - Flops after
+     - RAM bits
+     - Flops
      - Calculation
    * - Context RAM
-     - 647,168
-     - 2,050
-     - 323,584
+     - 534,528
      - 2
-     - Before 4 x 2,048 x 79 bits, a 2,048-flop lane table and 2 read
-       selects. After 4 x 1,024 x 79 bits and 2 read selects.
+     - 4 x 1,536 x 87 bits and 2 read selects
    * - Next-pointer RAM
-     - 90,112
-     - 2,050
-     - 90,112
-     - 2,094
-     - 4 x 2,048 x 11 bits and a 2,048-flop lane table. Before 2 read
-       selects. After 2 held 11-bit read addresses and 2 registered lane
-       table writes of 12 bits.
-   * - Fault-slot free list
-     - 10,240
-     - 169
-     - 9,216
-     - 308
-     - Before one list with 2 x 512 x 10 bits and 169 flops. After two
-       lists, each with 2 x 256 x 9 bits and 154 flops.
+     - 147,456
+     - 3,122
+     - 4 x 3,072 x 12 bits, a 3,072-flop lane table, 2 held 12-bit read
+       addresses and 2 registered lane table writes of 13 bits
+   * - Fault-slot free lists
+     - 20,480
+     - 338
+     - Two lists, each with 2 x 512 x 10 bits and 169 flops
    * - Total
-     - 747,520
-     - 4,269
-     - 422,912
-     - 2,404
+     - 702,464
+     - 3,462
      -
 
-With ``ARN_ASAP7_MACROS`` defined, a 79-bit entry takes two 64-bit macro
-columns, and the context RAM maps to 64 register-file macros of 128 x 64
-instead of 128.
+The 87-bit context holds the order-list fields (ordered, bypass and a 6-bit
+entry), the response header fields (source, stream, rtag, opcode, status,
+reason and dcount), the 2-bit epoch, the 5-bit regulator and three 10-bit read
+lines. A lane-banked context RAM would need 4 x 3,072 x 87 bits and a
+3,072-flop lane table, twice the RAM of the parity banks.
+
+With ``ARN_ASAP7_MACROS`` defined, an 87-bit entry takes two 64-bit macro
+columns, and each 1,536-entry bank copy takes 12 rows of 128 x 64, so the
+context RAM maps to 96 register-file macros of 128 x 64.
 
 Top-level ports
 ===============
@@ -352,7 +351,7 @@ Link request and response flits
    * - ``rx_credit_return``
      - output
      - 4
-     - One-cycle pulse per receive buffer entry freed
+     - One-cycle pulse per flit that leaves the receive buffer head
    * - ``tx_valid``
      - output
      - 4
@@ -2301,14 +2300,14 @@ latency never depends on configuration.
      - Window compare, lowest-index select, translated start page, window hit
        and index registered, epoch taken and counted
    * - 3
-     - Identity check and region compare on the translated pages, hit, cover
-       and grant registered
+     - Identity check and region compare on the translated pages, regulator
+       lookup, hit, cover, grant and governing regulator registered
    * - 4
      - Priority resolution within each group of 16 regions (of the 128),
        group winner and its level registered
    * - 5
-     - Priority resolution across the groups, decision and reason
-       registered
+     - Priority resolution across the groups, regulator check, decision and
+       reason registered
    * - 6
      - Tracker intake, tag, lines or fault slot taken, violation record
        registered at the port boundary
@@ -2407,12 +2406,13 @@ them as W beats for a permitted request and drops them for a denied or
 malformed one. The AW of a permitted write or atomic is presented only after
 its last data flit is in the write data buffer.
 
-A flit frees its receive buffer entry when it moves to the head, and its
-credit returns in the next cycle. The head holds one flit beyond the
-``RxDepth`` credits, so a flit that waits at the head holds no credit. A flit
-that is at the head in the cycle after its handshake returns its credit in
-that cycle, and a header flit with three or four headers never holds a credit
-during its second pair.
+A flit holds its credit until it leaves the head of the receive buffer, and
+the credit returns in the next cycle. A data flit that waits at the head for
+the write data buffer therefore still holds its credit. A header flit that
+the unpacker takes in the cycle after its handshake returns its credit one
+cycle later, and a header flit with three or four headers never holds a
+credit during its second pair, because that pair is checked from the
+unpacker's own register.
 
 Ordering and pick rate
 ----------------------
@@ -2485,9 +2485,9 @@ request needs a tag, read lines, a fault slot or an order-list way and none is
 free. The receive buffer then fills and the link is held off through
 ``rx_ready`` and the credits. Reaching this takes ``NumTags`` permitted
 requests, ``NumReadLines`` read lines or ``NumFaultSlots`` (2,048) waiting
-faults and refusals outstanding on one port, or a full order-list table, which needs at least 40
-live ordered keys with nine or more of them in one set (see `Order-list
-table`_). Only in these cases can a fault wait for a fabric response that its
+faults and refusals outstanding on one port, or a full order-list table,
+which needs at least 40 live ordered keys with nine or more of them in one
+set (see `Order-list table`_). Only in these cases can a fault wait for a fabric response that its
 own key does not require. Fairness between tenants of one link under such
 overload is not provided.
 
