@@ -209,6 +209,34 @@ it is 3,166,925 cells, 336,091 flops,
 1,204 register files and 721,746 um2
 (``make synth``).
 
+Regulator lookup and check
+--------------------------
+
+The bandwidth regulators add no stage to the check pipeline of a port. The
+lookup is placed in the compare stage (cycle 3 of the stage table in the
+interface specification, section Latency and throughput), beside the region
+compare. Each lane compares its partition with the 16 regulator partitions
+and keeps the lowest enabled match, a shallower path than the page compares
+of that cycle. The governing regulator then travels with the request through
+both resolution stages.
+
+The check is placed in the decision cycle (cycle 5), after the priority
+resolution across the groups, which settles last in that cycle. To avoid
+adding that path to the regulator arithmetic, ``arn_rate_regulator`` selects
+each lane's level, count and settings by the carried index, and computes the
+accept of both lanes and the charged level of lane A, lane B and the pair
+before the table decision is known. The table permit of each lane, which is
+the regulator's check valid, then only selects among these results on the way
+to the level and count registers and to the permit and reason of the
+decision. A write that lowers BURST is decoded apart from the PSLVERR logic of
+the register window, so the level clamp does not wait on the read data
+select.
+
+The 16 regulators of a port hold 2,464 flops of settings and state, counted
+from the RTL widths (154 bits each). The synthesis figures above were
+measured before the regulators and the 2,048 fault slots were added, and
+``make synth`` has not been run on the RTL with regulators.
+
 Layout
 ======
 
