@@ -270,6 +270,7 @@ task shared_partition();
   int unsigned low;
   int unsigned middle;
   int unsigned high;
+  rate_cycle item;
   note("two regulators on one partition");
   reset(2);
   low = 0;
@@ -287,6 +288,52 @@ task shared_partition();
   expect_write("move the lowest", low, WORD_CONTROL, control_word(8'h91, 1'b1), 1'b0);
   expect_lookup("after the move", 8'h90, 1'b1, middle);
   expect_lookup("moved one", 8'h91, 1'b1, low);
+
+  // Count each request against the regulator that took it
+  configure(high, 8'h92, 0, 6, 4);
+  expect_lookup("higher alone on 92", 8'h92, 1'b1, high);
+  expect_checks("pair on the higher", pair(high, 1, high, 1), 1'b1, 1'b1);
+  configure(low, 8'h92, 0, 6, 4);
+  expect_lookup("lowest on 92", 8'h92, 1'b1, low);
+  expect_checks("lane A on the lowest, lane B still on the higher", pair(low, 2, high, 2), 1'b1,
+                1'b1);
+  item = pair(high, 1, high, 1);
+  add_retire(item, 0, high);
+  add_retire(item, 1, low);
+  expect_checks("pair on the higher at OUTSTANDING 3 of 4 beside retires of both", item, 1'b1,
+                1'b0);
+  expect_read("higher after its pair", high, WORD_OUTSTANDING, 3);
+  expect_read("lowest after its retire", low, WORD_OUTSTANDING, 0);
+  expect_read("higher after its pair", high, WORD_LEVEL, 1 * LevelOne);
+  expect_read("lowest after its request", low, WORD_LEVEL, 4 * LevelOne);
+  expect_read("higher refused lane B", high, WORD_REFUSALS, 1);
+  expect_read("lowest refused nothing", low, WORD_REFUSALS, 0);
+
+  // Disable the lowest with requests outstanding
+  expect_checks("pair on the lowest", pair(low, 1, low, 1), 1'b1, 1'b1);
+  item = blank();
+  item.lookup_partition = '{8'h92, 8'h92};
+  add_retire(item, 0, low);
+  expect_write("disable the lowest beside a retire", low, WORD_CONTROL, control_word(8'h92, 1'b0),
+               1'b0, '1, item);
+  check_seen_lookup("lookup in the disable cycle", 0, 1'b1, low);
+  check_seen_lookup("lookup in the disable cycle", 1, 1'b1, low);
+  expect_lookup("higher governs again", 8'h92, 1'b1, high);
+  item = pair(low, 1);
+  add_retire(item, 0, low);
+  add_retire(item, 1, high);
+  expect_checks("lowest checked after its disable", item, 1'b1);
+  item = blank();
+  add_retire(item, 0, low);
+  step(item);
+  expect_read("lowest retired while disabled", low, WORD_OUTSTANDING, 0);
+  expect_read("higher after a retire", high, WORD_OUTSTANDING, 2);
+  expect_write("move the lowest with none outstanding", low, WORD_CONTROL,
+               control_word(8'h93, 1'b0), 1'b0);
+  expect_write("move the higher with 2 outstanding", high, WORD_CONTROL, control_word(8'h93, 1'b1),
+               1'b1);
+  expect_lookup("higher kept", 8'h92, 1'b1, high);
+  drain();
 endtask
 
 task refusal_clear();
@@ -433,6 +480,207 @@ task words_and_strobes();
   end
 endtask
 
+// Read LEVEL of every regulator and hold it to BURST
+task sweep_levels(string what);
+  bit [APB_DATA_W-1:0] value;
+  for (int unsigned r = 0; r < count; r++) begin
+    read(r, WORD_LEVEL, value);
+    board.check(value <= model.burst[r] * LevelOne, $sformatf(
+                "%s: r%0d LEVEL %08h above BURST %0d", what, r, value, model.burst[r]));
+  end
+endtask
+
+task burst_under_pair();
+  int unsigned r;
+  int unsigned other;
+  rate_cycle item;
+  note("BURST lowered under pairs of three-line requests");
+  reset(2);
+  r = count - 1;
+  other = 0;
+
+  // Refuse BURST 2 and clamp to BURST 3 beside costs 3 and 3
+  configure(r, 8'h51, 0, 64, RESET_LIMIT);
+  item = pair(r, 3, r, 3);
+  expect_write("BURST 2 beside costs 3 and 3 at LEVEL 64", r, WORD_BURST, 2, 1'b1, '1, item);
+  check_seen("costs 3 and 3 at LEVEL 64", item, 1'b1, 1'b1);
+  expect_read("charged under the refused BURST", r, WORD_LEVEL, 58 * LevelOne);
+  expect_read("BURST kept", r, WORD_BURST, 64);
+  item = pair(r, 3, r, 3);
+  expect_write("BURST 3 beside costs 3 and 3 at LEVEL 58", r, WORD_BURST, 3, 1'b0, '1, item);
+  check_seen("costs 3 and 3 at LEVEL 58", item, 1'b1, 1'b1);
+  expect_read("clamped to BURST 3", r, WORD_LEVEL, 3 * LevelOne);
+
+  // Charge below the new BURST with a refill of 1.5 beats
+  write(r, WORD_BURST, 6);
+  write(r, WORD_CONTROL, control_word(8'h51, 1'b0));
+  write(r, WORD_CONTROL, control_word(8'h51, 1'b1));
+  write(r, WORD_RATE, 32'h18000);
+  item = pair(r, 3, r, 3);
+  expect_write("BURST 3 beside costs 3 and 3 at LEVEL 6", r, WORD_BURST, 3, 1'b0, '1, item);
+  check_seen("costs 3 and 3 at LEVEL 6", item, 1'b1, 1'b1);
+  expect_read("charged and refilled under BURST 3", r, WORD_LEVEL, 32'h18000);
+
+  // Lower BURST under lane A, then under lane B, with the other lane elsewhere
+  configure(r, 8'h51, MaxRate, 8, RESET_LIMIT);
+  configure(other, 8'h52, 0, 10, RESET_LIMIT);
+  item = pair(r, 3, other, 3);
+  expect_write("BURST 3 beside lane A on it", r, WORD_BURST, 3, 1'b0, '1, item);
+  check_seen("lane A on the written regulator", item, 1'b1, 1'b1);
+  expect_read("lane A clamped", r, WORD_LEVEL, 3 * LevelOne);
+  expect_read("lane B charged", other, WORD_LEVEL, 7 * LevelOne);
+  write(r, WORD_BURST, 6);
+  idle(2);
+  item = pair(other, 3, r, 3);
+  expect_write("BURST 4 beside lane B on it", r, WORD_BURST, 4, 1'b0, '1, item);
+  check_seen("lane B on the written regulator", item, 1'b1, 1'b1);
+  expect_read("lane B clamped", r, WORD_LEVEL, 4 * LevelOne);
+  expect_read("lane A charged", other, WORD_LEVEL, 4 * LevelOne);
+
+  // Clamp from the largest LEVEL, then raise BURST beside a pair
+  configure(r, 8'h51, MaxRate, MaxBurst, RESET_LIMIT);
+  item = pair(r, 3, r, 3);
+  expect_write("BURST 3 beside costs 3 and 3 at the largest LEVEL", r, WORD_BURST, 3, 1'b0, '1,
+               item);
+  check_seen("costs 3 and 3 at the largest LEVEL", item, 1'b1, 1'b1);
+  expect_read("clamped from the top", r, WORD_LEVEL, 3 * LevelOne);
+  item = pair(r, 3, r, 3);
+  expect_write("BURST 4 beside costs 3 and 3 at LEVEL 3", r, WORD_BURST, 4, 1'b0, '1, item);
+  check_seen("costs 3 and 3 at LEVEL 3", item, 1'b1, 1'b0);
+  expect_read("one refill above zero", r, WORD_LEVEL, MaxRate);
+  sweep_levels("after the clamps");
+  drain();
+endtask
+
+task settings_timing();
+  int unsigned r;
+  int unsigned held;
+  rate_cycle item;
+  note("settings written around lookups and checks");
+  reset(2);
+  r = 0;
+  configure(r, 8'hE0, 0, 8, RESET_LIMIT);
+
+  // Look up with the ENABLE and PARTITION held before the access ends
+  item = blank();
+  item.lookup_partition = '{8'hE0, 8'hE0};
+  expect_write("disable beside a lookup", r, WORD_CONTROL, control_word(8'hE0, 1'b0), 1'b0, '1,
+               item);
+  check_seen_lookup("lookup in the disable cycle", 0, 1'b1, r);
+  check_seen_lookup("lookup in the disable cycle", 1, 1'b1, r);
+  expect_lookup("lookup after the disable", 8'hE0, 1'b0);
+  item = blank();
+  item.lookup_partition = '{8'hE0, 8'hE0};
+  expect_write("enable beside a lookup", r, WORD_CONTROL, control_word(8'hE0, 1'b1), 1'b0, '1,
+               item);
+  check_seen_lookup("lookup in the enable cycle", 0, 1'b0);
+  check_seen_lookup("lookup in the enable cycle", 1, 1'b0);
+  expect_lookup("lookup after the enable", 8'hE0, 1'b1, r);
+  item = blank();
+  item.lookup_partition = '{8'hE0, 8'hE1};
+  expect_write("move beside lookups of both partitions", r, WORD_CONTROL,
+               control_word(8'hE1, 1'b1), 1'b0, '1, item);
+  check_seen_lookup("old partition in the move cycle", 0, 1'b1, r);
+  check_seen_lookup("new partition in the move cycle", 1, 1'b0);
+  item = blank();
+  item.lookup_partition = '{8'hE0, 8'hE1};
+  step(item);
+  check_seen_lookup("old partition after the move", 0, 1'b0);
+  check_seen_lookup("new partition after the move", 1, 1'b1, r);
+
+  // Refill with the RATE held in the access cycle, so the new RATE adds from the next one
+  expect_checks("costs 3 and 3 at LEVEL 8", pair(r, 3, r, 3), 1'b1, 1'b1);
+  expect_checks("cost 1 at LEVEL 2", pair(r, 1), 1'b1);
+  item = pair(r, 2);
+  expect_write("RATE 1 beat beside cost 2 at LEVEL 1", r, WORD_RATE, 32'h10000, 1'b0, '1, item);
+  check_seen("cost 2 in the RATE access cycle", item, 1'b0);
+  expect_checks("cost 2 one cycle after the RATE write", pair(r, 2), 1'b0);
+  expect_checks("cost 2 two cycles after the RATE write", pair(r, 2), 1'b1);
+  item = pair(r, 2);
+  expect_write("RATE 0 beside cost 2 at LEVEL 2", r, WORD_RATE, 0, 1'b0, '1, item);
+  check_seen("cost 2 in the RATE 0 access cycle", item, 1'b1);
+  expect_read("refilled by the old RATE in the access cycle", r, WORD_LEVEL, 1 * LevelOne);
+
+  // Charge at the LEVEL held, then clamp to the new BURST
+  write(r, WORD_CONTROL, control_word(8'hE1, 1'b0));
+  write(r, WORD_CONTROL, control_word(8'hE1, 1'b1));
+  write(r, WORD_BURST, 3);
+  expect_checks("costs 3 and 3 in the cycle after BURST 3", pair(r, 3, r, 3), 1'b1, 1'b0);
+  write(r, WORD_BURST, 8);
+  write(r, WORD_CONTROL, control_word(8'hE1, 1'b0));
+  write(r, WORD_CONTROL, control_word(8'hE1, 1'b1));
+  item = pair(r, 3, r, 3);
+  expect_write("BURST 3 beside costs 3 and 3 at LEVEL 8", r, WORD_BURST, 3, 1'b0, '1, item);
+  check_seen("costs 3 and 3 in the BURST access cycle", item, 1'b1, 1'b1);
+  expect_checks("cost 3 after BURST 3 at LEVEL 2", pair(r, 3), 1'b0);
+
+  // Check against the LIMIT held in the access cycle
+  held = ledger.size(r);
+  expect_read("count before the LIMIT writes", r, WORD_OUTSTANDING, held);
+  item = pair(r, 1, r, 1);
+  expect_write("LIMIT at OUTSTANDING beside a pair", r, WORD_LIMIT, held, 1'b0, '1, item);
+  check_seen("pair in the LIMIT access cycle", item, 1'b1, 1'b1);
+  write(r, WORD_CONTROL, control_word(8'hE1, 1'b0));
+  write(r, WORD_CONTROL, control_word(8'hE1, 1'b1));
+  expect_checks("cost 1 after LIMIT below OUTSTANDING", pair(r, 1), 1'b0);
+  write(r, WORD_LIMIT, held + 3);
+  expect_checks("pair in the cycle after LIMIT one above", pair(r, 1, r, 1), 1'b1, 1'b0);
+  drain();
+endtask
+
+task disable_retires();
+  int unsigned r;
+  rate_cycle item;
+  note("retires after a disable");
+  reset(2);
+  r = 0;
+  configure(r, 8'h71, 0, 8, 4);
+  expect_checks("first pair", pair(r, 1, r, 1), 1'b1, 1'b1);
+  expect_checks("second pair", pair(r, 1, r, 1), 1'b1, 1'b1);
+
+  // Disable and enable beside retires
+  item = pair(r, 1);
+  add_retire(item, 0, r);
+  expect_write("disable at LIMIT beside a retire and a check", r, WORD_CONTROL,
+               control_word(8'h71, 1'b0), 1'b0, '1, item);
+  check_seen("check at LIMIT in the disable cycle", item, 1'b0);
+  item = blank();
+  add_retire(item, 0, r);
+  add_retire(item, 1, r);
+  step(item);
+  expect_read("two retired while disabled", r, WORD_OUTSTANDING, 1);
+  item = blank();
+  add_retire(item, 1, r);
+  expect_write("enable beside the last retire", r, WORD_CONTROL, control_word(8'h71, 1'b1), 1'b0,
+               '1, item);
+  expect_read("none outstanding after the enable", r, WORD_OUTSTANDING, 0);
+  expect_read("refilled by the enable", r, WORD_LEVEL, 8 * LevelOne);
+  expect_read("refusal in the disable cycle", r, WORD_REFUSALS, 1);
+  expect_checks("full LIMIT again", pair(r, 3, r, 3), 1'b1, 1'b1);
+  expect_checks("to LIMIT 4", pair(r, 1, r, 1), 1'b1, 1'b1);
+
+  // Disable, enable and disable again with retires between
+  write(r, WORD_CONTROL, control_word(8'h71, 1'b0));
+  item = blank();
+  add_retire(item, 0, r);
+  add_retire(item, 1, r);
+  step(item);
+  expect_write("enable with 2 outstanding", r, WORD_CONTROL, control_word(8'h71, 1'b1), 1'b0);
+  expect_read("refilled again", r, WORD_LEVEL, 8 * LevelOne);
+  expect_write("disable with 2 outstanding", r, WORD_CONTROL, control_word(8'h71, 1'b0), 1'b0);
+  item = blank();
+  add_retire(item, 1, r);
+  step(item);
+  item = blank();
+  add_retire(item, 0, r);
+  step(item);
+  expect_read("all retired while disabled", r, WORD_OUTSTANDING, 0);
+  expect_write("move with none outstanding", r, WORD_CONTROL, control_word(8'h72, 1'b0), 1'b0);
+  expect_lookup("disabled on the old partition", 8'h71, 1'b0);
+  expect_lookup("disabled on the new partition", 8'h72, 1'b0);
+  expect_read("refusals kept", r, WORD_REFUSALS, 1);
+endtask
+
 task directed();
   reset_values();
   pair_one_level();
@@ -440,11 +688,14 @@ task directed();
   limit_zero();
   rate_zero();
   burst_below_level();
+  burst_under_pair();
   burst_refused();
   partition_change();
   disable_enable();
+  disable_retires();
   two_in_two_out();
   shared_partition();
+  settings_timing();
   refusal_clear();
   largest_settings();
   limit_above_tags();

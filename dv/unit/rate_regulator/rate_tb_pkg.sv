@@ -24,6 +24,10 @@ package rate_tb_pkg;
     CASE_CLEAR_WITH_REFUSAL,
     CASE_LARGEST_SETTINGS,
     CASE_LIMIT_ABOVE_TAGS,
+    CASE_SETTING_BESIDE_CHECK,
+    CASE_CONTROL_BESIDE_LOOKUP,
+    CASE_RETIRE_DISABLED,
+    CASE_SHADOWED_CHECK,
     NUM_CASES
   } case_e;
 
@@ -572,6 +576,10 @@ package rate_tb_pkg;
         bins clear_with_refusal = {CASE_CLEAR_WITH_REFUSAL};
         bins largest_settings = {CASE_LARGEST_SETTINGS};
         bins limit_above_tags = {CASE_LIMIT_ABOVE_TAGS};
+        bins setting_beside_check = {CASE_SETTING_BESIDE_CHECK};
+        bins control_beside_lookup = {CASE_CONTROL_BESIDE_LOOKUP};
+        bins retire_disabled = {CASE_RETIRE_DISABLED};
+        bins shadowed_check = {CASE_SHADOWED_CHECK};
       }
     endgroup
 
@@ -672,8 +680,36 @@ package rate_tb_pkg;
           reach(CASE_CLEAR_WITH_REFUSAL);
       end
 
-      // Writes of CONTROL and BURST
+      // Retires on disabled regulators and checks on shadowed ones
+      for (int lane = 0; lane < 2; lane++) begin
+        if (item.retires(lane) && item.uncount_index[lane] < count
+            && !model.enable[item.uncount_index[lane]])
+          reach(CASE_RETIRE_DISABLED);
+        if (!item.check_valid[lane] || !accepted[lane]) continue;
+        r = item.check_index[lane];
+        if (model.enable[r] && model.lookup(model.partition[r]).index != REGULATOR_IDX_W'(r))
+          reach(CASE_SHADOWED_CHECK);
+      end
+
+      // Settings written beside checks and lookups
       r = regulator_of(item.addr);
+      if (item.write && r < count && !model.refuses(item.addr, item.wdata, item.wstrb)) begin
+        value = model.merged(item.addr, item.wdata, item.wstrb);
+        if (word_of(item.addr) inside {WORD_RATE, WORD_BURST, WORD_LIMIT}
+            && ((item.check_valid[0] && item.check_index[0] == r)
+                || (item.check_valid[1] && item.check_index[1] == r)))
+          reach(CASE_SETTING_BESIDE_CHECK);
+        if (word_of(item.addr) == WORD_CONTROL
+            && (value[0] != model.enable[r] || value[15:8] != model.partition[r]))
+          foreach (item.lookup_partition[lane])
+            if (item.lookup_partition[lane] == model.partition[r]
+                || item.lookup_partition[lane] == value[15:8]) begin
+              reach(CASE_CONTROL_BESIDE_LOOKUP);
+              break;
+            end
+      end
+
+      // Writes of CONTROL and BURST
       if (!item.write || r >= count) return;
       value = model.merged(item.addr, item.wdata, item.wstrb);
       if (word_of(item.addr) == WORD_BURST && model.refuses(item.addr, item.wdata, item.wstrb))
@@ -787,21 +823,33 @@ package rate_tb_pkg;
     // Step a check cycle and hold the block to the outcome worked out by hand
     task expect_checks(string what, rate_cycle item, bit first, bit second = 1'b0);
       step(item);
+      check_seen(what, item, first, second);
+    endtask
+
+    // Hold the outputs of the cycle just stepped to the outcome worked out by hand
+    function void check_seen(string what, rate_cycle item, bit first, bit second = 1'b0);
       if (item.check_valid[0])
         board.check(seen.check_accept[0] === first, $sformatf(
                     "%s: lane A %s", what, first ? "refused" : "accepted"));
       if (item.check_valid[1])
         board.check(seen.check_accept[1] === second, $sformatf(
                     "%s: lane B %s", what, second ? "refused" : "accepted"));
-    endtask
+    endfunction
+
+    function void check_seen_lookup(string what, int lane, bit found, int unsigned index = 0);
+      board.check(seen.lookup_result[lane].valid === found
+                  && (!found || seen.lookup_result[lane].index === REGULATOR_IDX_W'(index)),
+                  $sformatf("%s: lane %0d lookup gave %0b/%0d, expected %0b/%0d", what, lane,
+                            seen.lookup_result[lane].valid, seen.lookup_result[lane].index, found,
+                            index));
+    endfunction
 
     // Write in the access cycle given, after a setup cycle of its own
     task write(int unsigned r, word_e word, bit [APB_DATA_W-1:0] value,
-               bit [APB_STRB_W-1:0] strobe = '1, rate_cycle access = null);
-      rate_cycle setup;
+               bit [APB_STRB_W-1:0] strobe = '1, rate_cycle access = null, rate_cycle setup = null);
       bit [APB_ADDR_W-1:0] addr;
       addr = address(r, word);
-      setup = blank();
+      if (setup == null) setup = blank();
       setup.addr = addr;
       step(setup);
       if (access == null) access = blank();
