@@ -153,17 +153,23 @@ package rate_tb_pkg;
       if (failed <= MaxShown) $display("[%s] FAIL: %s", name, what);
     endfunction
 
+    // Format a message only for a failing check. Formatting every passing one took a third of
+    // the run time.
     function void compare(rate_cycle item, rate_observed seen, longint unsigned cycle);
       regulator_t expected;
       bit accepted[2];
+      bit good;
+      bit refused;
 
       // Read data of the previous setup phase
       if (read_due) begin
-        check(seen.rdata === read_expected, $sformatf(
+        good = seen.rdata === read_expected;
+        check(good, good ? "" : $sformatf(
               "cycle %0d: read of %04h (r%0d %s) gave %08h, expected %08h", cycle, read_addr,
               regulator_of(read_addr), word_of(read_addr).name(), seen.rdata, read_expected));
+        good = seen.rdata <= read_burst * LevelOne;
         if (word_of(read_addr) == WORD_LEVEL && regulator_of(read_addr) < model.count)
-          check(seen.rdata <= read_burst * LevelOne, $sformatf(
+          check(good, good ? "" : $sformatf(
                 "cycle %0d: LEVEL of r%0d read as %08h, above BURST %0d", cycle,
                 regulator_of(read_addr), seen.rdata, read_burst));
         reads_checked++;
@@ -173,9 +179,9 @@ package rate_tb_pkg;
       // Lookups of both lanes
       for (int lane = 0; lane < 2; lane++) begin
         expected = model.lookup(item.lookup_partition[lane]);
-        check(seen.lookup_result[lane].valid === expected.valid
-              && (!expected.valid || seen.lookup_result[lane].index === expected.index),
-              $sformatf("cycle %0d: lane %0d lookup of partition %02h gave %0b/%0d, expected %0b/%0d",
+        good = seen.lookup_result[lane].valid === expected.valid
+            && (!expected.valid || seen.lookup_result[lane].index === expected.index);
+        check(good, good ? "" : $sformatf("cycle %0d: lane %0d lookup of partition %02h gave %0b/%0d, expected %0b/%0d",
                         cycle, lane, item.lookup_partition[lane], seen.lookup_result[lane].valid,
                         seen.lookup_result[lane].index, expected.valid, expected.index));
         lookups++;
@@ -185,7 +191,8 @@ package rate_tb_pkg;
       model.check(item, accepted);
       for (int lane = 0; lane < 2; lane++) begin
         if (!item.check_valid[lane]) continue;
-        check(seen.check_accept[lane] === accepted[lane], $sformatf(
+        good = seen.check_accept[lane] === accepted[lane];
+        check(good, good ? "" : $sformatf(
               "cycle %0d: lane %s on r%0d cost %0d %s, expected %s (%s; LEVEL %08h, OUTSTANDING %0d, LIMIT %0d)",
               cycle, lane ? "B" : "A", item.check_index[lane], item.check_cost[lane],
               seen.check_accept[lane] ? "accepted" : "refused",
@@ -197,11 +204,12 @@ package rate_tb_pkg;
 
       // Refusal of a write
       if (item.write) begin
-        check(seen.error === model.refuses(item.addr, item.wdata, item.wstrb), $sformatf(
+        refused = model.refuses(item.addr, item.wdata, item.wstrb);
+        good = seen.error === refused;
+        check(good, good ? "" : $sformatf(
               "cycle %0d: write of %08h/%b to %04h (r%0d %s) error %b, expected %b", cycle,
               item.wdata, item.wstrb, item.addr, regulator_of(item.addr),
-              word_of(item.addr).name(), seen.error,
-              model.refuses(item.addr, item.wdata, item.wstrb)));
+              word_of(item.addr).name(), seen.error, refused));
         errors_checked++;
       end
 
