@@ -31,6 +31,8 @@ module arn_rate_regulator_checker
   typedef logic [WideW-1:0] wide_t;
   typedef logic [CountW-1:0] count_t;
 
+  localparam count_t MaxOutstanding = count_t'((1 << OUTSTANDING_W) - 1);
+
   wide_t [1:0] lane_level;
   count_t [1:0] lane_outstanding;
   count_t [1:0] lane_limit;
@@ -130,6 +132,12 @@ module arn_rate_regulator_checker
     else $error("arn_rate_regulator: lane %0d retires on an unmapped regulator", lane);
   end
 
+  // Check lane B against the level that lane A left
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_valid == 2'b11 && check_accept == 2'b11 && check_index[0] == check_index[1]
+      |-> lane_level[0] >= (wide_t'(check_cost[0]) + wide_t'(check_cost[1])) * Beat)
+  else $error("arn_rate_regulator: lane B accepted on the level that lane A emptied");
+
   // Check each regulator
   for (genvar r = 0; r < NumRegulators; r++) begin : g_regulator
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -157,6 +165,12 @@ module arn_rate_regulator_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         wide_t'(burst_less_rate[r]) == expected_burst_less_rate[r])
     else $error("arn_rate_regulator: regulator %0d burst less rate out of step", r);
+
+    assert property (@(posedge clk) disable iff (!rst_n) burst[r] >= BURST_W'(MIN_BURST))
+    else $error("arn_rate_regulator: regulator %0d burst below %0d", r, MIN_BURST);
+
+    assert property (@(posedge clk) disable iff (!rst_n) expected_outstanding[r] <= MaxOutstanding)
+    else $error("arn_rate_regulator: regulator %0d outstanding count wraps", r);
   end
 
 endmodule
