@@ -34,6 +34,13 @@ task reset_values();
     expect_read("reset", r, WORD_RESERVED, 0);
   end
   expect_lookup("reset", 8'h00, 1'b0);
+
+  // Enable on the reset RATE and BURST, which no write has set
+  write(count - 1, WORD_CONTROL, control_word(8'h00, 1'b1));
+  expect_read("enabled on the reset settings", count - 1, WORD_LEVEL, MIN_BURST * LevelOne);
+  expect_checks("cost 1 on the reset settings", pair(count - 1, 1), 1'b1);
+  expect_read("charged on the reset settings", count - 1, WORD_LEVEL,
+              (MIN_BURST - 1) * LevelOne);
 endtask
 
 task pair_one_level();
