@@ -533,7 +533,9 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        side. A BURST write clamps LEVEL.
      - ``rate_regulator`` unit testbench (BURST written below the level in
        the cycle of an accepted pair, every level kept within 0 and BURST),
-       top-level test ``reg_corners`` and ``make synth-port``
+       the proof ``rate.regulator`` of ``make formal`` (every level within 0
+       and BURST in every cycle), top-level test ``reg_corners`` and ``make
+       synth-port``
    * - 44
      - A burst of 2 never accepts a three-line request, and a burst of 3
        accepts 78% of the rate at random sizes. A 16-bit rate tops out just

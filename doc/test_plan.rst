@@ -723,7 +723,8 @@ block with values worked out by hand as well as with the model:
      - Stimulus and expected result
    * - Reset values
      - Every word of every regulator index, with 0 for indices at or above
-       ``NumRegulators``
+       ``NumRegulators``. Then the highest regulator enabled on the reset
+       RATE and BURST reads LEVEL 3 and, after a check of cost 1, LEVEL 2.
    * - Level for one of two
      - Costs 3 and 2 at LEVEL 4, so lane A is accepted and lane B refused.
        Then costs 2 and 2 at LEVEL 4, both accepted.
@@ -739,6 +740,14 @@ block with values worked out by hand as well as with the model:
    * - BURST below LEVEL
      - BURST 5 written in the cycle of an accepted pair at LEVEL 100, then 60
        reads of LEVEL beside random traffic, each at most 5 beats
+   * - BURST under pairs of three-line requests
+     - Costs 3 and 3 accepted beside a write of BURST 2 at LEVEL 64 (refused,
+       LEVEL 58) and of BURST 3 at LEVEL 58 (LEVEL 3), at LEVEL 6 with RATE
+       1.5 beats (LEVEL 1.5) and at the largest LEVEL (LEVEL 3). BURST
+       lowered beside lane A alone and beside lane B alone on the written
+       regulator, with the other lane on another regulator. BURST raised
+       beside a pair at LEVEL 3. LEVEL of every regulator read afterwards,
+       each at most BURST.
    * - BURST below 3
      - Writes of 2, 0 and of a field of 1 under other bits, and a strobed
        byte that merges to 2, each refused with no change
@@ -748,11 +757,31 @@ block with values worked out by hand as well as with the model:
    * - Disable and enable
      - Checks and retires while disabled, refill while disabled, and LEVEL set
        to BURST by the enable, with OUTSTANDING exact throughout
+   * - Retires after a disable
+     - A disable at LIMIT beside a retire and a refused check, two retires
+       while disabled, an enable beside the last retire, then disable, enable
+       and disable again with retires between, OUTSTANDING read after each
+       step and a PARTITION move once none is outstanding
    * - Two in, two out
      - A pair accepted beside two retires of the same regulator
    * - Shared partition
      - Three regulators (two at size 2) on one partition, the lowest enabled
-       one found
+       one found. Then two regulators on one partition, each charged and
+       counted for the requests that name it: a pair on the higher one, lane A
+       on the lower and lane B still on the higher, retires of both in one
+       cycle, the lower disabled beside a retire and checked after its
+       disable, and a PARTITION move refused on the higher with requests
+       outstanding
+   * - Settings around lookups and checks
+     - ENABLE cleared and set and PARTITION moved in the cycle of a lookup,
+       which still sees the old value, and the lookup of the next cycle,
+       which sees the new one. RATE written in the cycle of a check refills
+       at the old rate at the end of that cycle, so costs 2 at LEVEL 1 are
+       refused in the access cycle and the next, and accepted in the one
+       after. BURST 3 written beside costs 3 and 3 at LEVEL 8 (both
+       accepted) and in the cycle before them (lane A only). LIMIT written
+       beside a pair that the old LIMIT accepts, and in the cycle before a
+       pair that the new LIMIT splits.
    * - REFUSALS clear
      - Refusals two cycles and one cycle before a clear and in its cycle,
        clears in consecutive cycles and a read set up in the clear cycle
@@ -826,6 +855,17 @@ counts that the testbench prints.
    * - ``limit_above_tags``
      - A check is accepted at LIMIT above 1,024 with at least 1,008
        outstanding
+   * - ``setting_beside_check``
+     - An accepted write of RATE, BURST or LIMIT names a regulator that a
+       valid check of the same cycle names
+   * - ``control_beside_lookup``
+     - An accepted CONTROL write changes ENABLE or PARTITION in a cycle with
+       a lookup of the old or the new partition
+   * - ``retire_disabled``
+     - A request retires on a regulator whose ENABLE is clear
+   * - ``shadowed_check``
+     - A check is accepted on an enabled regulator whose partition a lower
+       enabled regulator governs
 
 REFUSALS is never driven to its wrap, which needs 2\ :sup:`32` refusals.
 

@@ -93,13 +93,153 @@ README.
        every read word and the PSLVERR of every write are compared in the
        cycle they appear. The directed cases and a random run of 200,000
        cycles (40,000 at 2 regulators) with a reset in mid-run are described
-       in the test plan.
+       in the test plan. The run takes about 6 CPU seconds and a build
+       without the compiler cache about 38
    * - ``stats``
      - The statistics counters at 6 bits, so that they wrap, with clears and
        resets in mid-run
    * - ``ram_macro``
      - The RAM wrapper on the register file models of ``dv/macros/``, in nine
        shapes
+
+Regulator testbench faults
+--------------------------
+
+Each check of the ``rate_regulator`` testbench was shown to fail on a
+deliberate test bug. A fault of one line was applied to
+``arn_rate_regulator.sv`` in a copy of the tree outside the repository, and
+the testbench was built from that copy without ``arn_rate_regulator_checker``,
+so that the testbench's own checks had to find the fault. These are
+deliberate test bugs, and the faulty copies are not kept. Each copy ran the
+whole testbench at seed 1, and every run but one ended in failure.
+
+In every failing run the first failed check was a value worked out by hand in
+a directed case, and the scoreboard's comparison with the model failed in the
+same cycle. The table gives that check with the value read and the value
+expected, and the failed checks of the whole run. Every row was run on the
+RTL of commit 153bd72. The fault of reset value 0 in BURST less RATE was
+first caught only in the random run, 13,739 cycles in, so the reset case was
+given a check on the reset settings, and the two rows of that reset value
+were run with it. Values of LEVEL are in units of 2\ :sup:`-16` beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 38 12
+
+   * - Check
+     - Fault applied to the copy
+     - First check that failed
+     - Checks failed
+   * - Level update
+     - RATE added twice in the refill
+       (``charged + level_t'(refill_rate) + level_t'(refill_rate)``)
+     - RATE 1: LEVEL 0x40028, expected 0x40014
+     - 367,684
+   * - Level cap
+     - The cap one step below BURST
+       (``{cap, LEVEL_FRAC_W'(0)} - 1'b1``)
+     - LIMIT 0: full LEVEL 0x7FFFF, expected 0x80000
+     - 456,504
+   * - BURST less RATE
+     - A RATE write keeps the old RATE in the threshold
+       (``next_rate = access_rate;``)
+     - BURST 3 beside costs 3 and 3 at LEVEL 6 and RATE 1.5: LEVEL 0x30000,
+       expected 0x18000
+     - 230,819
+   * - BURST less RATE
+     - A BURST write keeps the old BURST in the threshold
+       (``next_burst = access_burst;``)
+     - RATE 0: LEVEL 0xA0000, expected 0x40000
+     - 328,880
+   * - BURST less RATE
+     - Reset value 0 (``ResetBurstLessRate = '0``)
+     - Reset values, enabled and charged 1 on the reset settings: LEVEL
+       0x30000, expected 0x20000
+     - 4,764
+   * - BURST less RATE
+     - Reset value 2 beats instead of 3
+       (``level_t'(MIN_BURST - 1) << LEVEL_FRAC_W``)
+     - None, the run passed
+     - 0
+   * - Lane B after lane A
+     - Lane B of a pair compared with its own cost only
+       (``second_beats >= BeatsW'(check.check_cost[1])``)
+     - Costs 3 and 2 at LEVEL 4: lane B accepted
+     - 348,075
+   * - Lane B after lane A
+     - A refused lane A still charges lane B
+       (``follow_first = check.check_index[0] == check.check_index[1];``)
+     - Costs 3 and 2 at LEVEL 2: lane B refused
+     - 421,894
+   * - Lane B after lane A
+     - The update takes lane B's lone check in a pair
+       (``take_second[r] = check.check_valid[1] && hit_second_alone[r];``)
+     - Costs 3 and 2 at LEVEL 4: LEVEL 0x40000 after the pair, expected
+       0x10000
+     - 361,252
+   * - Two accepts
+     - Two accepts count as one (``+ OUTSTANDING_W'(1)`` for both)
+     - After both pairs: OUTSTANDING 2, expected 3
+     - 473,795
+   * - Two retires
+     - Two retires count as one (``retired = 2'd1;``)
+     - Disable and enable, all retired: OUTSTANDING 3, expected 0
+     - 388,951
+   * - LIMIT
+     - Lane A accepted at LIMIT (``lane_outstanding[0] <= lane_limit[0]``)
+     - One at OUTSTANDING 3 of LIMIT 3: lane A accepted
+     - 387,365
+   * - LIMIT
+     - Lane B of a pair without lane A's count
+       (``&& lane_outstanding[1] < lane_limit[1];``)
+     - Two at OUTSTANDING 2 of LIMIT 3: lane B accepted
+     - 247,748
+   * - Enable load
+     - Every ENABLE write loads LEVEL (``&& !enable[r]`` removed)
+     - Enable while enabled: LEVEL 0x60000, expected 0x40000
+     - 265,488
+   * - BURST clamp under a pair
+     - The checked lanes keep the old cap and threshold
+       (``if (1'b0) begin`` for the lowered BURST in the lane select)
+     - BURST 5 beside a pair at LEVEL 100: LEVEL 0x620000, expected 0x50000
+     - 29,395
+   * - REFUSALS
+     - Lane B refusals not counted (``& 2'b01``)
+     - After the pair of costs 3 and 2: REFUSALS 0, expected 1
+     - 989
+   * - REFUSALS clear
+     - The clear ignored (``if (!rst_n) begin``)
+     - Right after the clear: REFUSALS 5, expected 0
+     - 3,564
+   * - PSLVERR of BURST
+     - BURST 2 taken (``write_burst < BURST_W'(MIN_BURST - 1)``)
+     - BURST 2 beside costs 3 and 3 at LEVEL 64: not refused
+     - 359,666
+   * - PSLVERR of PARTITION
+     - A move refused only above 1 outstanding
+       (``access_outstanding > OUTSTANDING_W'(1)``)
+     - Move with 1 outstanding: not refused
+     - 86,995
+   * - Reset values
+     - LIMIT resets to 1,023 (``LIMIT_W'(RESET_LIMIT - 1)``)
+     - Reset: LIMIT 0x3FF, expected 0x400
+     - 50
+   * - Read values
+     - OUTSTANDING read without its top bit
+     - LIMIT above 1,024, every tag: OUTSTANDING 0, expected 0x400
+     - 16
+   * - Lookup priority
+     - The highest-indexed regulator wins (the lookup loop runs upward)
+     - Lowest wins: partition 0x90 found regulator 15, expected 0
+     - 269,057
+
+The fault in the reset value of BURST less RATE that the run missed cannot be
+seen at the block's ports. The reset value governs only while RATE and BURST
+keep their reset values (0 and 3), because every accepted RATE or BURST write
+sets the register again. With RATE 0, LEVEL holds a whole number of beats from
+0 to 3, and the cap then gives the same value for a threshold of 2 or 3
+beats. The checker (assertion on BURST less RATE) and the regulator proof
+(``threshold_held``, step 1) both catch it.
 
 Coverage
 ========
@@ -162,8 +302,9 @@ matcher proof in Verilator (``matcher.sim``, see below), started right after
 the longest proof. A proof that fails,
 errors or stays undecided fails the target, and so does a failing simulation.
 The four units that carry the requirements' invariants and the ownership of
-tags are proved alone, where a trace reaches far enough, and the port proofs
-check the units together at the depth they reach.
+tags, and the bandwidth regulators, are proved alone, where a trace reaches
+far enough, and the port proofs check the units together at the depth they
+reach.
 
 Unit proofs
 -----------
@@ -394,6 +535,36 @@ reached frame 8 when it was stopped at 5 minutes of CPU time. K-induction of
 carries the label of the later allocation before that allocation is chosen, so
 an unbounded proof needs invariants on every label held in the merger (slot
 memory, event queues and flit packer) and then on the order of its lists.
+
+The regulator proof (``dv/formal/rate.sby``) runs ``arn_rate_regulator``
+alone at 2 regulators. Lookups, checks, retires, register reads and writes,
+clears and resets are free in every cycle, within the port's rules: a check
+names a regulator below 2 with a cost of 1 to 3, and a retire names a
+regulator below 2 and never retires more requests than the harness counts as
+accepted and not yet retired on it. The 1,024 tags of the port are not
+assumed, so a count can climb to the largest LIMIT. The ``regulator`` task
+closes by k-induction at depth 1 and proves these for each regulator:
+
+- ``level_in_burst``: LEVEL is at most BURST. LEVEL is unsigned, so a charge
+  below zero would show as a wrap above BURST.
+- ``pair_left``: when both lanes of a pair are accepted by one regulator, its
+  LEVEL is at least the sum of their costs, so lane B is never accepted on a
+  level that lane A's cost emptied.
+- ``count_exact``: OUTSTANDING equals the harness count of accepts less
+  retires, which is kept wider than the register and never exceeds 2,047.
+
+Two invariants are asserted and proved beside them: BURST is at least 3, and
+the register of BURST less RATE holds exactly that difference. They name
+internal signals of ``arn_rate_regulator``, so renaming them breaks the proof.
+The cover task ``reach`` (depth 8) shows that a pair can empty a level
+exactly (step 2), that lane B can be refused on the level that lane A used
+(step 2), that BURST can be lowered under a pair that its regulator accepts
+(step 3), and that one regulator can accept two requests and retire two in
+one cycle (step 4). The proof does not show that an allowed request is
+accepted, and it leaves out REFUSALS, lookups and read data, which rest on the
+unit testbench. The same three properties and both invariants are concurrent
+assertions of ``arn_rate_regulator_checker``, which is bound in every
+simulation.
 
 Port harness
 ------------
@@ -793,6 +964,64 @@ one behind the output number that ABC gives.
        their first cycle
      - A lone fault waits 6 cycles with the link idle
      - 7
+
+The ``rate.regulator`` rows below were run on the RTL of commit 153bd72,
+each by the k-induction task, which ends undecided, and by a bounded run of 8
+cycles from reset, which gives the step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 28 12
+
+   * - Proof
+     - Fault applied to the copy
+     - Assertion that failed
+     - Step
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: the checked lanes keep the old cap and
+       threshold when BURST is lowered in their cycle
+     - ``level_in_burst``
+     - 4
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: lane B of a pair compared with its own cost
+       only
+     - ``pair_left``
+     - 2
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: two accepts count as one
+     - ``count_exact``
+     - 3
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: two retires count as one
+     - ``count_exact``
+     - 4
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: the update takes lane B's lone check in a pair
+     - ``count_exact``
+     - 3
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: a RATE write keeps the old RATE in the
+       threshold
+     - ``threshold_held``
+     - 2
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: the reset value of BURST less RATE is 2 beats
+     - ``threshold_held``
+     - 1
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: BURST 2 taken without PSLVERR
+     - ``burst_legal``
+     - 2
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: lane B of a pair checked against LIMIT without
+       lane A's count
+     - ``count_exact`` (induction). No failure within 8 cycles from reset,
+       because the count must first reach 2,046.
+     - none
+
+A refused lane A that still charges lane B refuses requests that should be
+accepted, and the proof passes on that copy, because it checks no acceptance
+of an allowed request. The unit testbench catches it.
 
 With the bound lowered from 12 to 11 cycles in a copy of the response
 harness, the response proof fails in step 13 on the RTL of commit 07dd877, so
