@@ -93,8 +93,9 @@ README.
        every read word and the PSLVERR of every write are compared in the
        cycle they appear. The directed cases and a random run of 200,000
        cycles (40,000 at 2 regulators) with a reset in mid-run are described
-       in the test plan. The run takes about 6 CPU seconds and a build
-       without the compiler cache about 38
+       in the test plan. In ``make unit-rate_regulator`` the run took 6 to
+       9 CPU seconds and a build without the compiler cache 52, with other
+       jobs sharing the machine
    * - ``stats``
      - The statistics counters at 6 bits, so that they wrap, with clears and
        resets in mid-run
