@@ -773,11 +773,12 @@ block with values worked out by hand as well as with the model:
        disable, and a PARTITION move refused on the higher with requests
        outstanding
    * - Settings around lookups and checks
-     - ENABLE cleared and set and PARTITION moved in the cycle of a lookup,
-       which still sees the old value, and the lookup of the next cycle,
-       which sees the new one. RATE written in the cycle of a check refills
-       at the old rate at the end of that cycle, so costs 2 at LEVEL 1 are
-       refused in the access cycle and the next, and accepted in the one
+     - ENABLE cleared and set with lookups in the setup and access cycles
+       of the write, which see the old value, and in the next cycle, which
+       sees the new one. PARTITION moved beside lookups of the old and the
+       new partition. RATE written beside a check refills at the old rate at
+       the end of the access cycle, so costs 2 at LEVEL 1 are refused in the
+       setup cycle, the access cycle and the next, and accepted in the one
        after. BURST 3 written beside costs 3 and 3 at LEVEL 8 (both
        accepted) and in the cycle before them (lane A only). LIMIT written
        beside a pair that the old LIMIT accepts, and in the cycle before a

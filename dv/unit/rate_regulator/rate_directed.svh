@@ -563,23 +563,31 @@ task settings_timing();
   int unsigned r;
   int unsigned held;
   rate_cycle item;
+  rate_cycle setup;
   note("settings written around lookups and checks");
   reset(2);
   r = 0;
   configure(r, 8'hE0, 0, 8, RESET_LIMIT);
 
   // Look up with the ENABLE and PARTITION held before the access ends
+  setup = blank();
+  setup.lookup_partition = '{8'hE0, 8'hE0};
   item = blank();
   item.lookup_partition = '{8'hE0, 8'hE0};
   expect_write("disable beside a lookup", r, WORD_CONTROL, control_word(8'hE0, 1'b0), 1'b0, '1,
-               item);
+               item, setup);
+  check_seen_lookup("lookup in the disable setup cycle", 0, 1'b1, r, setup_seen);
+  check_seen_lookup("lookup in the disable setup cycle", 1, 1'b1, r, setup_seen);
   check_seen_lookup("lookup in the disable cycle", 0, 1'b1, r);
   check_seen_lookup("lookup in the disable cycle", 1, 1'b1, r);
   expect_lookup("lookup after the disable", 8'hE0, 1'b0);
+  setup = blank();
+  setup.lookup_partition = '{8'hE0, 8'hE0};
   item = blank();
   item.lookup_partition = '{8'hE0, 8'hE0};
   expect_write("enable beside a lookup", r, WORD_CONTROL, control_word(8'hE0, 1'b1), 1'b0, '1,
-               item);
+               item, setup);
+  check_seen_lookup("lookup in the enable setup cycle", 0, 1'b0, 0, setup_seen);
   check_seen_lookup("lookup in the enable cycle", 0, 1'b0);
   check_seen_lookup("lookup in the enable cycle", 1, 1'b0);
   expect_lookup("lookup after the enable", 8'hE0, 1'b1, r);
@@ -598,8 +606,11 @@ task settings_timing();
   // Refill with the RATE held in the access cycle, so the new RATE adds from the next one
   expect_checks("costs 3 and 3 at LEVEL 8", pair(r, 3, r, 3), 1'b1, 1'b1);
   expect_checks("cost 1 at LEVEL 2", pair(r, 1), 1'b1);
+  setup = pair(r, 2);
   item = pair(r, 2);
-  expect_write("RATE 1 beat beside cost 2 at LEVEL 1", r, WORD_RATE, 32'h10000, 1'b0, '1, item);
+  expect_write("RATE 1 beat beside cost 2 at LEVEL 1", r, WORD_RATE, 32'h10000, 1'b0, '1, item,
+               setup);
+  check_seen("cost 2 in the RATE setup cycle", setup, 1'b0, 1'b0, setup_seen);
   check_seen("cost 2 in the RATE access cycle", item, 1'b0);
   expect_checks("cost 2 one cycle after the RATE write", pair(r, 2), 1'b0);
   expect_checks("cost 2 two cycles after the RATE write", pair(r, 2), 1'b1);

@@ -623,6 +623,7 @@ package rate_tb_pkg;
     virtual rate_control_if control;
     longint unsigned cycle;
     rate_observed seen;
+    rate_observed setup_seen;
     bit refused_partition[NUM_REGULATORS];
 
     function new(string name, int unsigned count, virtual rate_control_if control,
@@ -835,20 +836,24 @@ package rate_tb_pkg;
     endtask
 
     // Hold the outputs of the cycle just stepped to the outcome worked out by hand
-    function void check_seen(string what, rate_cycle item, bit first, bit second = 1'b0);
+    function void check_seen(string what, rate_cycle item, bit first, bit second = 1'b0,
+                             rate_observed from = null);
+      if (from == null) from = seen;
       if (item.check_valid[0])
-        board.check(seen.check_accept[0] === first, $sformatf(
+        board.check(from.check_accept[0] === first, $sformatf(
                     "%s: lane A %s", what, first ? "refused" : "accepted"));
       if (item.check_valid[1])
-        board.check(seen.check_accept[1] === second, $sformatf(
+        board.check(from.check_accept[1] === second, $sformatf(
                     "%s: lane B %s", what, second ? "refused" : "accepted"));
     endfunction
 
-    function void check_seen_lookup(string what, int lane, bit found, int unsigned index = 0);
-      board.check(seen.lookup_result[lane].valid === found
-                  && (!found || seen.lookup_result[lane].index === REGULATOR_IDX_W'(index)),
+    function void check_seen_lookup(string what, int lane, bit found, int unsigned index = 0,
+                                    rate_observed from = null);
+      if (from == null) from = seen;
+      board.check(from.lookup_result[lane].valid === found
+                  && (!found || from.lookup_result[lane].index === REGULATOR_IDX_W'(index)),
                   $sformatf("%s: lane %0d lookup gave %0b/%0d, expected %0b/%0d", what, lane,
-                            seen.lookup_result[lane].valid, seen.lookup_result[lane].index, found,
+                            from.lookup_result[lane].valid, from.lookup_result[lane].index, found,
                             index));
     endfunction
 
@@ -860,6 +865,7 @@ package rate_tb_pkg;
       if (setup == null) setup = blank();
       setup.addr = addr;
       step(setup);
+      setup_seen = seen;
       if (access == null) access = blank();
       access.addr = addr;
       access.write = 1'b1;
@@ -869,8 +875,9 @@ package rate_tb_pkg;
     endtask
 
     task expect_write(string what, int unsigned r, word_e word, bit [APB_DATA_W-1:0] value,
-                      bit refused, bit [APB_STRB_W-1:0] strobe = '1, rate_cycle access = null);
-      write(r, word, value, strobe, access);
+                      bit refused, bit [APB_STRB_W-1:0] strobe = '1, rate_cycle access = null,
+                      rate_cycle setup = null);
+      write(r, word, value, strobe, access, setup);
       board.check(seen.error === refused, $sformatf(
                   "%s: write of %08h to r%0d %s %s", what, value, r, word.name(),
                   refused ? "not refused" : "refused"));
