@@ -106,8 +106,8 @@ README.
 Regulator testbench faults
 --------------------------
 
-Each check of the ``rate_regulator`` testbench was shown to fail on a
-deliberate test bug. A fault of one line was applied to
+Each class of check of the ``rate_regulator`` testbench was shown to fail on
+a deliberate test bug. A fault of one line was applied to
 ``arn_rate_regulator.sv`` in a copy of the tree outside the repository, and
 the testbench was built from that copy without ``arn_rate_regulator_checker``,
 so that the testbench's own checks had to find the fault. These are

@@ -39,6 +39,12 @@ package rate_tb_pkg;
     NUM_PHASES
   } phase_e;
 
+  // Name a check result. A conditional of two literals would pad the shorter one.
+  function automatic string outcome(bit accepted);
+    if (accepted) return "accepted";
+    return "refused";
+  endfunction
+
   // Outputs seen in one cycle
   class rate_observed;
     regulator_t lookup_result[2];
@@ -195,8 +201,7 @@ package rate_tb_pkg;
         check(good, good ? "" : $sformatf(
               "cycle %0d: lane %s on r%0d cost %0d %s, expected %s (%s; LEVEL %08h, OUTSTANDING %0d, LIMIT %0d)",
               cycle, lane ? "B" : "A", item.check_index[lane], item.check_cost[lane],
-              seen.check_accept[lane] ? "accepted" : "refused",
-              accepted[lane] ? "accepted" : "refused", item.describe(),
+              outcome(seen.check_accept[lane]), outcome(accepted[lane]), item.describe(),
               model.level[item.check_index[lane]], model.outstanding[item.check_index[lane]],
               model.limit[item.check_index[lane]]));
         accepts_checked++;
@@ -841,10 +846,10 @@ package rate_tb_pkg;
       if (from == null) from = seen;
       if (item.check_valid[0])
         board.check(from.check_accept[0] === first, $sformatf(
-                    "%s: lane A %s", what, first ? "refused" : "accepted"));
+                    "%s: lane A %s", what, outcome(!first)));
       if (item.check_valid[1])
         board.check(from.check_accept[1] === second, $sformatf(
-                    "%s: lane B %s", what, second ? "refused" : "accepted"));
+                    "%s: lane B %s", what, outcome(!second)));
     endfunction
 
     function void check_seen_lookup(string what, int lane, bit found, int unsigned index = 0,
