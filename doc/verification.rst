@@ -118,10 +118,10 @@ In every failing run the first failed check was a value worked out by hand in
 a directed case, and the scoreboard's comparison with the model failed in the
 same cycle. The table gives that check with the value read and the value
 expected, and the failed checks of the whole run. Every row was run on the
-RTL of commit 153bd72. The fault of reset value 0 in BURST less RATE was
-first caught only in the random run, 13,739 cycles in, so the reset case was
-given a check on the reset settings, and the two rows of that reset value
-were run with it. Values of LEVEL are in units of 2\ :sup:`-16` beats.
+RTL of commit 153bd72 with the testbench as it stands. The fault of reset
+value 0 in BURST less RATE was at first caught only in the random run, 13,739
+cycles in, so the reset case was given a check on the reset settings. Values
+of LEVEL are in units of 2\ :sup:`-16` beats.
 
 .. list-table::
    :header-rows: 1
@@ -135,23 +135,23 @@ were run with it. Values of LEVEL are in units of 2\ :sup:`-16` beats.
      - RATE added twice in the refill
        (``charged + level_t'(refill_rate) + level_t'(refill_rate)``)
      - RATE 1: LEVEL 0x40028, expected 0x40014
-     - 367,684
+     - 361,104
    * - Level cap
      - The cap one step below BURST
        (``{cap, LEVEL_FRAC_W'(0)} - 1'b1``)
      - LIMIT 0: full LEVEL 0x7FFFF, expected 0x80000
-     - 456,504
+     - 458,071
    * - BURST less RATE
      - A RATE write keeps the old RATE in the threshold
        (``next_rate = access_rate;``)
      - BURST 3 beside costs 3 and 3 at LEVEL 6 and RATE 1.5: LEVEL 0x30000,
        expected 0x18000
-     - 230,819
+     - 279,090
    * - BURST less RATE
      - A BURST write keeps the old BURST in the threshold
        (``next_burst = access_burst;``)
      - RATE 0: LEVEL 0xA0000, expected 0x40000
-     - 328,880
+     - 321,479
    * - BURST less RATE
      - Reset value 0 (``ResetBurstLessRate = '0``)
      - Reset values, enabled and charged 1 on the reset settings: LEVEL
@@ -166,65 +166,65 @@ were run with it. Values of LEVEL are in units of 2\ :sup:`-16` beats.
      - Lane B of a pair compared with its own cost only
        (``second_beats >= BeatsW'(check.check_cost[1])``)
      - Costs 3 and 2 at LEVEL 4: lane B accepted
-     - 348,075
+     - 320,267
    * - Lane B after lane A
      - A refused lane A still charges lane B
        (``follow_first = check.check_index[0] == check.check_index[1];``)
      - Costs 3 and 2 at LEVEL 2: lane B refused
-     - 421,894
+     - 413,370
    * - Lane B after lane A
      - The update takes lane B's lone check in a pair
        (``take_second[r] = check.check_valid[1] && hit_second_alone[r];``)
      - Costs 3 and 2 at LEVEL 4: LEVEL 0x40000 after the pair, expected
        0x10000
-     - 361,252
+     - 368,636
    * - Two accepts
      - Two accepts count as one (``+ OUTSTANDING_W'(1)`` for both)
      - After both pairs: OUTSTANDING 2, expected 3
-     - 473,795
+     - 461,827
    * - Two retires
      - Two retires count as one (``retired = 2'd1;``)
      - Disable and enable, all retired: OUTSTANDING 3, expected 0
-     - 388,951
+     - 380,818
    * - LIMIT
      - Lane A accepted at LIMIT (``lane_outstanding[0] <= lane_limit[0]``)
      - One at OUTSTANDING 3 of LIMIT 3: lane A accepted
-     - 387,365
+     - 390,536
    * - LIMIT
      - Lane B of a pair without lane A's count
        (``&& lane_outstanding[1] < lane_limit[1];``)
      - Two at OUTSTANDING 2 of LIMIT 3: lane B accepted
-     - 247,748
+     - 271,208
    * - Enable load
      - Every ENABLE write loads LEVEL (``&& !enable[r]`` removed)
      - Enable while enabled: LEVEL 0x60000, expected 0x40000
-     - 265,488
+     - 281,804
    * - BURST clamp under a pair
      - The checked lanes keep the old cap and threshold
        (``if (1'b0) begin`` for the lowered BURST in the lane select)
      - BURST 5 beside a pair at LEVEL 100: LEVEL 0x620000, expected 0x50000
-     - 29,395
+     - 24,723
    * - REFUSALS
      - Lane B refusals not counted (``& 2'b01``)
      - After the pair of costs 3 and 2: REFUSALS 0, expected 1
-     - 989
+     - 994
    * - REFUSALS clear
      - The clear ignored (``if (!rst_n) begin``)
      - Right after the clear: REFUSALS 5, expected 0
-     - 3,564
+     - 3,578
    * - PSLVERR of BURST
      - BURST 2 taken (``write_burst < BURST_W'(MIN_BURST - 1)``)
      - BURST 2 beside costs 3 and 3 at LEVEL 64: not refused
-     - 359,666
+     - 330,966
    * - PSLVERR of PARTITION
      - A move refused only above 1 outstanding
        (``access_outstanding > OUTSTANDING_W'(1)``)
      - Move with 1 outstanding: not refused
-     - 86,995
+     - 76,186
    * - Reset values
      - LIMIT resets to 1,023 (``LIMIT_W'(RESET_LIMIT - 1)``)
      - Reset: LIMIT 0x3FF, expected 0x400
-     - 50
+     - 49
    * - Read values
      - OUTSTANDING read without its top bit
      - LIMIT above 1,024, every tag: OUTSTANDING 0, expected 0x400
