@@ -572,8 +572,33 @@ module arn_formal_bridge
     end
   end
 
+  // Note a record shaped as a refused write, well formed and without permit, that claims the
+  // marked flit, and whether its tag still owes AXI traffic, because a refusal takes no tag
+  logic refusal_shaped;
+  logic refusal_on_busy_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refusal_shaped <= 1'b0;
+      refusal_on_busy_tag <= 1'b0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if ((marking || (marked && !mark_claimed)) && issue.valid[lane]
+            && mark_index - flit_base[lane] < FlitSeqW'(issue.req[lane].dcount)) begin
+          refusal_shaped <= !issue.permit[lane] && issue.req[lane].opcode == OP_WRITE
+              && permitted_legal(issue.req[lane]);
+          refusal_on_busy_tag <= busy[issue.tag[lane]];
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
+      cover (refusal_shaped && mark_claimed && mark_dropped
+          && mark_age > bridge.write_data.wdb_count);
+      cover (refusal_shaped && refusal_on_busy_tag && mark_claimed && mark_dropped
+          && mark_age > bridge.write_data.wdb_count);
       cover (finished >= 4'd4 && finished_lane1 >= 4'd2 && finished_split != '0
           && dropped_handled != '0);
       cover (axi.wvalid && axi.wdata[0]);

@@ -2,7 +2,7 @@
 # permit: No AR, AW or W beat for a request not issued as permitted
 # bursts: Each permitted request gives its bursts in decision order, two with one ID at a page crossing
 # drop: No data flit of a denied or malformed request reaches W
-# reach: A trace of ten cycles finishes four requests, two from lane 1, a split one and a dropped flit, and others send or drop the marked flit
+# reach: A trace of ten cycles finishes four requests, two from lane 1, a split one and a dropped flit, others send or drop the marked flit, and a refused write drops it
 
 [tasks]
 permit
