@@ -586,7 +586,9 @@ module arn_formal_bridge
         if ((marking || (marked && !mark_claimed)) && issue.valid[lane]
             && mark_index - flit_base[lane] < FlitSeqW'(issue.req[lane].dcount)) begin
           refusal_shaped <= !issue.permit[lane] && issue.req[lane].opcode == OP_WRITE
-              && permitted_legal(issue.req[lane]);
+              && permitted_legal(
+              issue.req[lane]
+          );
           refusal_on_busy_tag <= busy[issue.tag[lane]];
         end
       end

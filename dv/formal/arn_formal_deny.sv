@@ -1,5 +1,21 @@
 // Denied requests stay off AXI
 
+// Give every check as an immediate assertion for SymbiYosys and as a concurrent one in
+// simulation, and every cover as a cover statement or a hit count
+`ifdef ARN_FORMAL_SIM
+`define ARN_DENY_CHECK(name, ante, cons) \
+  name: assert property (@(posedge clk) disable iff (!rst_n) (ante) |-> (cons)) \
+    else $error("deny check %s failed", `"name`");
+`define ARN_DENY_COVER(name, cond) \
+  int unsigned name = 0; \
+  always @(posedge clk) if (rst_n && (cond)) name <= name + 1;
+`else
+`define ARN_DENY_CHECK(name, ante, cons) \
+  always_comb if (rst_n) name: assert (!(ante) || (cons));
+`define ARN_DENY_COVER(name, cond) \
+  always_comb if (rst_n) name: cover (cond);
+`endif
+
 module arn_formal_deny
   import arn_pkg::*;
   import arn_formal_pkg::*;
@@ -25,10 +41,15 @@ module arn_formal_deny
   logic aw_fire;
   logic [SeqW-1:0] aw_seq;
   logic [AXI_ADDR_W-1:0] awaddr;
+  logic w_fire;
+  logic w_mark;
+  logic rate_refused_write;
+  rate_verdict_t rate;
 
   logic accepted;
   req_hdr_t hdr;
   logic permitted;
+  logic denied;
   logic [FormalPages-1:0] permitted_page;
   logic [1:0] bursts;
   logic [PAGE_W-1:0] first_page;
@@ -36,18 +57,29 @@ module arn_formal_deny
   logic tracked_aw;
   logic [AXI_ADDR_W-1:0] tracked_addr;
   logic address_ok;
+  logic data_allowed;
 
-  // Hold reset in the first cycle
+  // Hold reset in the first cycle, and in simulation whenever the driver restarts
+`ifdef ARN_FORMAL_SIM
+  always_ff @(posedge clk) rst_n <= !free.restart;
+`else
   always_ff @(posedge clk) rst_n <= 1'b1;
+`endif
 
-  // Pick the tracked request once. The register has no initial value, so the solver
-  // chooses it.
-  always_ff @(posedge clk) tracked <= tracked;
+  // Pick the tracked request in reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tracked <= free.pick;
+    end
+  end
 
-  arn_formal_env env (
+  arn_formal_env #(
+      .Regulated(1'b1)
+  ) env (
       .clk(clk),
       .rst_n(rst_n),
       .free(free),
+      .tracked(tracked),
       .rx_header_fire(rx_header_fire),
       .rx_used(rx_used),
       .rx_seq(rx_seq),
@@ -63,6 +95,8 @@ module arn_formal_deny
       .awid(),
       .aw_seq(aw_seq),
       .awaddr(awaddr),
+      .w_fire(w_fire),
+      .w_mark(w_mark),
       .r_fire(),
       .rid(),
       .rresp(),
@@ -71,6 +105,8 @@ module arn_formal_deny
       .bid(),
       .bresp(),
       .fabric_ready_ok(),
+      .rate_verdict(rate),
+      .rate_refused_write(rate_refused_write),
       .tx_header_fire(),
       .tx_ready(),
       .tx_valid(),
@@ -93,7 +129,7 @@ module arn_formal_deny
       .hdr(hdr),
       .reasons(),
       .permitted(permitted),
-      .denied(),
+      .denied(denied),
       .permitted_page(permitted_page)
   );
 
@@ -128,14 +164,26 @@ module arn_formal_deny
     end
   end
 
-  // Only a request permitted under a table it could see reaches AXI, on its own channel
-  always_comb begin
-    if (rst_n) begin
-      assert (!tracked_ar || (accepted && permitted && uses_ar(hdr)));
-      assert (!tracked_aw || (accepted && permitted && !uses_ar(hdr)));
-      assert (!(tracked_ar || tracked_aw) || bursts < bursts_of(hdr));
-      assert (!(tracked_ar || tracked_aw) || address_ok);
-    end
-  end
+  // Send only a request permitted under a table it could see to AXI, on its own channel
+  `ARN_DENY_CHECK(permitted_ar, tracked_ar, accepted && permitted && uses_ar(hdr))
+  `ARN_DENY_CHECK(permitted_aw, tracked_aw, accepted && permitted && !uses_ar(hdr))
+  `ARN_DENY_CHECK(burst_count, tracked_ar || tracked_aw, bursts < bursts_of(hdr))
+  `ARN_DENY_CHECK(burst_address, tracked_ar || tracked_aw, address_ok)
+
+  // Keep a refused request and its data off AXI, and send data only after the decision
+  assign data_allowed = accepted && permitted && !uses_ar(hdr) && rate.decided && !rate.refuse;
+
+  `ARN_DENY_CHECK(refused_off_axi, tracked_ar || tracked_aw, rate.decided && !rate.refuse)
+  `ARN_DENY_CHECK(refused_data_off_w, w_fire && w_mark, data_allowed)
+  `ARN_DENY_CHECK(rate_write_taken, 1'b1, !rate_refused_write)
+
+  // Reach a certain refusal, regulated requests on AXI and the tracked data on W
+  `ARN_DENY_COVER(refusal_reached, rate.decided && rate.refuse && permitted && !denied)
+  `ARN_DENY_COVER(regulated_on_axi, (tracked_ar || tracked_aw) && rate.governed)
+  `ARN_DENY_COVER(accepted_on_axi, (tracked_ar || tracked_aw) && rate.accept)
+  `ARN_DENY_COVER(tracked_on_w, w_fire && w_mark)
 
 endmodule
+
+`undef ARN_DENY_CHECK
+`undef ARN_DENY_COVER

@@ -5,11 +5,14 @@ module arn_formal_env
   import arn_formal_pkg::*;
 #(
     parameter int unsigned NumTags = 8,
+    parameter bit Regulated = 1'b0,
     localparam int unsigned TagW = $clog2(NumTags)
 ) (
-    input logic  clk,
-    input logic  rst_n,
+    input logic clk,
+    input logic rst_n,
     input free_t free,
+    // Request whose data flits carry a one in bit 0 and whose regulator is followed
+    input logic [SeqW-1:0] tracked,
 
     // Request link
     output logic rx_header_fire,
@@ -31,6 +34,8 @@ module arn_formal_env
     output logic [TagW-1:0] awid,
     output logic [SeqW-1:0] aw_seq,
     output logic [AXI_ADDR_W-1:0] awaddr,
+    output logic w_fire,
+    output logic w_mark,
     output logic r_fire,
     output logic [TagW-1:0] rid,
     output logic [AXI_RESP_W-1:0] rresp,
@@ -39,6 +44,10 @@ module arn_formal_env
     output logic [TagW-1:0] bid,
     output logic [AXI_RESP_W-1:0] bresp,
     output logic fabric_ready_ok,
+
+    // Regulator of the tracked request
+    output rate_verdict_t rate_verdict,
+    output logic rate_refused_write,
 
     // Response link
     output logic tx_header_fire,
@@ -58,6 +67,7 @@ module arn_formal_env
       .NumWindows(FormalWindows)
   ) table_bus ();
   arn_viol_if viol ();
+  arn_cfg_if rate_cfg ();
 
   logic [NUM_EPOCHS-1:0] epoch_busy;
   logic credit_return;
@@ -68,6 +78,7 @@ module arn_formal_env
       .rst_n(rst_n),
       .offer(free.offer),
       .choice(free.choice),
+      .marked(tracked),
       .link_rx(link_rx),
       .header_fire(rx_header_fire),
       .slot_used(rx_used),
@@ -87,20 +98,28 @@ module arn_formal_env
       .committed(committed)
   );
 
-  // Leave every regulator disabled
-  arn_cfg_if rate_cfg ();
-
-  assign rate_cfg.read  = 1'b0;
-  assign rate_cfg.write = 1'b0;
-  assign rate_cfg.addr  = '0;
-  assign rate_cfg.wdata = '0;
-  assign rate_cfg.wstrb = '0;
+  arn_formal_rate #(
+      .Regulated(Regulated)
+  ) rate_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .free(free.rate),
+      .tracked(tracked),
+      .rx_header_fire(rx_header_fire),
+      .rx_data_fire(rx_data_fire),
+      .rx_used(rx_used),
+      .rx_seq(rx_seq),
+      .rx_hdr(rx_hdr),
+      .credit_return(credit_return),
+      .cfg(rate_cfg),
+      .verdict(rate_verdict)
+  );
 
   arn_port #(
       .PortIndex(0),
       .NumRegions(FormalRegions),
       .NumWindows(FormalWindows),
-      .NumRegulators(1),
+      .NumRegulators(Regulated ? FormalRegulators : 1),
       .NumTags(NumTags),
       .NumFaultSlots(8),
       .NumReadLines(8),
@@ -165,6 +184,9 @@ module arn_formal_env
   assign awid = axi.awid;
   assign aw_seq = {axi.awqos, axi.awcache};
   assign awaddr = axi.awaddr;
+  assign w_fire = axi.wvalid && axi.wready;
+  assign w_mark = axi.wdata[0];
+  assign rate_refused_write = rate_cfg.write && rate_cfg.error;
   assign rid = axi.rid;
   assign rresp = axi.rresp;
   assign rlast = axi.rlast;

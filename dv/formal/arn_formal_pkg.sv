@@ -23,6 +23,42 @@ package arn_formal_pkg;
   // an undriven variable read in two places becomes two independent values
   localparam int unsigned FormalTagW = 3;
 
+  // Regulators of the port, and the settings that make a governed request's outcome certain
+  // within one trace. With at most MaxRequests requests of up to three beats, a level that
+  // started at a burst of DeepBurst or more always covers the tracked request, and a limit
+  // of MaxRequests or more never binds.
+  localparam int unsigned FormalRegulators = 2;
+  localparam int unsigned FormalRegulatorW = 1;
+  localparam int unsigned DeepBurst = MaxRequests * MAX_LINES;
+  localparam int unsigned OpenLimit = MaxRequests;
+
+  // Settings each regulator is written with, loaded at reset
+  typedef struct packed {
+    logic [PART_W-1:0]  partition;
+    logic [RATE_W-1:0]  rate;
+    logic [BURST_W-1:0] burst;
+    logic [LIMIT_W-1:0] limit;
+  } rate_setting_t;
+
+  // Regulator register write of one cycle
+  typedef struct packed {
+    logic write;
+    logic [FormalRegulatorW-1:0] index;
+    logic [1:0] word;
+    logic enable;
+    rate_setting_t [FormalRegulators-1:0] setting;
+  } rate_free_t;
+
+  // Regulator of the tracked request, as the settings written so far decide it
+  typedef struct packed {
+    logic looked_up;
+    logic governed;
+    logic [FormalRegulatorW-1:0] index;
+    logic decided;
+    logic refuse;
+    logic accept;
+  } rate_verdict_t;
+
   // Table of one commit, as far as port 0 sees it
   typedef struct packed {
     window_t [FormalWindows-1:0] window;
@@ -46,6 +82,10 @@ package arn_formal_pkg;
     logic [FormalTagW-1:0] bid;
     logic [AXI_RESP_W-1:0] bresp;
     logic tx_ready;
+    rate_free_t rate;
+    logic [SeqW-1:0] pick;
+    // Reset request of the harness simulation, unused by the proofs
+    logic restart;
   } free_t;
 
   // Byte span of one header, as the request geometry defines it
@@ -268,13 +308,14 @@ package arn_formal_pkg;
 
   // Data flits of the response header
   function automatic logic [DCOUNT_W-1:0] response_dcount(req_hdr_t hdr, reason_e reason);
-    if (reason inside {RSN_OPCODE, RSN_LENGTH, RSN_ALIGN, RSN_DCOUNT}) begin
+    if (reason inside {RSN_OPCODE, RSN_LENGTH, RSN_ALIGN, RSN_DCOUNT, RSN_RATE}) begin
       return '0;
     end
     if (hdr.opcode == OP_READ) begin
       return span_of(hdr).lines;
     end
-    if (reason != RSN_NONE) begin
+    // Count a fabric error as OK
+    if (!(reason inside {RSN_NONE, RSN_SLVERR, RSN_DECERR})) begin
       return '0;
     end
     return (hdr.opcode inside {OP_ATOMIC_LOAD, OP_ATOMIC_SWAP, OP_ATOMIC_COMPARE}) ? 2'd1 : 2'd0;

@@ -1,5 +1,21 @@
 // One response per request, in bounded time
 
+// Give every check as an immediate assertion for SymbiYosys and as a concurrent one in
+// simulation, and every cover as a cover statement or a hit count
+`ifdef ARN_FORMAL_SIM
+`define ARN_RESPONSE_CHECK(name, ante, cons) \
+  name: assert property (@(posedge clk) disable iff (!rst_n) (ante) |-> (cons)) \
+    else $error("response check %s failed", `"name`");
+`define ARN_RESPONSE_COVER(name, cond) \
+  int unsigned name = 0; \
+  always @(posedge clk) if (rst_n && (cond)) name <= name + 1;
+`else
+`define ARN_RESPONSE_CHECK(name, ante, cons) \
+  always_comb if (rst_n) name: assert (!(ante) || (cons));
+`define ARN_RESPONSE_COVER(name, cond) \
+  always_comb if (rst_n) name: cover (cond);
+`endif
+
 module arn_formal_response
   import arn_pkg::*;
   import arn_formal_pkg::*;
@@ -45,21 +61,32 @@ module arn_formal_response
   rsp_hdr_t [SLOTS_PER_FLIT-1:0] tx_hdr;
   logic tx_framing_ok;
   logic tx_stable_ok;
+  rate_verdict_t rate;
 
   logic accepted;
   req_hdr_t hdr;
 
-  // Hold reset in the first cycle
+  // Hold reset in the first cycle, and in simulation whenever the driver restarts
+`ifdef ARN_FORMAL_SIM
+  always_ff @(posedge clk) rst_n <= !free.restart;
+`else
   always_ff @(posedge clk) rst_n <= 1'b1;
+`endif
 
-  // Pick the tracked request once. The register has no initial value, so the solver
-  // chooses it.
-  always_ff @(posedge clk) tracked <= tracked;
+  // Pick the tracked request in reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tracked <= free.pick;
+    end
+  end
 
-  arn_formal_env env (
+  arn_formal_env #(
+      .Regulated(1'b1)
+  ) env (
       .clk(clk),
       .rst_n(rst_n),
       .free(free),
+      .tracked(tracked),
       .rx_header_fire(rx_header_fire),
       .rx_used(rx_used),
       .rx_seq(rx_seq),
@@ -75,6 +102,8 @@ module arn_formal_response
       .awid(awid),
       .aw_seq(aw_seq),
       .awaddr(),
+      .w_fire(),
+      .w_mark(),
       .r_fire(r_fire),
       .rid(rid),
       .rresp(rresp),
@@ -83,6 +112,8 @@ module arn_formal_response
       .bid(bid),
       .bresp(bresp),
       .fabric_ready_ok(fabric_ready_ok),
+      .rate_verdict(rate),
+      .rate_refused_write(),
       .tx_header_fire(tx_header_fire),
       .tx_ready(tx_ready),
       .tx_valid(tx_valid),
@@ -271,7 +302,8 @@ module arn_formal_response
   end
 
   // Expected status and reason. A well-formed request is taken as permitted when it showed
-  // on AXI, which the deny proof ties to the access decision.
+  // on AXI, which the deny proof ties to the access decision. A refusal needs a regulator that
+  // governs the request and does not have to accept it.
   reason_e malformed;
   reason_e fabric_reason;
   logic status_ok;
@@ -287,9 +319,11 @@ module arn_formal_response
     end else begin
       case (response.status)
         ST_POISON: status_ok = hdr.opcode == OP_READ && !issued && access_denial(response.reason);
-        ST_FAULT: status_ok = hdr.opcode != OP_READ && !issued && access_denial(response.reason);
+        ST_FAULT:
+        status_ok = !issued && ((hdr.opcode != OP_READ && access_denial(response.reason)) ||
+                                (response.reason == RSN_RATE && rate.governed && !rate.accept));
         default:
-        status_ok = fabric_done
+        status_ok = fabric_done && !rate.refuse
             && response.status == ((fabric_reason == RSN_NONE) ? ST_OK : ST_FABRIC_ERROR)
             && response.reason == fabric_reason;
       endcase
@@ -297,14 +331,15 @@ module arn_formal_response
   end
 
   // Wait of the tracked response once it is the oldest and complete, in cycles with tx
-  // ready in which no other flit leaves. Complete means malformed, or permitted with every
-  // fabric response in. A well-formed denied request is left out, because telling it apart
-  // needs the decision.
+  // ready in which no other flit leaves. Complete means malformed, permitted with every
+  // fabric response in, or governed by a regulator that must refuse it, which leaves it
+  // denied or refused. Any other well-formed denied request is left out, because telling it
+  // apart needs the decision. A refusal is counted from its lookup, not its handshake.
   logic eligible;
   logic [WaitW-1:0] waited;
 
   assign eligible = older_answered == tracked && !responded
-      && ((accepted && data_done && (malformed != RSN_NONE || fabric_done))
+      && ((accepted && data_done && (malformed != RSN_NONE || fabric_done || rate.refuse))
       || (arriving && arriving_data == '0 && malformed_reason(
       arriving_hdr
   ) != RSN_NONE));
@@ -318,24 +353,38 @@ module arn_formal_response
   end
 
   // Check every response against the accepted requests
-  always_comb begin
-    if (rst_n) begin
-      for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
-        assert (!tx_used[slot] || tx_hdr[slot].rtag[SeqW-1:0] < rx_accepted);
-      end
-      assert (tracked_now <= 3'd1);
-      assert (tracked_now == '0 || !responded);
-      assert (tracked_now == '0 || accepted);
-      assert (tracked_now == '0 || (response.opcode == hdr.opcode
-          && response.rtag == hdr.rtag && response.source == hdr.source
-          && response.stream == hdr.stream));
-      assert (tracked_now == '0 || status_ok);
-      assert (tracked_now == '0 || response.dcount == response_dcount(hdr, response.reason));
-      assert (waited <= WaitW'(Bound));
-      assert (tx_framing_ok);
-      assert (tx_stable_ok);
-      assert (fabric_ready_ok);
-    end
+  logic fields_echoed;
+  logic [DCOUNT_W-1:0] expected_dcount;
+
+  assign fields_echoed = response.opcode == hdr.opcode && response.rtag == hdr.rtag
+      && response.source == hdr.source && response.stream == hdr.stream;
+  assign expected_dcount = response_dcount(hdr, response.reason);
+
+  for (genvar slot = 0; slot < SLOTS_PER_FLIT; slot++) begin : g_slot
+    `ARN_RESPONSE_CHECK(accepted_rtag, tx_used[slot], tx_hdr[slot].rtag[SeqW-1:0] < rx_accepted)
   end
 
+  `ARN_RESPONSE_CHECK(one_slot, 1'b1, tracked_now <= 3'd1)
+  `ARN_RESPONSE_CHECK(answered_once, tracked_now != '0, !responded)
+  `ARN_RESPONSE_CHECK(answered_accepted, tracked_now != '0, accepted)
+  `ARN_RESPONSE_CHECK(echoed_fields, tracked_now != '0, fields_echoed)
+  `ARN_RESPONSE_CHECK(status_reason, tracked_now != '0, status_ok)
+  `ARN_RESPONSE_CHECK(data_count, tracked_now != '0, response.dcount == expected_dcount)
+  `ARN_RESPONSE_CHECK(answered_after_axi, tracked_ar || tracked_aw, !responded)
+  `ARN_RESPONSE_CHECK(progress, 1'b1, waited <= WaitW'(Bound))
+  `ARN_RESPONSE_CHECK(framing, 1'b1, tx_framing_ok)
+  `ARN_RESPONSE_CHECK(stable, 1'b1, tx_stable_ok)
+  `ARN_RESPONSE_CHECK(fabric_ready, 1'b1, fabric_ready_ok)
+
+  // Reach refusals, forced and not, and regulated requests answered OK
+  `ARN_RESPONSE_COVER(refusal_answered, tracked_now != '0 && response.reason == RSN_RATE)
+  `ARN_RESPONSE_COVER(refusal_unforced,
+                      tracked_now != '0 && response.reason == RSN_RATE && !rate.refuse)
+  `ARN_RESPONSE_COVER(refusal_in_bound, tracked_now != '0 && rate.refuse && eligible)
+  `ARN_RESPONSE_COVER(regulated_answered,
+                      tracked_now != '0 && response.status == ST_OK && rate.governed)
+
 endmodule
+
+`undef ARN_RESPONSE_CHECK
+`undef ARN_RESPONSE_COVER

@@ -8,6 +8,7 @@ module arn_formal_source
     input logic rst_n,
     input logic offer,
     input req_hdr_t [SLOTS_PER_FLIT-1:0] choice,
+    input logic [SeqW-1:0] marked,
 
     arn_flit_if.source link_rx,
 
@@ -29,6 +30,10 @@ module arn_formal_source
   logic [DataW-1:0] data_left;
   logic [DataW-1:0] data_declared;
   logic [SeqW-1:0] rank;
+  logic [SLOTS_PER_FLIT-1:0][DataW-1:0] slot_data_left;
+  logic [SLOTS_PER_FLIT-1:0][SeqW-1:0] slot_data_seq;
+  logic [SLOTS_PER_FLIT-1:0] data_owner;
+  logic [SeqW-1:0] data_seq;
 
   // Stamp each header with its sequence number
   always_comb begin
@@ -58,9 +63,23 @@ module arn_formal_source
 
   assign slot_hdr = next_hdr;
 
-  // Drive header flits from the choices and data flits as zero
+  // Find the header of the next data flit, the first slot that still owes one
+  always_comb begin
+    logic earlier;
+    earlier  = 1'b0;
+    data_seq = '0;
+    for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
+      data_owner[slot] = !earlier && slot_data_left[slot] != '0;
+      if (data_owner[slot]) begin
+        data_seq = slot_data_seq[slot];
+      end
+      earlier = earlier || slot_data_left[slot] != '0;
+    end
+  end
+
+  // Drive header flits from the choices, and data flits as zero but for the mark
   assign link_rx.valid = rst_n && (held || (offer && (!expect_header || accepted < SeqW'(SeqLimit))));
-  assign link_rx.flit = expect_header ? FLIT_W'(next_hdr) : '0;
+  assign link_rx.flit = expect_header ? FLIT_W'(next_hdr) : FLIT_W'(data_seq == marked);
   assign header_fire = link_rx.valid && link_rx.ready && expect_header;
   assign data_fire = link_rx.valid && link_rx.ready && !expect_header;
 
@@ -88,6 +107,24 @@ module arn_formal_source
       end else if (data_fire) begin
         data_left <= data_left - 1'b1;
         expect_header <= data_left == DataW'(1);
+      end
+    end
+  end
+
+  // Keep the data flits each slot of the last header flit still owes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_data_left <= '0;
+    end else if (header_fire) begin
+      for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
+        slot_data_left[slot] <= slot_used[slot] ? DataW'(next_hdr[slot].dcount) : '0;
+        slot_data_seq[slot]  <= slot_seq[slot];
+      end
+    end else if (data_fire) begin
+      for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
+        if (slot_data_left[slot] != '0 && data_owner[slot]) begin
+          slot_data_left[slot] <= slot_data_left[slot] - 1'b1;
+        end
       end
     end
   end

@@ -25,7 +25,27 @@ run_sim() {
   echo "$result" > "$build/matcher_sim.result"
   echo "-- matcher harness simulation finished: $result"
 }
+
+# Simulate the deny and response harnesses of the port proofs in the same way, on one stream
+port_sim_files="dv/formal/arn_formal_pkg.sv dv/formal/arn_formal_source.sv
+  dv/formal/arn_formal_subordinate.sv dv/formal/arn_formal_sink.sv dv/formal/arn_formal_table.sv
+  dv/formal/arn_formal_rate.sv dv/formal/arn_formal_env.sv dv/formal/arn_formal_follow.sv
+  dv/formal/arn_formal_deny.sv dv/formal/arn_formal_response.sv dv/formal/arn_formal_port_sim.sv"
+run_port_sim() {
+  local started=$SECONDS result=FAIL
+  echo "-- port harness simulation started"
+  if verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style -j 1 +define+ARN_FORMAL_SIM \
+      -Mdir "$build/port_sim" -o sim --top-module arn_formal_port_sim -f rtl/arn_firewall.f \
+      -f rtl/arn_checkers.f $port_sim_files > "$build/port_sim.log" 2>&1 \
+      && "$build/port_sim/sim" +verilator+seed+1 +verilator+rand+reset+2 >> "$build/port_sim.log" 2>&1; then
+    result=PASS
+  fi
+  echo "$((SECONDS - started))" > "$build/port_sim.seconds"
+  echo "$result" > "$build/port_sim.result"
+  echo "-- port harness simulation finished: $result"
+}
 rm -f "$build/matcher_sim.seconds" "$build/matcher_sim.result"
+rm -f "$build/port_sim.seconds" "$build/port_sim.result"
 
 # Collect the tasks of every proof file, named file.task
 proofs=()
@@ -44,9 +64,9 @@ fi
 # Start the longest proofs first, so that none of them starts near the end, and the harness
 # simulation right after the longest. Keep this list in the order of the times that the
 # summary prints.
-long_proofs="port.response matcher.sim tracker.line merger.once bridge.bursts port.order
+long_proofs="port.response port.sim port.reach matcher.sim tracker.line merger.once bridge.bursts port.order
   merger.fault_idle merger.fault merger.order merger.answer port.deny port.owner matcher.decision"
-declare -A known=([matcher.sim]=1)
+declare -A known=([matcher.sim]=1 [port.sim]=1)
 for proof in "${proofs[@]}"; do
   known[$proof]=1
 done
@@ -57,7 +77,7 @@ for proof in $long_proofs; do
     unset "known[$proof]"
   fi
 done
-for proof in "${proofs[@]}" matcher.sim; do
+for proof in "${proofs[@]}" matcher.sim port.sim; do
   [ -n "${known[$proof]:-}" ] && ordered+=("$proof")
 done
 
@@ -80,6 +100,8 @@ for proof in "${ordered[@]}"; do
   fi
   if [ "$proof" = matcher.sim ]; then
     run_sim &
+  elif [ "$proof" = port.sim ]; then
+    run_port_sim &
   else
     run_one "$proof" &
   fi
@@ -125,8 +147,16 @@ if [ "$sim_result" != PASS ]; then
   grep -E "%Error|fatal" "$build/matcher_sim.log" | head -n 3 | sed 's/^/   /'
 fi
 
-if [ "$failed" -ne 0 ] || [ "$sim_result" != PASS ]; then
-  echo "formal: $failed of ${#proofs[@]} proofs did not pass, harness simulation $sim_result"
+port_result=$(cat "$build/port_sim.result" 2>/dev/null || echo FAIL)
+port_seconds=$(cat "$build/port_sim.seconds" 2>/dev/null || echo "?")
+printf "%-22s %-8s %-18s %-12s %-6s %-8s %s\n" port.sim "$port_result" verilator simulation - \
+  "$port_seconds" "$(grep -h "^port sim: [0-9]* traces" "$build/port_sim.log" | tail -n 1)"
+if [ "$port_result" != PASS ]; then
+  grep -E "%Error|fatal" "$build/port_sim.log" | head -n 3 | sed 's/^/   /'
+fi
+
+if [ "$failed" -ne 0 ] || [ "$sim_result" != PASS ] || [ "$port_result" != PASS ]; then
+  echo "formal: $failed of ${#proofs[@]} proofs did not pass, harness simulations $sim_result and $port_result"
   exit 1
 fi
-echo "formal: all ${#proofs[@]} proofs passed, harness simulation passed"
+echo "formal: all ${#proofs[@]} proofs passed, harness simulations passed"
