@@ -159,7 +159,8 @@ Formal proofs
 ``JOBS`` at a time, and prints a line per proof with its result, engine, kind,
 depth, time and property. Beside the proofs it simulates the harness of the
 matcher proof in Verilator (``matcher.sim``, see below), started right after
-the longest proof. A proof that fails,
+the longest proof, and the deny and response harnesses of the port proofs
+(``port.sim``, see `Port harness`_). A proof that fails,
 errors or stays undecided fails the target, and so does a failing simulation.
 The four units that carry the requirements' invariants and the ownership of
 tags are proved alone, where a trace reaches far enough, and the port proofs
@@ -326,14 +327,20 @@ numbered every flit in five bits instead, which does not hold without a
 bound, because a flit held on W while 32 others are dropped shares its number
 with a later flit.
 
+The bridge has no regulator. A refused request reaches it as a record without
+permit, as a denied one does, and the ``permit`` and ``drop`` proofs assume
+nothing of such records, so they cover refusals at any number of regulators.
 The ``bursts`` proof is bounded at 10 cycles. The cover task ``reach`` shows
-that a trace of 10 cycles holds four finished requests, two of them from lane
-1 and one split at a page, and one dropped data flit, and that the marked flit
-can reach W and can be dropped. Address, length and fields are checked on one
-tag that the solver picks. None of the proofs checks the strobes, WLAST or the
-line-to-beat mapping of W, or the R and B path. The invariants name internal
-signals of ``arn_axi_bridge``, ``arn_bridge_wdata`` and their queues, so
-renaming them breaks the proofs.
+that a trace of 10 cycles holds four finished requests, two of them from lane 1
+and one split at a page, and one dropped data flit, and that the marked flit
+can reach W and can be dropped. It also shows the marked flit dropped under a
+well-formed WRITE record of legal geometry without permit, which is what a
+refused write gives the bridge, once with that record's tag still owing AXI
+traffic to a permitted request, because a refusal takes no tag. Address, length
+and fields are checked on one tag that the solver picks. None of the proofs
+checks the strobes, WLAST or the line-to-beat mapping of W, or the R and B
+path. The invariants name internal signals of ``arn_axi_bridge``,
+``arn_bridge_wdata`` and their queues, so renaming them breaks the proofs.
 
 The merger proofs (``dv/formal/merger.sby``) run ``arn_rsp_merger`` with its
 order table and slot memory at 8 tags and 8 fault slots, with 2 order-list
@@ -416,18 +423,86 @@ inputs under the specification's rules:
   translation enable for the port.
 
 Each proof follows one request that the solver picks. The harness numbers the
-headers in request order and places the number in the requester tag and in
-the cache and QoS fields, which the port echoes on the response and on AR or
-AW. The expected outcome is computed in the harness from the specification's
-malformed-header checks, address translation and access decision, never from
-the RTL. A header accepted before a COMMIT may be translated and compared under
-either table, so a request counts as permitted when a table active between its
-acceptance and its AR or AW permits it. The harness also keeps the translated
-start pages of the tables that permit it. Its first burst must go to one of
-those pages at the header's byte offset, and a second burst to the start of
-the page after the first.
+headers in request order and places the number in the requester tag and in the
+cache and QoS fields, which the port echoes on the response and on AR or AW.
+The data flits of the followed request carry a one in bit 0 and every other
+data flit is zero. The expected outcome is computed in the harness from the
+specification's malformed-header checks, address translation and access
+decision, never from the RTL. A header accepted before a COMMIT may be
+translated and compared under either table, so a request counts as permitted
+when a table active between its acceptance and its AR or AW permits it. The
+harness also keeps the translated start pages of the tables that permit it. Its
+first burst must go to one of those pages at the header's byte offset, and a
+second burst to the start of the page after the first.
 
-.. list-table:: Proofs in the two-core ``.ci/run`` of commit 17c5884 (RTL with translation)
+The deny and response harnesses build the port with two regulators and write
+their registers through the port's regulator window as the register block
+does, one word in at most every other cycle, with every byte strobe set. The
+solver chooses in each cycle whether to write, which regulator, which of
+CONTROL, RATE, BURST and LIMIT, and the ENABLE bit. Every other value comes
+from settings chosen at reset for each regulator (partition, rate, burst of 3
+or more, limit), so a word only ever holds its reset value or its setting. A
+partition then changes only on the first CONTROL write, before the regulator
+was ever enabled, and no write is refused, which the deny proof asserts.
+
+The harness finds the followed request's lookup and decision cycles from
+``rx_credit_return`` as the specification gives them (section Decision cycle),
+counting flits and pulses from reset. From the settings it has written, it
+takes the governing regulator in the lookup cycle and judges the decision with
+the settings of the decision cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Verdict
+     - Condition
+   * - must refuse
+     - The governing regulator's LIMIT is 0, so a permitted request is refused
+   * - must accept
+     - LIMIT is 6 or more and the level was loaded from a burst of 18 or more
+       when the regulator was last enabled, with no lower burst written since.
+       With at most six requests of at most three beats in a trace, such a
+       regulator accepts every permitted request
+   * - either
+     - Any other governed request, whose outcome depends on the other requests
+       of the trace and is not predicted
+
+The deny proof adds three checks. The followed request reaches AR or AW only
+after its decision cycle and never when it must be refused. A W beat carries
+its data only when it is permitted, is no READ, has passed its decision cycle
+and need not be refused. No regulator write is answered with an error.
+
+The response proof accepts FAULT with reason RATE and no data flits, for any
+opcode, only from a request that a regulator governs and that need not be
+accepted, and OK or FABRIC_ERROR only from a request that need not be refused
+and whose fabric responses are in. Every response leaves after the request's
+last AR or AW. A request that must be refused is complete, whether it was
+refused or denied, so the progress bound is also checked for it, counted from
+its lookup cycle instead of its handshake.
+
+The cover task ``port.reach`` runs the deny harness to depth 11 and reaches a
+request that must be refused and that every table it could see permits (step
+7), governed and must-accept requests on AR or AW, and the followed request's
+data on W (step 10). The order and owner proofs build the port with one
+regulator that is never enabled.
+
+Every check and cover of the deny and response harnesses is written once,
+through a macro that gives SymbiYosys an immediate assertion or a cover
+statement and simulation a concurrent assertion or a hit count, as in the
+matcher harness. ``port.sim`` builds both harnesses in Verilator with
+``ARN_FORMAL_SIM`` defined, with the checkers of ``rtl/arn_checkers.f``
+bound, and drives them from one random stream for 200,000 cycles, in traces of
+64 cycles that each start with a reset and a new followed request
+(``dv/formal/arn_formal_port_sim.sv``). Headers use two partitions, which
+every regulator setting also uses, a COMMIT is offered in one cycle of four
+and a regulator write in one of two. The run fails on any assertion and when
+a cover is never hit. Beyond those of the deny harness it requires a RATE
+answer, one from a regulator that need not refuse (a refusal by level or
+count), a RATE answer checked against the progress bound, and an OK answer to
+a governed request.
+
+.. list-table:: Proofs in the two-core ``.ci/run`` of commit 17c5884 (RTL with translation), regulator rows in ``make formal`` on the RTL with regulators
    :header-rows: 1
    :widths: 40 8 16 7 8 8
 
@@ -493,13 +568,13 @@ the page after the first.
      - pass
      - 5 s
    * - ``bridge.reach``: a trace of 10 cycles finishes four requests, two from
-       lane 1, one split, and drops a flit, and others send or drop the marked
-       flit
+       lane 1, one split, and drops a flit, others send or drop the marked
+       flit, and a refused write drops it
      - bridge
      - cover
      - 10
      - pass
-     - 10 s
+     - 23 s
    * - ``merger.order``: responses of an ordered key leave in allocation order
      - merger
      - bounded (smtbmc, bitwuzla)
@@ -545,24 +620,28 @@ the page after the first.
        a table active between its acceptance and the transfer permits it, on
        the channel of its opcode, with its first burst at a page that such a
        table translates it to and at the header's byte offset, its second at
-       the start of the next page, and no more bursts than its geometry gives
+       the start of the next page, and no more bursts than its geometry gives.
+       With two regulators, a request that must be refused never reaches AR,
+       AW or W, and its data never reaches W
      - port
      - bounded (smtbmc, bitwuzla)
      - 11
      - pass
-     - 36 s
+     - 70 s
    * - ``port.response``: every response header belongs to an accepted
        request. The tracked request is answered at most once, with opcode,
        requester tag, source and stream echoed and status, reason and dcount
        as specified, and within the bound of the specification (Flow control
-       and freedom from deadlock). Response flits are framed as specified and
+       and freedom from deadlock). A refusal is FAULT with reason RATE and no
+       data flits, only from a governed request, and one that must be refused
+       is answered within the bound. Response flits are framed as specified and
        hold valid and header fields while stalled, and RREADY and BREADY stay
        high
      - port
      - bounded (ABC ``bmc3``)
      - 16
      - pass
-     - 65 s
+     - 195 s
    * - ``port.order``: no later ordered response of the tracked request's key
        leaves before it, in an earlier cycle or in an earlier slot of the same
        header flit
@@ -579,6 +658,14 @@ the page after the first.
      - 14
      - pass
      - 35 s
+   * - ``port.reach``: a request that must be refused is decided, governed and
+       must-accept requests reach AR or AW, and the followed request's data
+       reaches W
+     - port
+     - cover
+     - 11
+     - pass
+     - 50 s
    * - ``matcher.sim``: the checks and input rules of ``matcher.decision`` as
        concurrent assertions over 200,000 random cycles, with every reason
        reached
@@ -587,11 +674,28 @@ the page after the first.
      - none
      - pass
      - 16 s
+   * - ``port.sim``: the checks of ``port.deny`` and ``port.response`` as
+       concurrent assertions over 200,000 random cycles, with every cover hit
+     - port
+     - simulation (Verilator)
+     - none
+     - pass
+     - 134 s
 
 The results, depths and times are those of the formal step of ``.ci/run`` at
 commit 17c5884, pinned to two cores (``taskset -c 0,1``) and run with two
 jobs, where the 19 proofs and the simulation took 5 min 16 s together. That
 commit holds the RTL of commit 745b807, the RTL with translation.
+
+The rows of ``port.deny``, ``port.response``, ``port.reach``, ``bridge.reach``
+and ``port.sim`` are from ``make formal JOBS=2`` on the RTL with regulators
+(commit 0bbde60), run on a machine shared with other jobs, and give each
+proof's process time as SymbiYosys reports it, because the wall-clock times
+there were up to twice as long. The time of ``port.sim`` is the CPU time of
+its Verilator build (122 s) and run (12 s), measured with ``/usr/bin/time`` on
+the commands that ``make formal`` runs.
+Before the regulators, the deny proof took 36 s and the response proof 65 s
+in the ``.ci/run`` above.
 The deny proof moved from Yices to Bitwuzla, because Yices had not finished
 step 10 after 10 minutes once the harness translated.
 
@@ -624,12 +728,21 @@ leaves this out:
   interfaces (``arn_formal_owner_check``). The same rules run in simulation as
   concurrent assertions in ``arn_port_checker``. Both, and the tracker
   proofs, keep the owners in ``arn_owner_track``, one instance per resource.
+- The regulators are checked only through the verdicts above. No proof checks
+  LEVEL, OUTSTANDING or REFUSALS, the update rule, the pair rule of lanes A
+  and B, the timing of settings writes or the write refusals, and a refusal
+  by level or count is accepted but not predicted. Writes carry full strobes
+  and only the settings chosen at reset, no register is read, and STATS_CLEAR
+  is never written. The order and owner proofs see no refusal.
 
 Yosys with ``read_slang`` turns a variable that is never driven into an
 independent free value at each place it is read, so an ``anyseq`` or
 ``anyconst`` attribute does not give one shared value. The harnesses therefore
-take every free choice from top-level inputs and pick the tracked request with
-a register that holds its own unset initial value.
+take every free choice from top-level inputs. The deny and response harnesses
+load the tracked request and the regulator settings from inputs in the reset
+cycle, so that their simulation can pick new ones at each reset, and the
+other harnesses pick the tracked request with a register that holds its own
+unset initial value.
 
 Deliberate test bugs
 --------------------
@@ -659,13 +772,17 @@ the proof table. The rows were measured on three states of the RTL:
 - The three bridge rows were run again on the RTL with translation (commit
   745b807), after the bridge and its proof took their queue record types from
   the package, and each failed at the step the table gives.
+- The four regulator rows of ``port.deny`` and ``port.response`` were run on
+  the RTL with regulators (commit 0bbde60) with the regulator harness.
 
 ABC reports the failing frame of a ``bmc3`` run in its log, but SymbiYosys
 then stops with an error in ``yosys-witness`` while it converts the trace,
 also on the release 1.0 tree, so ``make formal`` shows such a run as ERROR
 and no trace is written. The steps of the ``port.response``, ``port.order``
 and ``port.owner`` rows are ABC's frames, and each failing assertion is the
-one behind the output number that ABC gives.
+one behind the output number that ABC gives. The assertions of the response
+harness carry names, and ``model/design_aiger.ywa`` lists them in output
+order.
 
 .. list-table::
    :header-rows: 1
@@ -687,6 +804,28 @@ one behind the output number that ABC gives.
      - The tracked request's first burst is at no page that a permitting
        table translates it to
      - 10
+   * - ``port.deny``
+     - ``arn_range_matcher``: the regulator's verdict is not applied
+       (``decision[lane].permit = table_decision[lane].permit;``)
+     - A request that must be refused reaches AR or AW (``refused_off_axi``)
+     - 10
+   * - ``port.deny``
+     - ``arn_rate_regulator``: lane A ignores LIMIT
+       (``&& lane_outstanding[0] < lane_limit[0]`` removed from ``pass_first``)
+     - The data of a request that must be refused reaches W
+       (``refused_data_off_w``)
+     - 10
+   * - ``port.deny``
+     - ``arn_axi_bridge``: every data flit is forwarded
+       (``disposition_forward[lane] = 1'b1;``)
+     - The followed request's data reaches W although it was not permitted or
+       must be refused (``refused_data_off_w``)
+     - 10
+   * - ``port.response``
+     - ``arn_req_tracker``: a refused READ is answered like a denied one, POISON
+       with its lines (``&& candidate[lane].reason != RSN_RATE`` removed)
+     - The refusal's response carries data flits (``data_count``)
+     - 13
    * - ``port.response``
      - ``arn_merger_flit_packer``: the response queue is never popped
        (``assign response_pop_count = '0;``)
