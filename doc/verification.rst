@@ -772,8 +772,12 @@ the proof table. The rows were measured on three states of the RTL:
 - The three bridge rows were run again on the RTL with translation (commit
   745b807), after the bridge and its proof took their queue record types from
   the package, and each failed at the step the table gives.
-- The four regulator rows of ``port.deny`` and ``port.response`` were run on
-  the RTL with regulators (commit 0bbde60) with the regulator harness.
+- The five regulator rows of ``port.deny`` and ``port.response`` were run on
+  the RTL with regulators (commit 0bbde60) with the regulator harness. The
+  copies with the matcher fault and the tracker fault also fail ``port.sim``,
+  where the bound checkers of ``arn_range_matcher`` and ``arn_port`` fire
+  first. Of the checks added with the regulators, ``answered_after_axi`` and
+  the progress bound of a refusal have not been shown to fail.
 
 ABC reports the failing frame of a ``bmc3`` run in its log, but SymbiYosys
 then stops with an error in ``yosys-witness`` while it converts the trace,
@@ -815,6 +819,12 @@ order.
      - The data of a request that must be refused reaches W
        (``refused_data_off_w``)
      - 10
+   * - ``port.deny``
+     - ``arn_rate_regulator``: a CONTROL write that changes PARTITION is
+       always refused (``&& access_outstanding != '0`` removed)
+     - A legal regulator write is answered with an error
+       (``rate_write_taken``)
+     - 1
    * - ``port.deny``
      - ``arn_axi_bridge``: every data flit is forwarded
        (``disposition_forward[lane] = 1'b1;``)

@@ -108,7 +108,7 @@ module arn_formal_port_sim;
     table_state.ident.source_high = SRC_W'($urandom_range(7) == 0 ? 13 : 15);
     table_state.ident.partition_mask = '1;
     if ($urandom_range(7) == 0) begin
-      table_state.ident.partition_mask[$urandom_range(Partitions - 1)] = 1'b0;
+      table_state.ident.partition_mask[$urandom_range(Partitions-1)] = 1'b0;
     end
     return table_state;
   endfunction
@@ -116,14 +116,18 @@ module arn_formal_port_sim;
   // Draw settings that give certain refusals, certain acceptance and cases between
   function automatic rate_setting_t draw_setting();
     rate_setting_t setting;
+    int unsigned   burst_kind;
+    int unsigned   limit_kind;
+    burst_kind = $urandom_range(2);
+    limit_kind = $urandom_range(3);
     setting.partition = PART_W'($urandom_range(Partitions - 1));
     setting.rate = RATE_W'($urandom_range(1) == 0 ? $urandom_range(1 << 15) : $urandom());
-    case ($urandom_range(2))
+    case (burst_kind)
       0: setting.burst = BURST_W'($urandom_range(5, 3));
       1: setting.burst = BURST_W'($urandom_range(DeepBurst + 8, DeepBurst));
       default: setting.burst = BURST_W'($urandom());
     endcase
-    case ($urandom_range(3))
+    case (limit_kind)
       0: setting.limit = '0;
       1: setting.limit = LIMIT_W'($urandom_range(OpenLimit - 1, 1));
       2: setting.limit = LIMIT_W'($urandom_range(RESET_LIMIT, OpenLimit));
@@ -141,7 +145,7 @@ module arn_formal_port_sim;
       if (free.restart) begin
         traces++;
       end
-      free.pick = SeqW'($urandom_range(MaxRequests - 1));
+      free.pick  = SeqW'($urandom_range(MaxRequests - 1));
       free.offer = $urandom_range(3) != 0;
       for (int slot = 0; slot < SLOTS_PER_FLIT; slot++) begin
         free.choice[slot] = draw_header();
@@ -173,12 +177,12 @@ module arn_formal_port_sim;
 
     // Require every cover of both harnesses
     $display("port sim: %0d traces", traces);
-    $display("port sim: deny covers: refusal %0d, regulated on AXI %0d, accepted on AXI %0d, tracked data on W %0d",
-             deny.refusal_reached, deny.regulated_on_axi, deny.accepted_on_axi,
-             deny.tracked_on_w);
-    $display("port sim: response covers: refusal %0d, unforced refusal %0d, refusal in bound %0d, regulated OK %0d",
-             response.refusal_answered, response.refusal_unforced, response.refusal_in_bound,
-             response.regulated_answered);
+    $display("port sim: deny covers: refusal %0d, regulated on AXI %0d, accepted on AXI %0d",
+             deny.refusal_reached, deny.regulated_on_axi, deny.accepted_on_axi);
+    $display("port sim: deny covers: tracked data on W %0d", deny.tracked_on_w);
+    $display("port sim: response covers: refusal %0d, unforced refusal %0d, refusal in bound %0d",
+             response.refusal_answered, response.refusal_unforced, response.refusal_in_bound);
+    $display("port sim: response covers: regulated OK %0d", response.regulated_answered);
     if (deny.refusal_reached == 0 || deny.regulated_on_axi == 0 || deny.accepted_on_axi == 0
         || deny.tracked_on_w == 0 || response.refusal_answered == 0
         || response.refusal_unforced == 0 || response.refusal_in_bound == 0
