@@ -477,9 +477,10 @@ The response proof accepts FAULT with reason RATE and no data flits, for any
 opcode, only from a request that a regulator governs and that need not be
 accepted, and OK or FABRIC_ERROR only from a request that need not be refused
 and whose fabric responses are in. Every response leaves after the request's
-last AR or AW. A request that must be refused is complete, whether it was
-refused or denied, so the progress bound is also checked for it, counted from
-its lookup cycle instead of its handshake.
+last AR or AW. A request that must be refused is complete from its handshake,
+whether it is refused or denied, so the progress bound is also checked for it,
+counted from the handshake as for a malformed request and checked once the
+verdict is known in the lookup cycle (``refusal_progress``).
 
 The cover task ``port.reach`` runs the deny harness to depth 11 and reaches a
 request that must be refused and that every table it could see permits (step
@@ -692,7 +693,7 @@ and ``port.sim`` are from ``make formal JOBS=2`` on the RTL with regulators
 (commit 0bbde60), run on a machine shared with other jobs, and give each
 proof's process time as SymbiYosys reports it, because the wall-clock times
 there were up to twice as long. The time of ``port.sim`` is the CPU time of
-its Verilator build (122 s) and run (12 s), measured with ``/usr/bin/time`` on
+its Verilator build (127 s) and run (7 s), measured with ``/usr/bin/time`` on
 the commands that ``make formal`` runs.
 Before the regulators, the deny proof took 36 s and the response proof 65 s
 in the ``.ci/run`` above.
@@ -772,12 +773,12 @@ the proof table. The rows were measured on three states of the RTL:
 - The three bridge rows were run again on the RTL with translation (commit
   745b807), after the bridge and its proof took their queue record types from
   the package, and each failed at the step the table gives.
-- The five regulator rows of ``port.deny`` and ``port.response`` were run on
+- The six regulator rows of ``port.deny`` and ``port.response`` were run on
   the RTL with regulators (commit 0bbde60) with the regulator harness. The
   copies with the matcher fault and the tracker fault also fail ``port.sim``,
   where the bound checkers of ``arn_range_matcher`` and ``arn_port`` fire
-  first. Of the checks added with the regulators, ``answered_after_axi`` and
-  the progress bound of a refusal have not been shown to fail.
+  first. Of the checks added with the regulators, ``answered_after_axi`` has
+  not been shown to fail.
 
 ABC reports the failing frame of a ``bmc3`` run in its log, but SymbiYosys
 then stops with an error in ``yosys-witness`` while it converts the trace,
@@ -836,6 +837,13 @@ order.
        with its lines (``&& candidate[lane].reason != RSN_RATE`` removed)
      - The refusal's response carries data flits (``data_count``)
      - 13
+   * - ``port.response``
+     - ``arn_req_tracker``: a refusal takes a tag instead of a fault slot
+       (``&& candidate[lane].reason != RSN_RATE`` added to ``need_fault`` and
+       to the record's ``fault``, two lines)
+     - A request that must be refused is not answered within the bound
+       (``refusal_progress``)
+     - 14
    * - ``port.response``
      - ``arn_merger_flit_packer``: the response queue is never popped
        (``assign response_pop_count = '0;``)

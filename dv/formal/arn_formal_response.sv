@@ -331,15 +331,14 @@ module arn_formal_response
   end
 
   // Wait of the tracked response once it is the oldest and complete, in cycles with tx
-  // ready in which no other flit leaves. Complete means malformed, permitted with every
-  // fabric response in, or governed by a regulator that must refuse it, which leaves it
-  // denied or refused. Any other well-formed denied request is left out, because telling it
-  // apart needs the decision. A refusal is counted from its lookup, not its handshake.
+  // ready in which no other flit leaves. Complete means malformed, or permitted with every
+  // fabric response in. A well-formed denied request is left out, because telling it apart
+  // needs the decision.
   logic eligible;
   logic [WaitW-1:0] waited;
 
   assign eligible = older_answered == tracked && !responded
-      && ((accepted && data_done && (malformed != RSN_NONE || fabric_done || rate.refuse))
+      && ((accepted && data_done && (malformed != RSN_NONE || fabric_done))
       || (arriving && arriving_data == '0 && malformed_reason(
       arriving_hdr
   ) != RSN_NONE));
@@ -349,6 +348,23 @@ module arn_formal_response
       waited <= '0;
     end else if (eligible && tx_ready && !tx_valid && waited != '1) begin
       waited <= waited + 1'b1;
+    end
+  end
+
+  // Count the same wait for every request as if it were complete from its handshake, which
+  // holds for one that its regulator must refuse, denied or refused. The verdict comes only
+  // with the lookup, so the count is checked once it is known.
+  logic fault_eligible;
+  logic [WaitW-1:0] fault_waited;
+
+  assign fault_eligible = older_answered == tracked && !responded
+      && ((accepted && data_done) || (arriving && arriving_data == '0));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_waited <= '0;
+    end else if (fault_eligible && tx_ready && !tx_valid && fault_waited != '1) begin
+      fault_waited <= fault_waited + 1'b1;
     end
   end
 
@@ -372,6 +388,7 @@ module arn_formal_response
   `ARN_RESPONSE_CHECK(data_count, tracked_now != '0, response.dcount == expected_dcount)
   `ARN_RESPONSE_CHECK(answered_after_axi, tracked_ar || tracked_aw, !responded)
   `ARN_RESPONSE_CHECK(progress, 1'b1, waited <= WaitW'(Bound))
+  `ARN_RESPONSE_CHECK(refusal_progress, rate.refuse, fault_waited <= WaitW'(Bound))
   `ARN_RESPONSE_CHECK(framing, 1'b1, tx_framing_ok)
   `ARN_RESPONSE_CHECK(stable, 1'b1, tx_stable_ok)
   `ARN_RESPONSE_CHECK(fabric_ready, 1'b1, fabric_ready_ok)
@@ -380,7 +397,7 @@ module arn_formal_response
   `ARN_RESPONSE_COVER(refusal_answered, tracked_now != '0 && response.reason == RSN_RATE)
   `ARN_RESPONSE_COVER(refusal_unforced,
                       tracked_now != '0 && response.reason == RSN_RATE && !rate.refuse)
-  `ARN_RESPONSE_COVER(refusal_in_bound, tracked_now != '0 && rate.refuse && eligible)
+  `ARN_RESPONSE_COVER(refusal_in_bound, tracked_now != '0 && rate.refuse && fault_eligible)
   `ARN_RESPONSE_COVER(regulated_answered,
                       tracked_now != '0 && response.status == ST_OK && rate.governed)
 

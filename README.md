@@ -134,7 +134,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - From the header flit on, the fault-path bound is checked on a whole port only by the port response proof, within its depth of 16 and for malformed requests and permitted ones. It leaves out well-formed denied requests, because telling them apart needs the access decision that only the deny proof carries. For those the bound rests on the merger proofs and the top-level latency tests.
 - The merger proof of the fault bound with every cycle counted (`merger.fault`) has the link always ready and no data flits, and stops at depth 15 because step 16 did not finish within 10 minutes. It takes a tag's done no earlier than 3 cycles after its allocation, the smallest gap the specification allows, which `arn_merger_inputs_checker` asserts in the top-level tests. Under link backpressure and with data flits the bound is proved only in idle link cycles (`merger.fault_idle`).
 - The port proofs check refusals only where the harness can tell the outcome from the settings it wrote: a regulator with LIMIT 0 must refuse, and one loaded from a burst of 18 or more with LIMIT 6 or more must accept. A refusal by level or count is accepted but not predicted, and no proof checks LEVEL, OUTSTANDING, REFUSALS, the pair rule of lanes A and B, the timing of settings writes or the write refusals. Settings writes carry full strobes and only one value per word. The order and owner proofs build the port with one regulator that is never enabled, so they see no refusal (verification guide, section Port harness).
-- The deny and response proofs are bounded at 11 and 16 cycles, so they see refusals of the first requests only. The progress bound of a refusal is checked from its lookup cycle, not from its header flit, and only when its regulator must refuse. The port cover task shows a refusal decided and regulated requests on AXI within 11 cycles, but a RATE answer and an OK answer to a regulated request are reached only in `port.sim`, because a cover run of the response harness took 10 min 34 s of wall-clock time on a shared machine to reach the RATE answer at step 13.
+- The deny and response proofs are bounded at 11 and 16 cycles, so they see refusals of the first requests only. The progress bound of a refusal is checked only when its regulator must refuse. The port cover task shows a refusal decided and regulated requests on AXI within 11 cycles, but a RATE answer and an OK answer to a regulated request are reached only in `port.sim`, because a cover run of the response harness took 10 min 34 s of wall-clock time on a shared machine to reach the RATE answer at step 13.
 - No proof includes `arn_region_table`, to keep the solvers within time. The matcher and port proofs put a harness in its place that loads the windows at the COMMIT edge and the regions and identities one edge later, so the load order that keeps each request on one table is checked only in simulation (`arn_region_table_checker`, the `region_table` unit testbench and `xlat_commit`).
 - A failing `port.response`, `port.order` or `port.owner` run shows as ERROR and writes no trace, because SymbiYosys stops in `yosys-witness` while it converts the counterexample of ABC `bmc3`. `make formal` still fails, and the failing frame must be read from the ABC log.
 - The pipeline model checks the commit rules for one port, and writes COMMIT only while exactly one header is in flight, so at cycle level at most one request of an older epoch is checked. It leaves out table contents, translation, the decision, PENDING and the AND of COMMIT_DONE over the four ports (verification guide, section Protocol models).
