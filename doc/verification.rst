@@ -575,7 +575,7 @@ a governed request.
      - cover
      - 10
      - pass
-     - 23 s
+     - 22 s
    * - ``merger.order``: responses of an ordered key leave in allocation order
      - merger
      - bounded (smtbmc, bitwuzla)
@@ -628,7 +628,7 @@ a governed request.
      - bounded (smtbmc, bitwuzla)
      - 11
      - pass
-     - 70 s
+     - 63 s
    * - ``port.response``: every response header belongs to an accepted
        request. The tracked request is answered at most once, with opcode,
        requester tag, source and stream echoed and status, reason and dcount
@@ -642,7 +642,7 @@ a governed request.
      - bounded (ABC ``bmc3``)
      - 16
      - pass
-     - 195 s
+     - 170 s
    * - ``port.order``: no later ordered response of the tracked request's key
        leaves before it, in an earlier cycle or in an earlier slot of the same
        header flit
@@ -666,7 +666,7 @@ a governed request.
      - cover
      - 11
      - pass
-     - 50 s
+     - 38 s
    * - ``matcher.sim``: the checks and input rules of ``matcher.decision`` as
        concurrent assertions over 200,000 random cycles, with every reason
        reached
@@ -692,7 +692,7 @@ The rows of ``port.deny``, ``port.response``, ``port.reach``, ``bridge.reach``
 and ``port.sim`` are from ``make formal JOBS=2`` on the RTL with regulators
 (commit 0bbde60), run on a machine shared with other jobs, and give each
 proof's process time as SymbiYosys reports it, because the wall-clock times
-there were up to twice as long. The time of ``port.sim`` is the CPU time of
+there were about twice as long. The time of ``port.sim`` is the CPU time of
 its Verilator build (127 s) and run (7 s), measured with ``/usr/bin/time`` on
 the commands that ``make formal`` runs.
 Before the regulators, the deny proof took 36 s and the response proof 65 s
@@ -716,8 +716,9 @@ leaves this out:
   table interface, loads the regions one edge after the windows, delays the
   priority copies as the interface expects and refuses a COMMIT as the
   specification does.
-- Data flits and R data are zero. No property reads payload beyond the header
-  fields, so the tools cut the data path.
+- Data flits are zero but for bit 0 of the followed request's flits, and R
+  data is zero. Only the deny proof reads payload beyond the header fields,
+  that one bit on W, so the tools cut the rest of the data path.
 - The response proof checks the status and reason of a fabric or malformed
   response exactly, but for a denied request only that it is POISON or FAULT
   with an access reason (SOURCE to PERMISSION, or TRANSLATE). It checks the progress bound for malformed requests
