@@ -131,7 +131,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, because the data flit at the head of the receive buffer holds back the header flits behind it (`wdb_full_faults`).
 - A permitted write whose data flits follow those of other headers in its flit has AW valid only after its own last data flit, because AW waits for the write's data. Behind three three-line writes, AW is valid 14 cycles after the header flit, past the 10-cycle target, and 4 cycles after the write's own last data flit (`make test`, `write_behind_data` seed 43, in the two-core run of commit 17c5884 on the RTL with translation). That test checks only that AW follows the data, because the specification gives no bound for this case, and the latency target is measured only on reads behind denied writes (`latency`).
 - The merger proofs and the bridge burst order proof are bounded (10 to 16 cycles), not unbounded, at 8 tags with order-list sets of one way and bridge queues of two, because deeper or larger runs did not finish within minutes. The bridge permit and drop proofs hold without a bound by k-induction, but only with queues of two. The port proofs see only the first requests to reach AXI and the first response flits, with header slots 0 and 1, at most six requests per trace and addresses in 16 pages. None of the bridge proofs checks W strobes, WLAST or the R and B path, and the merger proofs start from zeroed RAMs, so they do not show that the merger is independent of the initial RAM contents. The verification guide lists what each proof leaves out.
-- From the header flit on, the fault-path bound is checked on a whole port only by the port response proof, within its depth of 16 and for malformed requests and permitted ones. It leaves out well-formed denied requests, because telling them apart needs the access decision that only the deny proof carries. For those the bound rests on the merger proofs and the top-level latency tests.
+- From the header flit on, the fault-path bound is checked on a whole port only by the port response proof, within its depth of 16 and for malformed requests, permitted ones and those that their regulator must refuse. It leaves out other well-formed denied requests, because telling them apart needs the access decision that only the deny proof carries. For those the bound rests on the merger proofs and the top-level latency tests.
 - The merger proof of the fault bound with every cycle counted (`merger.fault`) has the link always ready and no data flits, and stops at depth 15 because step 16 did not finish within 10 minutes. It takes a tag's done no earlier than 3 cycles after its allocation, the smallest gap the specification allows, which `arn_merger_inputs_checker` asserts in the top-level tests. Under link backpressure and with data flits the bound is proved only in idle link cycles (`merger.fault_idle`).
 - The port proofs check refusals only where the harness can tell the outcome from the settings it wrote: a regulator with LIMIT 0 must refuse, and one loaded from a burst of 18 or more with LIMIT 6 or more must accept. A refusal by level or count is accepted but not predicted, and no proof checks LEVEL, OUTSTANDING, REFUSALS, the pair rule of lanes A and B, the timing of settings writes or the write refusals. Settings writes carry full strobes and only one value per word. The order and owner proofs build the port with one regulator that is never enabled, so they see no refusal (verification guide, section Port harness).
 - The deny and response proofs are bounded at 11 and 16 cycles, so they see refusals of the first requests only. The progress bound of a refusal is checked only when its regulator must refuse. The port cover task shows a refusal decided and regulated requests on AXI within 11 cycles, but a RATE answer and an OK answer to a regulated request are reached only in `port.sim`, because a cover run of the response harness took 10 min 34 s of wall-clock time on a shared machine to reach the RATE answer at step 13.
