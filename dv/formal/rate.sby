@@ -16,9 +16,9 @@ reach: depth 8
 smtbmc bitwuzla
 
 [script]
-regulator: read_slang -f rtl/arn_firewall.f formal/arn_formal_rate.sv --top arn_formal_rate
-reach: read_slang -D FORMAL_REACH -f rtl/arn_firewall.f formal/arn_formal_rate.sv --top arn_formal_rate
-prep -top arn_formal_rate
+regulator: read_slang -f rtl/arn_firewall.f formal/arn_formal_regulator.sv --top arn_formal_regulator
+reach: read_slang -D FORMAL_REACH -f rtl/arn_firewall.f formal/arn_formal_regulator.sv --top arn_formal_regulator
+prep -top arn_formal_regulator
 
 [files]
 rtl rtl
