@@ -670,13 +670,20 @@ the source ranges 0x000 to 0x2FF, 0x100 to 0x3FF, 0x000 to 0x1FF and 0x200 to
 0x3FF, and port 3 also bars partition 1. The translation enables of ports 0 to
 3 are 1, 1, 0, 0 in the first phase and 1, 0, 1, 0 in the second. A port that
 reads the identity or the enable of another port is therefore answered
-differently for some of its requests. At the end the test asks the reference
-model, for every port and every other port, how each request would have been
-decided with the other port's enable and, separately, with its identity. It
-fails unless each of these 24 substitutions changes at least one answer. It
-also fails unless every port saw a SOURCE or PARTITION denial, a port that
-translates in some phase saw a translated permit and a TRANSLATE denial, and
-a port with translation off in some phase saw an untranslated permit.
+differently for some of its requests. At the end the test compares the answer
+of every request at the ports (status, reason and the page of its first AR or
+AW) with the reference model under the request's own port, and it names any
+other port whose enable or identity would give the answer seen. The reference
+model also tells, for every port and every other port, which answers would
+have changed with the other port's enable and, separately, with its identity.
+The test fails unless each of these 24 substitutions changes at least one
+answer that matches the model. It also fails unless every port showed a
+SOURCE or PARTITION denial, a port that translates in some phase showed a
+translated permit and a TRANSLATE denial, and a port with translation off in
+some phase showed an untranslated permit. These reach conditions add no
+passed check. The check counts below were measured with an earlier version
+of the test, which counted the model's substitutions as passed checks, and
+have not been measured again.
 
 The build differs from the RTL build in these points:
 

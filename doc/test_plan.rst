@@ -418,10 +418,13 @@ against the reference model totals.
        port run with the translation enables 1100 and then 1010 on ports 0
        to 3. The test also runs on the gate-level netlist
        (``make gate-smoke``).
-     - A response or AXI transfer differs from the model, a port misses the
-       outcomes its enables allow, or the traffic holds no request whose
-       answer would change had its port read the enable or identity of
-       another port
+     - The answer of a request at the ports (status, reason and the page of
+       its first AR or AW) differs from the model under its own port's
+       identity and enable. The test names any other port whose identity or
+       enable would give the answer seen. It also fails, without counting a
+       passed check, when a port shows none of an outcome its enables allow,
+       or when no answer that matches the model would have changed had its
+       port read the enable or identity of another port.
    * - ``write_behind_data`` (43)
      - At zero load, a permitted one-line write in slot 3 behind three denied
        writes of one to three lines (three lines each in the first of 12

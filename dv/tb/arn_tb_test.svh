@@ -156,8 +156,9 @@ class arn_tb_test;
   bit [SRC_W-1:0] xlat_port_high[NUM_PORTS] = '{12'h2FF, 12'h3FF, 12'h1FF, 12'h3FF};
 
   // Decision of a request had its port read the enable or the identity of another port
-  function decision_t borrowed_decision(arn_tb_request req, int unsigned other, bit borrow_enable);
-    arn_tb_table borrowed = env.model.versions[req.chosen_version].copy();
+  function decision_t borrowed_decision(arn_tb_request req, int unsigned version,
+                                        int unsigned other, bit borrow_enable);
+    arn_tb_table borrowed = env.model.versions[version].copy();
     decision_t result;
     if (borrow_enable) borrowed.translate_enable[req.port] = borrowed.translate_enable[other];
     else borrowed.idents[req.port] = borrowed.idents[other];
@@ -172,6 +173,28 @@ class arn_tb_test;
     return a.permit == b.permit && a.reason == b.reason && (!a.permit || a.page == b.page);
   endfunction
 
+  // Whether the ports showed the given decision, by the response status and reason and, when
+  // permitted, by the page of the first AR or AW
+  function bit answer_shows(arn_tb_request req, decision_t decision);
+    bit permitted = req.response.status inside {ST_OK, ST_FABRIC_ERROR};
+    if (!req.responded || permitted != decision.permit) return 1'b0;
+    if (permitted) return req.bursts_issued != 0 && req.fabric_page == decision.page;
+    return req.bursts_issued == 0 && req.response.reason == decision.reason;
+  endfunction
+
+  function string describe_answer(arn_tb_request req);
+    if (req.bursts_issued == 0)
+      return $sformatf("status %0d reason %0d without AXI", req.response.status,
+                       req.response.reason);
+    return $sformatf("status %0d reason %0d at page 0x%0h", req.response.status,
+                     req.response.reason, req.fabric_page);
+  endfunction
+
+  function string describe_decision(decision_t decision);
+    if (decision.permit) return $sformatf("a permit at page 0x%0h", decision.page);
+    return $sformatf("reason %0d", decision.reason);
+  endfunction
+
   // Every port with its own identity and translation enable under windows over part of the
   // traffic pages, so that any port reading another port's select is answered differently
   task xlat_ports();
@@ -179,7 +202,11 @@ class arn_tb_test;
     ident_t ident;
     window_t window;
     decision_t decision;
+    decision_t borrowed;
     arn_tb_request req;
+    string borrowed_from;
+    int unsigned version;
+    bit shown;
     int unsigned translated[NUM_PORTS];
     int unsigned untranslated[NUM_PORTS];
     int unsigned misses[NUM_PORTS];
@@ -239,7 +266,7 @@ class arn_tb_test;
       env.drain();
     end
 
-    // Count the outcomes that the selects of each port decide
+    // Compare every answer at the ports with the model under its own port's selects
     foreach (translated[p]) begin
       translated[p] = 0;
       untranslated[p] = 0;
@@ -253,38 +280,69 @@ class arn_tb_test;
     foreach (env.sb.history[i]) begin
       req = env.sb.history[i];
       if (!req.responded || req.malformed != RSN_NONE) continue;
-      decision = env.sb.decision(req, req.chosen_version);
+      version = env.model.version_at(req.xlat_cycle);
+      if (env.model.version_at(req.response_cycle) != version) begin
+        report_error($sformatf("xlat_ports: %s was in flight across a commit", req.describe()));
+        continue;
+      end
+      decision = env.sb.decision(req, version);
+      shown = answer_shows(req, decision);
+
+      // Name the selects of other ports whose answer the port gave instead
+      borrowed_from = "";
+      foreach (env.sources[q]) begin
+        if (q == req.port) continue;
+        for (int kind = 0; kind < 2; kind++) begin
+          borrowed = borrowed_decision(req, version, q, kind == 0);
+          if (same_answer(decision, borrowed)) continue;
+          if (shown && kind == 0) enable_exposed[req.port][q]++;
+          if (shown && kind == 1) ident_exposed[req.port][q]++;
+          if (!shown && answer_shows(req, borrowed))
+            borrowed_from = {borrowed_from, $sformatf(" the %s of port %0d",
+                                                      kind == 0 ? "enable" : "identity", q)};
+        end
+      end
+      if (borrowed_from != "") borrowed_from = {", as if the port read", borrowed_from};
+      check(shown, $sformatf("xlat_ports: %s answered %s, the model gives %s%s", req.describe(),
+                             describe_answer(req), describe_decision(decision), borrowed_from));
+      if (!shown) continue;
+
+      // Count the outcomes seen
       if (decision.permit && decision.window_hit) translated[req.port]++;
       if (decision.permit && !decision.translating) untranslated[req.port]++;
       if (decision.reason == RSN_TRANSLATE) misses[req.port]++;
       if (decision.reason inside {RSN_SOURCE, RSN_PARTITION}) barred[req.port]++;
-      foreach (env.sources[q]) begin
-        if (q == req.port) continue;
-        if (!same_answer(decision, borrowed_decision(req, q, 1'b1)))
-          enable_exposed[req.port][q]++;
-        if (!same_answer(decision, borrowed_decision(req, q, 1'b0)))
-          ident_exposed[req.port][q]++;
-      end
     end
 
-    // Check that every port saw the outcomes of its enables and that any borrowed select
-    // changes an answer
+    // Require the stimulus to reach every outcome and every borrowed select. These counts only
+    // show that the cases occurred, so a zero fails the test but a count adds no passed check.
     foreach (env.sources[p]) begin
-      $display("xlat_ports: port %0d, %0d permitted through a window, %0d permitted untranslated, %0d TRANSLATE, %0d SOURCE or PARTITION",
+      $display("xlat_ports: port %0d, answers as the model: %0d permitted through a window, %0d permitted untranslated, %0d TRANSLATE, %0d SOURCE or PARTITION",
                p, translated[p], untranslated[p], misses[p], barred[p]);
-      if (xlat_port_enables[0][p] || xlat_port_enables[1][p])
-        check(translated[p] != 0 && misses[p] != 0, $sformatf(
-              "xlat_ports: port %0d translates but saw no window hit or no miss", p));
-      if (!xlat_port_enables[0][p] || !xlat_port_enables[1][p])
-        check(untranslated[p] != 0, $sformatf(
-              "xlat_ports: port %0d has translation off but permitted nothing untranslated", p));
-      check(barred[p] != 0, $sformatf("xlat_ports: port %0d barred no source or partition", p));
+      $display("xlat_ports: port %0d, answers that the enable of ports 0 to 3 would change %0d %0d %0d %0d, the identity %0d %0d %0d %0d",
+               p, enable_exposed[p][0], enable_exposed[p][1], enable_exposed[p][2],
+               enable_exposed[p][3], ident_exposed[p][0], ident_exposed[p][1],
+               ident_exposed[p][2], ident_exposed[p][3]);
+      if ((xlat_port_enables[0][p] || xlat_port_enables[1][p]) &&
+          (translated[p] == 0 || misses[p] == 0))
+        report_error($sformatf(
+                     "xlat_ports: port %0d translates but showed no window hit or no miss", p));
+      if ((!xlat_port_enables[0][p] || !xlat_port_enables[1][p]) && untranslated[p] == 0)
+        report_error($sformatf(
+                     "xlat_ports: port %0d has translation off but showed no untranslated permit",
+                     p));
+      if (barred[p] == 0)
+        report_error($sformatf("xlat_ports: port %0d showed no SOURCE or PARTITION denial", p));
       foreach (env.sources[q]) begin
         if (q == p) continue;
-        check(enable_exposed[p][q] != 0, $sformatf(
-              "xlat_ports: no request of port %0d depends on the enable of port %0d", p, q));
-        check(ident_exposed[p][q] != 0, $sformatf(
-              "xlat_ports: no request of port %0d depends on the identity of port %0d", p, q));
+        if (enable_exposed[p][q] == 0)
+          report_error($sformatf(
+                       "xlat_ports: no answer of port %0d would change with the enable of port %0d",
+                       p, q));
+        if (ident_exposed[p][q] == 0)
+          report_error($sformatf(
+                       "xlat_ports: no answer of port %0d would change with the identity of port %0d",
+                       p, q));
       end
     end
   endtask
