@@ -384,7 +384,8 @@ against the reference model totals.
      - AR or AW is not valid exactly at cycle 9 (first pair) or 10 (second
        pair) at the translated address, a fault's response is later than
        cycle 12 or 13, or a fault takes a different number of cycles with
-       translation on than with it off
+       translation on than with it off. Both figures of that last comparison
+       come from the block, so it can fail the test but adds no passed check.
    * - ``xlat_commit_edge`` (909)
      - On port 0, COMMIT in each cycle from 3 before to 3 after the
        translation cycle of a lone read and of a third header, each commit

@@ -73,16 +73,21 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
       end
     end
 
-    // Compare the fault figures of the two configurations
+    // Compare the fault figures of the two runs. Both come from the design, so a difference
+    // fails the test but a match adds no passed check.
     foreach (env.sources[p]) begin
-      check(figures[0][p].size() == figures[1][p].size(), $sformatf(
-            "port %0d: %0d fault figures without translation, %0d with it", p,
-            figures[0][p].size(), figures[1][p].size()));
+      if (figures[0][p].size() != figures[1][p].size()) begin
+        report_error($sformatf("port %0d: %0d fault figures without translation, %0d with it", p,
+                               figures[0][p].size(), figures[1][p].size()));
+        continue;
+      end
       foreach (figures[0][p][i])
-        if (i < figures[1][p].size())
-          check(figures[0][p][i] == figures[1][p][i], $sformatf(
-                "port %0d: fault %0d valid after %0d cycles without translation, %0d with it", p,
-                i, figures[0][p][i], figures[1][p][i]));
+        if (figures[0][p][i] != figures[1][p][i])
+          report_error($sformatf(
+                       "port %0d: fault %0d valid after %0d cycles without translation, %0d with it",
+                       p, i, figures[0][p][i], figures[1][p][i]));
+      $display("port %0d: %0d fault figures compared between the two runs", p,
+               figures[0][p].size());
     end
   endtask
 
@@ -150,8 +155,9 @@ class arn_tb_xlat_edge_tests extends arn_tb_xlat_tests;
         req = source.build(write ? OP_WRITE : OP_READ,
                            timing_page(translating, slot) * PAGE_BYTES + addr, 64);
         reason = expect_reason(port, req);
-        check(reason == RSN_NONE, $sformatf("lone request in slot %0d is denied %0d by the table",
-                                            slot, reason));
+        if (reason != RSN_NONE)
+          report_error($sformatf("lone request in slot %0d is denied %0d by the table", slot,
+                                 reason));
         source.send('{req}, 0, 0, slot);
         env.drain();
         check_axi_at(req, (TimingOutPage + slot) * PAGE_BYTES + addr, FirstPairAxiValid,
