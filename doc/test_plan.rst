@@ -331,7 +331,10 @@ against the reference model totals.
        request across two windows (with and without adjacent outputs), a
        straddle inside a window and from its last page, sizes 2\ :sup:`0`
        and 2\ :sup:`40`, base bits below the size set, windows mapping
-       downward and upward, and a translated address in the top page
+       downward and upward, and a translated address in the top page. Sizes
+       41 to 62 sit on windows 16 to 37, each alone in its partition with
+       every ``in_base`` bit unlike the page it must hit, and each is reached
+       by a permitted READ or WRITE and by a read that no region holds.
      - A response, AR or AW address, or log entry differs from the model, or
        a case ends with another reason than its own
    * - ``xlat_commit`` (902)

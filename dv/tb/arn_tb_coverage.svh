@@ -216,7 +216,7 @@ class arn_tb_coverage;
     cp_size: coverpoint size {
       bins one_page = {0};
       bins between = {[1 : PAGE_W - 1]};
-      // Sizes above 40 act as the whole space, and xlat_windows uses 63
+      // Sizes from 40 up act as the whole space, and xlat_windows sends every one
       bins whole_space = {[PAGE_W : (1 << WINDOW_SIZE_W) - 1]};
     }
     cp_hits: coverpoint hits {

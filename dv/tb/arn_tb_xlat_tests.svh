@@ -118,6 +118,12 @@ class arn_tb_xlat_tests;
   localparam int unsigned OfferedHundredths = 81;
   localparam int unsigned GapPages = 6;
 
+  // Windows of the sizes from 41 to 62
+  localparam int unsigned WideSizes = 22;
+  localparam int unsigned WideWindow = 16;
+  localparam int unsigned WidePartition = 4;
+  localparam longint unsigned PageMask = 64'hFF_FFFF_FFFF;
+
   arn_tb_test test;
   arn_tb_env env;
   string name;
@@ -721,6 +727,13 @@ class arn_tb_xlat_tests;
     write_window(62, make_window(1, 3, 63, 64'h12_3456_789A, 64'hA9_8765_4321));
     write_window(63, make_window(1, 2, 40, 64'hFF_0000_1234, 64'h00_FFFF_0000));
 
+    // Sizes 41 to 62 on windows 16 to 37, each alone in its partition. Every in_base bit differs
+    // from the page it must hit, so any size below 40 misses.
+    for (int i = 0; i < WideSizes; i++)
+      write_window(WideWindow + i, make_window(1, WidePartition + i, 41 + i,
+                                               ~wide_page(i) & PageMask,
+                                               wide_page(i) ^ 64'h5A_A5C3_3C00));
+
     // Region 7 would permit a request that skipped translation
     regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1, 1, 0));
     regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1, 1, 1));
@@ -730,12 +743,21 @@ class arn_tb_xlat_tests;
     regions.push_back(env.make_region(64'h720, 64'h72F, 1, 1, 1, 1, 3));
     regions.push_back(env.make_region(64'h1D8, 64'h1D8, 1, 0, 0, 5, 0));
     regions.push_back(env.make_region(64'h500, 64'h6FF, 1, 1, 1, 1, 0));
+    for (int i = 0; i < WideSizes; i++)
+      regions.push_back(env.make_region(wide_page(i), wide_page(i), 1, 1, 1, 1,
+                                        WidePartition + i));
     program_regions(regions);
     foreach (env.sources[p]) set_translate(p, 1'b1);
     commit();
   endtask
 
+  // Page of the requests through the window of size 41 + i
+  function longint unsigned wide_page(int unsigned i);
+    return 64'h80_0000_005A | (longint'(i) << 28) | (longint'(i) << 12);
+  endfunction
+
   function void window_cases(ref xlat_case_t cases[$]);
+    longint unsigned addr;
     add_case(cases, "hit", OP_READ, 64'h541040, 64, RSN_NONE, 3, 64'h161040);
     add_case(cases, "lower index inside a larger window", OP_READ, 64'h549100, 128, RSN_NONE, 2,
              64'h151100);
@@ -786,6 +808,16 @@ class arn_tb_xlat_tests;
              64'h900200);
     add_case(cases, "straddle after translation", OP_READ, 64'h608FC0, 128, RSN_STRADDLE, 14,
              64'h1D8FC0, 6);
+
+    // Sizes 41 to 62 keep the whole page, so the address passes unchanged
+    for (int i = 0; i < WideSizes; i++) begin
+      addr = wide_page(i) * PAGE_BYTES + 64'h240;
+      add_case(cases, $sformatf("size %0d acting as 40", 41 + i), (i % 2) ? OP_WRITE : OP_READ,
+               addr, 64, RSN_NONE, WideWindow + i, addr, -1, WidePartition + i);
+      addr = (wide_page(i) + 1) * PAGE_BYTES + 64'h80;
+      add_case(cases, $sformatf("no region through size %0d", 41 + i), OP_READ, addr, 64,
+               RSN_NO_MATCH, WideWindow + i, addr, -1, WidePartition + i);
+    end
   endfunction
 
   task xlat_windows();
