@@ -358,13 +358,16 @@ against the reference model totals.
        commit every 5,000 cycles that moves windows
      - A port below 97% of offered load
    * - ``xlat_flood`` (905)
-     - The violation flood with TRANSLATE misses on the flooding port
+     - The violation flood with TRANSLATE misses on the flooding port. Once
+       the log is half full, a COMMIT moves every window, which changes the
+       translated page of the SOURCE denials on ports 1 to 3.
      - Another port below 97%, an entry lost before the log fills, a popped
        entry that differs in any field from every entry the tables the
-       request may have read give, a drop counter (DROP_COUNT_TRANSLATE
-       included) that differs from the model or is not zero after LOG_CLEAR
-       bit 1, or a statistics counter that differs from the model at idle
-       (TRANSLATE counted as DENIED)
+       request may have read give, no popped entry that only the table
+       before that COMMIT gives or none that only the table after it gives,
+       a drop counter (DROP_COUNT_TRANSLATE included) that differs from the
+       model or is not zero after LOG_CLEAR bit 1, or a statistics counter
+       that differs from the model at idle (TRANSLATE counted as DENIED)
    * - ``xlat_log`` (906)
      - Log entries with translation fields, an entry read after a commit that
        moved its window, a TRANSLATE entry, FIRST_ENTRY4 and 5, and read-back

@@ -1729,6 +1729,25 @@ class arn_tb_xlat_tests;
     end
   endfunction
 
+  // Entry of a request under one table, and whether that table denies it
+  function bit entry_under(arn_tb_request req, int unsigned bank, output log_entry_t entry);
+    xlat_outcome_t outcome = judge(req.port, req.hdr, banks[bank]);
+    entry = outcome_entry(req, outcome, banks[bank]);
+    return !outcome.permit;
+  endfunction
+
+  // Move every window once the log is half full, so that its entries come from two tables
+  task fill_commit(output int unsigned bank);
+    while (env.log_model.entries_added < LOG_DEPTH / 2) env.wait_cycles(1);
+    move_layout();
+    commit();
+    bank = banks.size() - 1;
+    $display("[%0d] windows moved by a COMMIT with %0d of %0d entries logged", env.now(),
+             env.log_model.entries_added, LOG_DEPTH);
+    if (env.log_model.entries_added >= LOG_DEPTH)
+      report_error("the log was full before the COMMIT that moves the windows");
+  endtask
+
   task xlat_flood();
     bit others[NUM_PORTS] = '{0, 1, 1, 1};
     longint unsigned start;
@@ -1747,6 +1766,13 @@ class arn_tb_xlat_tests;
     bit differ;
     bit [31:0] count;
     int unsigned used[NUM_PORTS];
+    int unsigned fill_bank;
+    int unsigned old_entries = 0;
+    int unsigned new_entries = 0;
+    log_entry_t old_entry;
+    log_entry_t new_entry;
+    bit old_denies;
+    bit new_denies;
 
     throughput_setup(others);
     env.log_model.sb = env.sb;
@@ -1771,6 +1797,7 @@ class arn_tb_xlat_tests;
     fork
       translate_flood(0, start + FloodCycles);
     join_none
+    fill_commit(fill_bank);
     moving_commits(start, FloodCycles);
     foreach (env.sources[p]) begin
       env.sources[p].measure = 1'b0;
@@ -1835,6 +1862,14 @@ class arn_tb_xlat_tests;
       if (differ) unpinned++;
       if (fits) begin
         checks_passed++;
+
+        // Count the entries that only the table before or after the fill commit gives
+        old_denies = entry_under(req, fill_bank - 1, old_entry);
+        new_denies = entry_under(req, fill_bank, new_entry);
+        if (old_denies && entry == old_entry && !(new_denies && entry == new_entry))
+          old_entries++;
+        if (new_denies && entry == new_entry && !(old_denies && entry == old_entry))
+          new_entries++;
       end else begin
         listed = "";
         foreach (candidates[c]) begin
@@ -1848,6 +1883,12 @@ class arn_tb_xlat_tests;
     end
     $display("[%0d] %0d entries compared with their tables, %0d of them under tables that log them differently",
              env.now(), popped, unpinned);
+    $display("[%0d] %0d entries fit only the table before the fill commit, %0d only the table after it",
+             env.now(), old_entries, new_entries);
+    if (old_entries == 0 || new_entries == 0)
+      report_error($sformatf(
+                   "%0d entries fit only the table before the fill commit and %0d only the table after it, expected both",
+                   old_entries, new_entries));
 
     // Logged and dropped add up to the violations the model predicts for each reason
     test.check_reasons("xlat_flood", from);
