@@ -374,13 +374,16 @@ against the reference model totals.
        of windows and translation enables, unmapped window addresses included
      - A field, word or register read differs from the model
    * - ``xlat_reset`` (907)
-     - Reset in mid-traffic with translation on, an APB access and a flit in
-       the first cycle after reset, then a commit with translation on every
-       port and traffic on every port
-     - A request after reset is translated or denied with TRANSLATE instead
-       of NO_MATCH, a register or drop counter is not at its reset value, or
-       after the new commit a port has no request permitted at its translated
-       address or none denied with TRANSLATE
+     - Port 0 floods with TRANSLATE misses until the log is full and at
+       least 100 of them are dropped. Reset follows in mid-traffic with
+       translation on, with an APB access and a flit in the first cycle after
+       reset, then a commit with translation on every port and traffic on
+       every port.
+     - DROP_COUNT_TRANSLATE differs from the log model or reads zero just
+       before the reset, a request after reset is translated or denied with
+       TRANSLATE instead of NO_MATCH, a register or drop counter is not at its
+       reset value, or after the new commit a port has no request permitted at
+       its translated address or none denied with TRANSLATE
    * - ``xlat_stage_timing`` (908)
      - At zero load on every port, first with translation off and then on
        through one window of 64 pages: a lone read and a lone write in every

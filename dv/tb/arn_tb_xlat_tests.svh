@@ -118,6 +118,9 @@ class arn_tb_xlat_tests;
   localparam int unsigned OfferedHundredths = 81;
   localparam int unsigned GapPages = 6;
 
+  // TRANSLATE drops wanted before the reset of xlat_reset
+  localparam int unsigned ResetDrops = 100;
+
   // Windows of the sizes from 41 to 62
   localparam int unsigned WideSizes = 22;
   localparam int unsigned WideWindow = 16;
@@ -2189,9 +2192,32 @@ class arn_tb_xlat_tests;
     log_entry_t entry;
     int unsigned from;
     int unsigned differing;
+    longint unsigned start;
+    bit [31:0] translate_drops;
+
+    // Fill the log with TRANSLATE misses on port 0 until some are dropped
+    throughput_setup(test.all_ports);
+    env.log_model.clear_counts();
+    $display("[%0d] port 0 flooding with TRANSLATE misses until the log is full", env.now());
+    start = env.now();
+    flood_stop = 1'b0;
+    fork
+      translate_flood(0, start + FloodCycles);
+    join_none
+    while (env.log_model.drop_count[drop_counter(RSN_TRANSLATE)] < ResetDrops &&
+           env.now() < start + FloodCycles)
+      env.wait_cycles(10);
+    flood_stop = 1'b1;
+    env.drain();
+    $display("[%0d] %0d entries logged and %0d records dropped after %0d cycles of flooding",
+             env.now(), env.log_model.entries_added, env.log_model.records_dropped,
+             env.now() - start);
+    if (env.log_model.drop_count[drop_counter(RSN_TRANSLATE)] < ResetDrops)
+      report_error($sformatf("only %0d TRANSLATE records dropped after %0d cycles of flooding",
+                             env.log_model.drop_count[drop_counter(RSN_TRANSLATE)],
+                             FloodCycles));
 
     // Traffic through windows on every port, with AXI transactions open
-    throughput_setup(test.all_ports);
     foreach (env.sources[p]) begin
       env.sources[p].rate_hundredths = 0;
       env.sources[p].max_outstanding = 900;
@@ -2214,6 +2240,11 @@ class arn_tb_xlat_tests;
     check(busy, "not every port had translated requests and AXI transactions in flight at the reset");
     $display("[%0d] %0d violation records logged and %0d dropped before the reset", env.now(),
              env.log_model.entries_added, env.log_model.records_dropped);
+
+    // Read DROP_COUNT_TRANSLATE against the log model just before the reset
+    test.log_read(drop_count_address(drop_counter(RSN_TRANSLATE)), translate_drops);
+    $display("[%0d] DROP_COUNT_TRANSLATE reads %0d before the reset", env.now(), translate_drops);
+    check(translate_drops != 0, "DROP_COUNT_TRANSLATE reads 0 before the reset");
 
     // Reset, then a header flit on every port and a window write in the first cycle
     $display("[%0d] reset with translated requests in flight", env.now());
@@ -2262,6 +2293,8 @@ class arn_tb_xlat_tests;
     check(value == 0, $sformatf("TABLE_STATUS 0x%08h after reset", value));
 
     // Read every drop counter, TRANSLATE included
+    $display("[%0d] reading the drop counters, DROP_COUNT_TRANSLATE %0d before the reset",
+             env.now(), translate_drops);
     test.check_drops_zero("reset");
 
     // Pages that were translated before the reset are denied NO_MATCH
