@@ -184,8 +184,8 @@ class arn_tb_test;
 
   function string describe_answer(arn_tb_request req);
     if (req.bursts_issued == 0)
-      return $sformatf("status %0d reason %0d without AXI", req.response.status,
-                       req.response.reason);
+      return $sformatf("status %0d reason %0d with no AR or AW matched to it",
+                       req.response.status, req.response.reason);
     return $sformatf("status %0d reason %0d at page 0x%0h", req.response.status,
                      req.response.reason, req.fabric_page);
   endfunction
@@ -205,6 +205,7 @@ class arn_tb_test;
     decision_t borrowed;
     arn_tb_request req;
     string borrowed_from;
+    string select_name[2] = '{"enable", "identity"};
     int unsigned version;
     bit shown;
     int unsigned translated[NUM_PORTS];
@@ -298,8 +299,8 @@ class arn_tb_test;
           if (shown && kind == 0) enable_exposed[req.port][q]++;
           if (shown && kind == 1) ident_exposed[req.port][q]++;
           if (!shown && answer_shows(req, borrowed))
-            borrowed_from = {borrowed_from, $sformatf(" the %s of port %0d",
-                                                      kind == 0 ? "enable" : "identity", q)};
+            borrowed_from = {borrowed_from, (borrowed_from == "") ? "" : " or",
+                             $sformatf(" the %s of port %0d", select_name[kind], q)};
         end
       end
       if (borrowed_from != "") borrowed_from = {", as if the port read", borrowed_from};
