@@ -94,6 +94,74 @@ README.
      - The RAM wrapper on the register file models of ``dv/macros/``, in nine
        shapes
 
+Deliberate test bugs in the top-level tests
+-------------------------------------------
+
+The checks that compare the answers of ``xlat_ports`` with the reference
+model, the comparison of fault latencies with translation on and off in
+``xlat_stage_timing``, and the two-table check of the popped entries in
+``xlat_flood`` were each shown to fail on a deliberate test bug. The fault was
+applied to a copy of the RTL outside the repository, the top-level testbench
+was built on that copy, and the test was run on its own seed. These are
+deliberate test bugs, and the faulty copies are not kept. In each copy the
+testbench printed every failure instead of the first 40
+(``MAX_PRINTED_ERRORS``). A run that an assertion of a bound checker ended
+before the test's own checks was repeated with
+``+verilator+error+limit+1000000``, so that it ran to its end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 36 14
+
+   * - Test (seed)
+     - Fault applied to the copy
+     - Checks that failed
+     - Checks passed, failed
+   * - ``xlat_ports`` (910)
+     - ``arn_addr_translate``: the translation stage reads the enable of
+       port 0 (``translate_enable[PortIndex]`` changed to
+       ``translate_enable[0]`` on both lines)
+     - 262 answers of ports 1 to 3 differ from the model under their own
+       port, and for 158 of them the enable of port 0 is named as one that
+       gives the answer seen. Ports 1 to 3 show no untranslated permit, no
+       answer of ports 1 to 3 that matches the model would change with the
+       enable of port 0, and none of port 3 with that of port 1 or 2. The
+       assertions of ``arn_addr_translate_checker`` ended the first run in
+       cycle 573 and failed 1,111 times in the repeated one.
+     - 12,672, 1,170
+   * - ``xlat_ports`` (910)
+     - ``arn_range_matcher``: the region compare reads the identity of port
+       0 (``ident[PortIndex]`` changed to ``ident[0]``)
+     - 460 answers of ports 1 to 3 differ from the model under their own
+       port, and for 298 of them the identity of port 0 is named as one that
+       gives the answer seen. No answer of ports 1 to 3 that matches the
+       model would change with the identity of port 0, none of port 3 with
+       that of port 1, and ports 1 and 3 show no SOURCE or PARTITION denial.
+     - 13,335, 1,567
+   * - ``xlat_stage_timing`` (908)
+     - ``arn_port``: one more register between the translation stage and the
+       region compare while the port's translation enable is set (an added
+       copy of the translated pair, selected by
+       ``table_in.translate_enable[PortIndex]``)
+     - All 72 fault figures (18 on each port) differ between the two runs, 12
+       cycles without translation and 13 with it for the first pair, 13 and
+       14 for the third and fourth header. With translation on, the 48 AR and
+       AW cycles and the 72 fault budgets fail as well.
+     - 6,113, 192
+   * - ``xlat_flood`` (905)
+     - ``arn_region_table``: a write of the low word of ``out_base`` is
+       ignored while the window is enabled, so the COMMIT that moves the
+       windows leaves them where they were
+     - No popped entry fits only the table after the COMMIT, while 99 fit
+       only the table before it. The 80 entries that the moved windows give
+       on the unchanged RTL differ from every table their requests may have
+       read. The scoreboard fails as well on the AXI transfers and responses
+       of ports 1 to 3, which still use the old windows.
+     - 567,506, 2,943,777
+
+On the unchanged RTL the same runs pass with 14,474 (``xlat_ports``), 6,233
+(``xlat_stage_timing``) and 901,649 (``xlat_flood``) checks.
+
 Coverage
 ========
 

@@ -103,6 +103,16 @@ The figures below were measured on the RTL with address translation, with transl
 
 The two-core run of the test command took 31 s for lint, 18 min 1 s for test, 49 s for elab, 5 s for coverage, 5 min 16 s for formal and 26 min 52 s for mutants. The eight-core run of commit ebd00cd took 24 s for lint, 5 min 29 s for test, 47 s for elab, 4 s for coverage, 1 min 38 s for formal and 7 min 45 s for mutants. In the two-core run of commit 745b807, on the same RTL with two fewer top-level tests, the top-level build took 409 CPU seconds, the ten unit testbenches 701 s (the check pipeline 177 s of them) and the 75 top-level runs 1,044 s, of which the ten longest took 794 s, and the mutant step spent 4,606 CPU seconds building its 52 copies through the compiler cache, 128 s running them and 1,690 s in the four eqy proofs. The two tests added since (`xlat_corners` and `xlat_ports`) take about 6 CPU seconds together. Before the testbench and build changes of this RTL, lint, test and elab alone took about 7,200 CPU seconds and 28 minutes on eight cores. The AXI memory model and the scoreboard then spent 40 to 65% of a long top-level test searching lists that grow with the requests in flight, and the check-pipeline unit testbench took 484 CPU seconds to build. A long top-level test now simulates about 1,250 cycles per CPU second (`throughput`, seed 30), about half of it in the RTL model. Line and covergroup coverage add about 40% to a run, and the translation stage with its checker is about 4% of the generated evaluation code, so it is estimated at about 2% of a run whether translation is enabled or not. These last figures were measured test by test on a shared machine.
 
+The checks of five translation tests were rewritten after that run. Each test was then timed with `make top-run` on the RTL with translation, one run at a time before and after the change, on a shared eight-core machine under load, so the figures are user and system CPU seconds of single runs. Together they add about 4 CPU seconds to the test command, and the top-level build time did not change measurably (410 and 420 CPU seconds).
+
+| Test (seed) | Change | CPU seconds before | CPU seconds after | Checks before | Checks after |
+|---|---|---|---|---|---|
+| `xlat_ports` (910) | Every answer compared with the model under its own port | 1.4 | 1.4 | 13,372 | 14,474 |
+| `xlat_stage_timing` (908) | Latencies with and without translation no longer counted as passed checks | 2.1 | 2.2 | 6,373 | 6,233 |
+| `xlat_windows` (901) | Window sizes 41 to 62 | 1.9 | 4.5 | 3,181 | 8,131 |
+| `xlat_reset` (907) | TRANSLATE drops on the full log before the reset | 4.3 | 5.0 | 101,925 | 119,130 |
+| `xlat_flood` (905) | Windows moved while the log fills | 37.0 | 37.3 | 905,580 | 901,649 |
+
 ## Known issues
 
 Each line is a limit of the block or of its verification as built, or work still open, with the reason it stands.
@@ -112,9 +122,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - The mutant step takes about half of the test command's time on two cores (26 min 52 s of 51 min 37 s in the run of commit 17c5884). In the two-core run of commit 745b807 it spent 4,606 CPU seconds building its 52 copies and 1,690 CPU seconds in the four eqy proofs, so each further mutant row on the check pipeline or the tracker adds minutes there.
 - Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
 - Around a commit, when a request's timing is not pinned, the scoreboard matches the response and the log record of a denied request each against every table that the request may have read, from its zero-load translation cycle up to its response. It picks that table for each request on its own, so two requests of one port could be judged by the new table and then the old one, and the response and log record of one request by two tables, without a failure. `check_tables` in `xlat_commit`, `xlat_flood` and `xlat_reset` checks that the requests of each port read the tables in request order and that the response and AXI bursts of each request fit one table, but it accepts the same open window, so under the churn of `xlat_commit` a request translated one commit late could pass. The exact translation cycle is checked only by `commit_sweep`, `commit_latency` and `xlat_commit_edge`, whose lone requests have pinned timing, and only `xlat_commit_edge` also checks the log entry against that table.
-- Some checks of the translation tests compare the testbench with itself or the design with itself, and count among the passed checks. In `xlat_ports` the per-port outcome counts and the checks that each borrowed identity or enable would change an answer are reference model against reference model, and show only that the stimulus reaches each case, so the design is checked there by the scoreboard alone. In `xlat_stage_timing` the fault latencies with translation on are compared with those with it off. Its fixed budgets and its exact AXI cycles and addresses are the checks against the specification.
-- In `xlat_flood` the log fills about 1,100 cycles after the flood starts and the first commit comes 5,000 cycles later, so every popped entry was read under one table, and its check against the entries of several candidate tables is never met with two that differ (`make top-run TEST=xlat_flood SEED=905`). `xlat_reset` drops no violation before its reset, so it cannot show that DROP_COUNT_TRANSLATE is cleared by reset from a nonzero count.
-- No row of the mutant table is a translation fault caught by a top-level translation test. M61 and M62 are caught by the `range_matcher` unit testbench, and M56 is proved equivalent. Planted faults in scratch copies have been caught by `xlat_corners`, `xlat_ports` and `xlat_commit`, outside the mutant table.
+- No row of the mutant table is a translation fault caught by a top-level translation test. M61 and M62 are caught by the `range_matcher` unit testbench, and M56 is proved equivalent. Planted faults in scratch copies have been caught by `xlat_corners`, `xlat_ports`, `xlat_commit`, `xlat_stage_timing` and `xlat_flood`, outside the mutant table.
 - Two outstanding requests of one source with the same `rtag`, which the specification allows and answers separately, are never sent, because the scoreboard identifies a response by source and `rtag` and treats a repeated pair as a testbench error.
 - `make test` and `make formal` set no wall-clock limit on a run. A hung simulation is stopped by its cycle watchdog, but a proof that never finishes (the `.sby` files set no timeout) is stopped only by the time limit of CI.
 - A build with `COVERAGE=0` draws other stimulus on the same seed, so a failing seed of `make test` may not repeat in such a build. The cause has not been found.
@@ -136,7 +144,6 @@ Each line is a limit of the block or of its verification as built, or work still
 - No proof includes `arn_region_table`, to keep the solvers within time. The matcher and port proofs put a harness in its place that loads the windows at the COMMIT edge and the regions and identities one edge later, so the load order that keeps each request on one table is checked only in simulation (`arn_region_table_checker`, the `region_table` unit testbench and `xlat_commit`).
 - A failing `port.response`, `port.order` or `port.owner` run shows as ERROR and writes no trace, because SymbiYosys stops in `yosys-witness` while it converts the counterexample of ABC `bmc3`. `make formal` still fails, and the failing frame must be read from the ABC log.
 - The pipeline model checks the commit rules for one port, and writes COMMIT only while exactly one header is in flight, so at cycle level at most one request of an older epoch is checked. It leaves out table contents, translation, the decision, PENDING and the AND of COMMIT_DONE over the four ports (verification guide, section Protocol models).
-- Window sizes 41 to 62, which the specification treats as the whole address space like 40, are not sent by any top-level test. Only 40 and 63 are, in `xlat_windows`.
 - The top-level reference model matches AR and AW transfers to requests in decision order by address, length, cache, QoS and AWATOP. Identical requests around a commit are told apart only when one of them is answered, because the specification does not say which tag a request takes. Every W beat is checked on arrival against each request that may still own it. A beat that fits none of them is reported at the beat, and a beat that carries the data of another of those requests only at the answer (`commit_twins`).
 - The top-level test `tracker_collisions` times the RLAST and B pair from the stage budget and cannot see that the two headers were being decided in exactly that cycle. The `req_tracker` unit testbench forces the case.
 - `throughput_key_space` reaches at most 251 requests in flight and 7 active keys in one set at the 400-cycle latency (`make top-run TEST=throughput_key_space SEED=813` on the RTL with translation). The overflow table at the port's sized load is exercised only by `key_space_scale`, over 30,000 cycles instead of 100,000 to save test time.
