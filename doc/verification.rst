@@ -99,8 +99,9 @@ Deliberate test bugs in the top-level tests
 
 The checks that compare the answers of ``xlat_ports`` with the reference
 model, the comparison of fault latencies with translation on and off in
-``xlat_stage_timing``, and the two-table check of the popped entries in
-``xlat_flood`` were each shown to fail on a deliberate test bug. The fault was
+``xlat_stage_timing``, the two-table check of the popped entries in
+``xlat_flood`` and the cases of window sizes 41 to 62 in ``xlat_windows`` were
+each shown to fail on a deliberate test bug. The fault was
 applied to a copy of the RTL outside the repository, the top-level testbench
 was built on that copy, and the test was run on its own seed. These are
 deliberate test bugs, and the faulty copies are not kept. In each copy the
@@ -158,9 +159,19 @@ before the test's own checks was repeated with
        read. The scoreboard fails as well on the AXI transfers and responses
        of ports 1 to 3, which still use the old windows.
      - 567,506, 2,943,777
+   * - ``xlat_windows`` (901)
+     - ``arn_region_table``: sizes 41 to 62 keep no page bit (the keep mask
+       follows the size only up to 40 and for 63)
+     - All 264 cases of sizes 41 to 62 on the four ports fail. Each READ or
+       WRITE that must be permitted and each read that no region holds is
+       denied TRANSLATE, and no case of sizes 40 and 63 fails. The assertions
+       of ``arn_region_table_checker`` and ``arn_addr_translate_checker``
+       failed as well.
+     - 6,763, 708
 
 On the unchanged RTL the same runs pass with 14,474 (``xlat_ports``), 6,233
-(``xlat_stage_timing``) and 901,649 (``xlat_flood``) checks.
+(``xlat_stage_timing``), 901,649 (``xlat_flood``) and 8,131
+(``xlat_windows``) checks.
 
 Coverage
 ========
