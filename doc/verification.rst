@@ -106,8 +106,8 @@ applied to a copy of the RTL outside the repository, the top-level testbench
 was built on that copy, and the test was run on its own seed. These are
 deliberate test bugs, and the faulty copies are not kept. In each copy the
 testbench printed every failure instead of the first 40
-(``MAX_PRINTED_ERRORS``). A run that an assertion of a bound checker ended
-before the test's own checks was repeated with
+(``MAX_PRINTED_ERRORS``). A run that a failing assertion of a bound checker
+would otherwise end before the test's own checks was given
 ``+verilator+error+limit+1000000``, so that it ran to its end.
 
 .. list-table::
