@@ -66,9 +66,12 @@ also work at small values.
      - 1024
      - Permitted requests outstanding per port, and the AXI ID space
        (``TagW`` = log2 ``NumTags`` ID bits)
+   * - ``NumRegulators``
+     - 16
+     - Bandwidth regulators per port (1 to 16)
    * - ``NumFaultSlots``
-     - 1024
-     - Denied or malformed requests awaiting their response per port
+     - 2048
+     - Denied, malformed or refused requests awaiting their response per port
    * - ``NumReadLines``
      - 1024
      - 128-byte lines of read data held per port
@@ -129,19 +132,19 @@ two per word, and written through the register file bit mask.
      - 1,048,576
    * - Slot context
      - ``arn_merger_slot_ram``
-     - 2 parity banks of 1,024 x 79, two copies each
-     - 64 x 128x64
-     - 323,584
+     - 2 parity banks of 1,536 x 87, two copies each
+     - 96 x 128x64
+     - 534,528
    * - Slot successor
      - ``arn_merger_lane_ram``
-     - 2,048 x 11, four copies
-     - 16 x 128x64
-     - 90,112
+     - 3,072 x 12, four copies
+     - 24 x 128x64
+     - 147,456
    * - Event queues
      - ``arn_merger_event_lane``
-     - 2 x 1,024 x 11, 2 x 512 x 11, 2 x 1,024 x 11
-     - 10 x 128x64
-     - 56,320
+     - 2 x 1,536 x 12, 2 x 512 x 12, 2 x 1,536 x 12
+     - 14 x 128x64
+     - 86,016
    * - Read-line free list
      - ``arn_tracker_free_list``
      - 2 x 512 x 10
@@ -149,9 +152,9 @@ two per word, and written through the register file bit mask.
      - 10,240
    * - Fault-slot free lists
      - ``arn_tracker_free_list``
-     - 4 x 256 x 9
-     - flops
-     - 9,216
+     - 4 x 512 x 10
+     - 4 x 128x64
+     - 20,480
    * - Read-line sets
      - ``arn_tracker_tag_state``
      - 2 x 512 x 30
@@ -174,20 +177,25 @@ two per word, and written through the register file bit mask.
      - 6,144
    * - Order-list keys and tails
      - ``arn_merger_lane_ram``
-     - 8 ways x 256 sets x 29, four copies each
+     - 8 ways x 256 sets x 30, four copies each
      - 32 x 128x64
-     - 237,568
+     - 245,760
    * - Order-list valid, mark and lane bits, overflow table
      - ``arn_merger_order_table``, ``arn_merger_lane_ram``
-     - 256 x 8 valid, 256 marks, 256 x 8 lanes, 32 x 30 overflow entries
+     - 256 x 8 valid, 256 marks, 256 x 8 lanes, 32 x 31 overflow entries
      - flops
-     - 5,312
+     - 5,344
 
-A port uses 289 register files (33 of 64x64 and 256 of 128x64), as counted by
-``make synth-port`` on the RTL with translation.
+The slot space of 3,072 (1,024 tags and 2,048 fault slots) is not a power of
+two, so the slot pointer is 12 bits wide and the merger arrays indexed by slot
+have 3,072 entries. A port uses 337 register files (33 of 64x64 and 304 of
+128x64). This count is calculated from the arrays in the table by the tiling
+rule of ``arn_ram_1r1w``, and ``make synth-port`` has not been run on it. The
+figure of 289 register files that ``make synth-port`` counted before applies
+to 1,024 fault slots.
 
 The shared violation log, 8 banks of 256 x 192 bits, takes 48 more register
-files of 128x64 (each bank three 64-bit words wide), so the block uses 1,204.
+files of 128x64 (each bank three 64-bit words wide), so the block uses 1,396.
 The windows and regions of both banks are flops.
 
 The slot successor and the order-list keys and tails are written by two lanes
@@ -217,8 +225,9 @@ the read address and looks up the lane in the next cycle.
 
 No full-size layout has been run. The read data buffer and the slot context
 are the structures that a full-size layout is least likely to hold, because
-together they need 192 register files per port and 768 in the block. With the 2 um
-placement halo the register files of one port cover about 0.17 mm2.
+together they need 224 register files per port and 896 in the block. With the
+2 um placement halo the 289 register files of the earlier 1,024-slot port
+covered about 0.17 mm2, and that figure has not been redone for 337.
 
 Slot context
 ~~~~~~~~~~~~
@@ -241,55 +250,48 @@ written in one cycle can have the same parity, so it is a lane-banked RAM
 (``arn_merger_lane_ram``) rather than a parity-banked one. The merger forwards
 a next pointer written in the pick cycle instead of using the value read.
 
-The table gives the storage of one port at the default sizes. RAM bits are
-the arrays behind ``arn_ram_1r1w``, and flops are every other register of the
-structure, the free-list prefetch rings included. The figures are calculated
-from the RTL widths as shown in the last column (79-bit context, 11-bit slot
-pointer), and they agree with a Yosys elaboration of each module alone
-(``read_slang``, ``proc``, ``memory_collect``).
+The table gives the storage of the slot structures of one port at the default
+sizes. RAM bits are the arrays behind ``arn_ram_1r1w``, and flops are every
+other register of the structure, the free-list prefetch rings included. The
+figures are calculated from the RTL widths (87-bit context, 12-bit slot
+pointer, 10-bit fault-slot index) as the last column shows, and the read data
+register of each ``arn_ram_1r1w`` is left out.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 13 9 13 9 34
+   :widths: 22 13 9 56
 
    * - Structure
-     - RAM bits before
-     - Flops before
-     - RAM bits after
-     - Flops after
+     - RAM bits
+     - Flops
      - Calculation
    * - Context RAM
-     - 647,168
-     - 2,050
-     - 323,584
+     - 534,528
      - 2
-     - Before 4 x 2,048 x 79 bits, a 2,048-flop lane table and 2 read
-       selects. After 4 x 1,024 x 79 bits and 2 read selects.
+     - 4 x 1,536 x 87 bits and 2 read selects
    * - Next-pointer RAM
-     - 90,112
-     - 2,050
-     - 90,112
-     - 2,094
-     - 4 x 2,048 x 11 bits and a 2,048-flop lane table. Before 2 read
-       selects. After 2 held 11-bit read addresses and 2 registered lane
-       table writes of 12 bits.
-   * - Fault-slot free list
-     - 10,240
-     - 169
-     - 9,216
-     - 308
-     - Before one list with 2 x 512 x 10 bits and 169 flops. After two
-       lists, each with 2 x 256 x 9 bits and 154 flops.
+     - 147,456
+     - 3,122
+     - 4 x 3,072 x 12 bits, a 3,072-flop lane table, 2 held 12-bit read
+       addresses and 2 registered lane table writes of 13 bits
+   * - Fault-slot free lists
+     - 20,480
+     - 338
+     - Two lists, each with 2 x 512 x 10 bits and 169 flops
    * - Total
-     - 747,520
-     - 4,269
-     - 422,912
-     - 2,404
+     - 702,464
+     - 3,462
      -
 
-With ``ARN_ASAP7_MACROS`` defined, a 79-bit entry takes two 64-bit macro
-columns, and the context RAM maps to 64 register-file macros of 128 x 64
-instead of 128.
+The 87-bit context holds the order-list fields (ordered, bypass and a 6-bit
+entry), the response header fields (source, stream, rtag, opcode, status,
+reason and dcount), the 2-bit epoch, the 5-bit regulator and three 10-bit read
+lines. A lane-banked context RAM would need 4 x 3,072 x 87 bits and a
+3,072-flop lane table, twice the RAM of the parity banks.
+
+With ``ARN_ASAP7_MACROS`` defined, an 87-bit entry takes two 64-bit macro
+columns, and each 1,536-entry bank copy takes 12 rows of 128 x 64, so the
+context RAM maps to 96 register-file macros of 128 x 64.
 
 Top-level ports
 ===============
@@ -349,7 +351,7 @@ Link request and response flits
    * - ``rx_credit_return``
      - output
      - 4
-     - One-cycle pulse per receive buffer entry freed
+     - One-cycle pulse per flit that leaves the receive buffer head
    * - ``tx_valid``
      - output
      - 4
@@ -960,6 +962,191 @@ A logged region of "none" is ``region_hit`` = 0 and ``region`` = 0 in the log
 entry, and "the winner" is ``region_hit`` = 1 and ``region`` = its index.
 Malformed headers also log none.
 
+Bandwidth regulators
+====================
+
+Each port has ``NumRegulators`` regulators (16). A regulator limits the data
+rate and the outstanding requests of one partition on its port, which is one
+tenant of the link. Policing is its only action. A permitted request that its
+regulator does not accept is refused and answered with FAULT and reason RATE,
+and no request is ever held back, because every tenant of a link shares one
+receive buffer in request order. Each port regulates on its own, so a tenant
+that uses several ports gets the sum of their settings.
+
+Settings and state
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ENABLE
+     - 1
+     - The regulator governs requests
+   * - PARTITION
+     - 8
+     - Partition whose requests it governs
+   * - RATE
+     - 17
+     - Refill per cycle in units of 2\ :sup:`-16` AXI data beats, so up to
+       just under two beats per cycle
+   * - BURST
+     - 14
+     - Largest level in beats, 3 or more
+   * - LIMIT
+     - 11
+     - Largest number of accepted requests outstanding. A value above the
+       port's 1,024 tags never binds
+   * - LEVEL
+     - 30
+     - Bucket level, 14 integer and 16 fraction bits of beats, read only
+   * - OUTSTANDING
+     - 11
+     - Accepted requests whose response has not retired, read only
+   * - REFUSALS
+     - 32
+     - Refused requests, read only, wraps
+
+A request costs the AXI data beats it moves, which is the number of 128-byte
+lines it touches (1 to 3, see `Request geometry`_). Every atomic costs 1.
+Below, a cost or the burst compared with LEVEL is taken in the same units as
+LEVEL, that is multiplied by 2\ :sup:`16`.
+
+Lookup and check
+----------------
+
+In a request's lookup cycle, the lowest-indexed regulator of its port whose
+ENABLE is set and whose PARTITION equals the request's ``partition`` governs
+the request. A request that no regulator governs is not regulated.
+
+Only a request that the access decision permits meets its regulator. In the
+request's decision cycle it is accepted when both of these hold, with LEVEL,
+OUTSTANDING and LIMIT as held in that cycle:
+
+* LEVEL is at least its cost,
+* OUTSTANDING is below LIMIT.
+
+Two headers of a port share a decision cycle as a pair, lane A being the
+older (see `Decision cycle`_). When lane A is accepted by the same regulator
+that governs lane B, lane B is accepted only when LEVEL minus lane A's cost is
+at least lane B's cost and OUTSTANDING + 1 is below LIMIT. In every other case
+lane B is checked like lane A. A refused lane A therefore leaves the level and
+the count to lane B, and lane B can be accepted when lane A is refused.
+
+A permitted request that is not accepted is refused with reason RATE. A
+denied or malformed request is answered as in `Decision and reasons`_, and it
+never changes LEVEL, OUTSTANDING or REFUSALS.
+
+Update rule
+-----------
+
+At the end of every cycle, every regulator of the port, enabled or not,
+updates its state:
+
+* LEVEL becomes min(LEVEL - *C* + RATE, BURST), where *C* is the cost of the
+  requests it accepted in the cycle (0 to 6 beats).
+* OUTSTANDING grows by the requests it accepted in the cycle (0 to 2) and
+  falls by its requests that retired in the cycle (0 to 2).
+* REFUSALS grows by the requests it refused in the cycle before (0 to 2).
+
+The check keeps *C* at or below LEVEL, so LEVEL never falls below zero, and
+it never exceeds BURST. A write of the settings then acts on this result at
+the end of its access phase:
+
+* A write that sets ENABLE while it is clear sets LEVEL to BURST.
+* A write of BURST sets LEVEL to the smaller of LEVEL and the new BURST.
+
+A request retires when its response header does (see `Statistics`_, where
+each response header is counted as it retires). An accepted request is
+counted against the regulator that accepted it until it retires, whatever is
+written to that regulator meanwhile, so OUTSTANDING stays exact when a
+regulator is disabled and enabled again. A disabled regulator is never found
+by a lookup, but its OUTSTANDING goes on falling as its requests retire, and
+its LEVEL goes on refilling.
+
+Decision cycle
+--------------
+
+Every header's lookup and decision cycles are fixed relative to
+``rx_credit_return``. Each accepted flit is returned by exactly one pulse, in
+flit order (see `Link flow control and credits`_), and a header flit's pulse
+comes in the cycle after the unpacker takes the flit. Let *K* be the cycle of
+that pulse. The non-NOP headers of the flit, in slot order, are then handled
+as follows, whatever the load:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 20 18 20
+
+   * - Headers of the flit
+     - Lane
+     - Translation cycle
+     - Lookup cycle
+     - Decision cycle
+   * - first and second
+     - A and B
+     - *K*
+     - *K* + 1
+     - *K* + 3
+   * - third and fourth
+     - A and B
+     - *K* + 1
+     - *K* + 2
+     - *K* + 4
+
+The translation cycle is the one in which the request reads its windows and
+is counted under an epoch (see `Table commit and epochs`_). At zero load *K*
+is cycle 2 of the stage table in `Latency and throughput`_, the lookup is
+cycle 3 and the decision cycle 5.
+
+When settings take effect
+-------------------------
+
+A register write takes effect at the end of its APB access phase. A write in
+access cycle *w* therefore governs:
+
+* through ENABLE and PARTITION, every request whose lookup cycle is *w* + 1
+  or later,
+* through RATE, BURST and LIMIT, every decision in cycle *w* + 1 or later.
+
+A request looked up before the write keeps the regulator it found, even when
+the write disables that regulator or moves it to another partition, and is
+checked in its decision cycle against that regulator's state and settings of
+that cycle.
+
+A write that would change PARTITION while OUTSTANDING is not zero in its access
+cycle is answered with PSLVERR and changes nothing, ENABLE included, so that
+one tenant's requests are never counted against another's. A write whose new
+BURST is below 3 is answered with PSLVERR and changes nothing, because a
+three-line request could never be accepted. Writes that change only ENABLE,
+and writes that leave PARTITION as it is, are never refused.
+
+Refusal response
+----------------
+
+A refused request is answered with status FAULT, reason RATE and no data flits,
+whatever its opcode, and in stream order like a denied request. It takes a
+fault slot, no tag and no read line, never reaches AXI, and its data flits are
+dropped. It is not a violation, so it is not logged and has no drop counter.
+It is counted in the port's REFUSED statistics counter and in REFUSALS of the
+regulator that governs it. The requester can tell a refusal from a denial and
+from a link fault by its reason and send the request again.
+
+Sizing the settings
+-------------------
+
+The limits of a port's regulators share its 1,024 tags and 1,024 read lines.
+When the limits of the enabled regulators add up to more than 1,024, or to
+more than 341 where tenants send three-line reads, one tenant can still take
+every tag or read line and stop the port's intake for all tenants (see `Flow
+control and freedom from deadlock`_). A burst below the largest cost of a
+tenant's requests refuses those requests for good, which the PSLVERR rule on
+BURST prevents for 3 beats. Over any interval of *T* cycles a regulator
+accepts at most RATE x *T* / 2\ :sup:`16` + BURST beats.
+
 Responses
 =========
 
@@ -1032,7 +1219,7 @@ Status and reason codes
      - Denied READ
    * - 2
      - FAULT
-     - Denied WRITE or atomic, or malformed header
+     - Denied WRITE or atomic, malformed header, or refused request
    * - 3
      - FABRIC_ERROR
      - Permitted and the fabric answered SLVERR or DECERR
@@ -1083,9 +1270,12 @@ Status and reason codes
    * - 12
      - TRANSLATE
      - POISON, FAULT
+   * - 13
+     - RATE
+     - FAULT
 
-Reason codes follow no precedence. TRANSLATE was given the next free code, so
-the codes 1 to 11 keep their meaning.
+Reason codes follow no precedence. TRANSLATE and RATE were given the next free
+codes, so the codes 1 to 11 keep their meaning.
 
 Response data
 -------------
@@ -1107,6 +1297,10 @@ Response data
      - lines touched
      - all zero
    * - WRITE or atomic, denied
+     - FAULT
+     - 0
+     -
+   * - Refused (any opcode)
      - FAULT
      - 0
      -
@@ -1354,9 +1548,13 @@ whenever the port's 64-entry receive buffer has a free entry and the block is
 out of reset, and a flit is accepted in a cycle with ``rx_valid`` and
 ``rx_ready`` both high. After reset the link layer holds ``RxDepth`` (64)
 credits and spends one per accepted flit. ``rx_credit_return`` pulses high for
-one cycle for each receive buffer entry freed, at most once per cycle, and
-every accepted flit is returned by exactly one pulse, whether it is a header
-flit, a data flit or dropped data. A link layer that sends only while it holds
+one cycle for each flit that leaves the head of the receive buffer, at most
+once per cycle, in the cycle after it leaves. Every accepted flit is returned
+by exactly one pulse, in flit order, whether it is a header flit, a data flit
+or dropped data. A header flit leaves the head when the unpacker takes it, so
+its pulse also fixes the decision cycles of its headers (see `Decision
+cycle`_). A data flit leaves the head when the write data buffer takes it or
+it is dropped. A link layer that sends only while it holds
 a credit never finds ``rx_ready`` low.
 
 The response link is standard valid/ready. While ``tx_valid`` is high and
@@ -1446,8 +1644,10 @@ register returns to its reset value, both banks of the region table return to
 the values below, the epoch and all counts become 0, and the
 violation log is emptied.
 
-After reset every region and every window of both banks is disabled, every
-translation enable is clear, and every port identity is
+After reset every regulator is disabled with the register reset values of
+`Regulators`_, LEVEL, OUTSTANDING and REFUSALS zero. After reset every region
+and every window of both banks is disabled, every translation enable is
+clear, and every port identity is
 permissive (``source_low`` 0, ``source_high`` 0xFFF, every partition bit set),
 so every well-formed request is denied with NO_MATCH until software commits a
 table.
@@ -1485,7 +1685,8 @@ access phase. A write takes effect at the end of its access phase. Reads of
 unmapped addresses and of WO registers return 0, and writes to unmapped
 addresses and to RO registers are ignored. PSTRB applies to RW registers only.
 IRQ_STATUS and the WO registers act on PWDATA regardless of PSTRB. PSLVERR is
-high only for a refused COMMIT. Bits not listed read 0.
+high only for a refused COMMIT and for the refused regulator writes of `When
+settings take effect`_. Bits not listed read 0.
 
 PADDR[1:0] are ignored, so every access acts on the whole 32-bit word.
 
@@ -1509,8 +1710,9 @@ Control and status
    * - 0x0004
      - PARAMS
      - RO
-     - 0x04040080
-     - [15:0] ``NumRegions``, [19:16] ports (4), [27:20] ``NumWindows``
+     - 0xF4040080
+     - [15:0] ``NumRegions``, [19:16] ports (4), [27:20] ``NumWindows``,
+       [31:28] ``NumRegulators`` - 1
    * - 0x0010
      - IRQ_STATUS
      - W1C
@@ -1817,6 +2019,64 @@ status bit is seen from cycle *u* + 1.
   not fit.
 * Pops do not stop the timer.
 
+Regulators
+----------
+
+Regulator *r* of port *p* has its registers at 0x2000 + 0x200 * *p* + 0x20 *
+*r*, for *r* below ``NumRegulators``. The fields are those of `Settings and
+state`_, and the rules for writes are in `When settings take effect`_. A read
+with its setup phase in cycle *k* returns the value held in cycle *k*, so it
+sees every update made at the end of cycle *k* - 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 8 10 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - REGULATOR_CONTROL
+     - RW
+     - 0
+     - [0] ENABLE, [15:8] PARTITION
+   * - +0x04
+     - REGULATOR_RATE
+     - RW
+     - 0
+     - [16:0] RATE
+   * - +0x08
+     - REGULATOR_BURST
+     - RW
+     - 3
+     - [13:0] BURST
+   * - +0x0C
+     - REGULATOR_LIMIT
+     - RW
+     - 0x400
+     - [10:0] LIMIT
+   * - +0x10
+     - REGULATOR_LEVEL
+     - RO
+     - 0
+     - [29:0] LEVEL
+   * - +0x14
+     - REGULATOR_OUTSTANDING
+     - RO
+     - 0
+     - [10:0] OUTSTANDING
+   * - +0x18
+     - REGULATOR_REFUSALS
+     - RO
+     - 0
+     - [31:0] REFUSALS
+
+Offset +0x1C is reserved. STATS_CLEAR in cycle *c* also sets every
+REFUSALS of every port to zero at the end of cycle *c*, so afterwards they
+hold exactly the refusals whose decision cycle is *c* or later.
+
 Statistics
 ----------
 
@@ -1851,6 +2111,9 @@ compare them with your model once the port is idle.
    * - 5
      - RESPONSES
      - response headers sent on ``tx_flit``
+   * - 6
+     - REFUSED
+     - permitted requests refused by their regulator (reason RATE)
 
 A write to STATS_CLEAR (0x0380, WO) with bit 0 set clears every counter of
 every port.
@@ -1872,7 +2135,9 @@ the change. STATS_CLEAR in cycle *c* clears the counters at the end of cycle
 *c*, discards every event at the boundary before cycle *c*, and keeps every
 event from cycle *c* on, so the counters afterwards hold exactly the events
 at the boundary from cycle *c* on. ACCEPTED is always PERMITTED + DENIED +
-MALFORMED once the port is idle.
+MALFORMED + REFUSED once the port is idle. A refused request counts as
+neither PERMITTED nor DENIED, and its decision event is at the boundary in
+the same cycle as it would be for a denied one.
 
 Violation log entry
 ===================
@@ -2035,14 +2300,14 @@ latency never depends on configuration.
      - Window compare, lowest-index select, translated start page, window hit
        and index registered, epoch taken and counted
    * - 3
-     - Identity check and region compare on the translated pages, hit, cover
-       and grant registered
+     - Identity check and region compare on the translated pages, regulator
+       lookup, hit, cover, grant and governing regulator registered
    * - 4
      - Priority resolution within each group of 16 regions (of the 128),
        group winner and its level registered
    * - 5
-     - Priority resolution across the groups, decision and reason
-       registered
+     - Priority resolution across the groups, regulator check, decision and
+       reason registered
    * - 6
      - Tracker intake, tag, lines or fault slot taken, violation record
        registered at the port boundary
@@ -2141,12 +2406,13 @@ them as W beats for a permitted request and drops them for a denied or
 malformed one. The AW of a permitted write or atomic is presented only after
 its last data flit is in the write data buffer.
 
-A flit frees its receive buffer entry when it moves to the head, and its
-credit returns in the next cycle. The head holds one flit beyond the
-``RxDepth`` credits, so a flit that waits at the head holds no credit. A flit
-that is at the head in the cycle after its handshake returns its credit in
-that cycle, and a header flit with three or four headers never holds a credit
-during its second pair.
+A flit holds its credit until it leaves the head of the receive buffer, and
+the credit returns in the next cycle. A data flit that waits at the head for
+the write data buffer therefore still holds its credit. A header flit that
+the unpacker takes in the cycle after its handshake returns its credit one
+cycle later, and a header flit with three or four headers never holds a
+credit during its second pair, because that pair is checked from the
+unpacker's own register.
 
 Ordering and pick rate
 ----------------------
@@ -2218,10 +2484,10 @@ The port stops taking requests, in decision order, when the next decided
 request needs a tag, read lines, a fault slot or an order-list way and none is
 free. The receive buffer then fills and the link is held off through
 ``rx_ready`` and the credits. Reaching this takes ``NumTags`` permitted
-requests, ``NumReadLines`` read lines or ``NumFaultSlots`` waiting faults
-outstanding on one port, or a full order-list table, which needs at least 40
-live ordered keys with nine or more of them in one set (see `Order-list
-table`_). Only in these cases can a fault wait for a fabric response that its
+requests, ``NumReadLines`` read lines or ``NumFaultSlots`` (2,048) waiting
+faults and refusals outstanding on one port, or a full order-list table,
+which needs at least 40 live ordered keys with nine or more of them in one
+set (see `Order-list table`_). Only in these cases can a fault wait for a fabric response that its
 own key does not require. Fairness between tenants of one link under such
 overload is not provided.
 
@@ -2236,6 +2502,18 @@ leaves as a W beat or is dropped. A write at the buffer's head has all its
 data flits in the buffer when it is full, so its AW is presented and the
 subordinate accepts the beat. Each W beat accepted or entry dropped frees one
 entry, and the data flit at the head of the receive buffer then enters.
+
+A fault slot is held from the decision until the response leaves, which for
+an ordered request is after the responses of every earlier request of its
+key. The fault slots are sized for two denied or refused requests per cycle
+held for such an order wait of up to about 1,000 cycles behind fabric
+requests. One key drains at most one response per cycle, so a requester that
+sends more than one denied or refused request per cycle on one ordered stream
+backs up into the fault slots without bound. That is a stated limit of the
+block. When the fault slots run out, the port's intake stops for every tenant
+of the link until slots free, as above. The bandwidth regulators keep one
+tenant from taking the fabric bandwidth of the others, but not from
+exceeding this limit.
 
 Protocol model findings
 =======================

@@ -3,6 +3,7 @@ rtl/arn_flit_if.sv
 rtl/arn_req_if.sv
 rtl/arn_xlat_if.sv
 rtl/arn_dec_if.sv
+rtl/arn_rate_if.sv
 rtl/arn_table_if.sv
 rtl/arn_epoch_if.sv
 rtl/arn_viol_if.sv
@@ -24,6 +25,7 @@ rtl/arn_src_check.sv
 rtl/arn_addr_translate.sv
 rtl/arn_range_matcher.sv
 rtl/arn_region_table.sv
+rtl/arn_rate_regulator.sv
 rtl/arn_regs.sv
 rtl/arn_viol_logger.sv
 rtl/arn_stats.sv

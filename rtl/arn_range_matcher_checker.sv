@@ -20,7 +20,18 @@ module arn_range_matcher_checker
     input logic [1:0][NumRegions-1:0] first_hit,
     input logic [1:0][resolve_groups(NumRegions)-1:0][resolve_group_size(NumRegions)-1:0] group_win,
     input logic [1:0] second_valid,
-    input logic [1:0][resolve_groups(NumRegions)-1:0] final_win
+    input logic [1:0][resolve_groups(NumRegions)-1:0] final_win,
+    input logic [1:0] table_permit,
+    input logic [1:0] governed,
+    input regulator_t [1:0] lookup_result,
+    input regulator_t [1:0] second_regulator,
+    input req_t [1:0] second_req,
+    input logic [1:0] check_valid,
+    input logic [1:0][REGULATOR_IDX_W-1:0] check_index,
+    input logic [1:0][1:0] check_cost,
+    input logic [1:0] check_accept,
+    input logic [1:0] decision_permit,
+    input reason_e [1:0] decision_reason
 );
 
   localparam int unsigned Latency = 3;
@@ -149,6 +160,51 @@ module arn_range_matcher_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         dec_valid[lane] && dec[lane].region_hit |-> int'(dec[lane].region) < NumRegions)
     else $error("arn_range_matcher: lane %0d region out of range", lane);
+
+    // Regulator check only for permitted, governed requests
+    assert property (@(posedge clk) disable iff (!rst_n)
+        check_valid[lane] == (second_valid[lane] && table_permit[lane] && governed[lane]))
+    else $error("arn_range_matcher: lane %0d regulator check valid differs", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        second_valid[lane] |-> decision_permit[lane] == (table_permit[lane]
+        && (!governed[lane] || check_accept[lane])))
+    else $error("arn_range_matcher: lane %0d final permit differs from table and regulator",
+                lane);
+
+    // Refusals only from a permitting table and a regulator
+    assert property (@(posedge clk) disable iff (!rst_n)
+        second_valid[lane] && decision_reason[lane] == RSN_RATE |-> table_permit[lane]
+        && governed[lane] && check_valid[lane] && !check_accept[lane])
+    else $error("arn_range_matcher: lane %0d RATE without a table permit and a refusal", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        second_valid[lane] && table_permit[lane] && !decision_permit[lane]
+        |-> decision_reason[lane] == RSN_RATE)
+    else $error("arn_range_matcher: lane %0d refusal without reason RATE", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_valid[lane] && dec[lane].regulator.valid |-> dec[lane].permit)
+    else $error("arn_range_matcher: lane %0d regulator kept without a permit", lane);
+
+    // Decide on the regulator of the lookup two cycles before
+    assert property (@(posedge clk) disable iff (!rst_n)
+        second_valid[lane] |-> second_regulator[lane] == $past(lookup_result[lane], 2))
+    else $error("arn_range_matcher: lane %0d regulator differs from its lookup", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        check_valid[lane] |-> check_index[lane] == second_regulator[lane].index)
+    else $error("arn_range_matcher: lane %0d checked on another regulator", lane);
+
+    // Cost one to three beats, one for an atomic
+    assert property (@(posedge clk) disable iff (!rst_n)
+        check_valid[lane] |-> check_cost[lane] inside {2'd1, 2'd2, 2'd3}
+        && check_cost[lane] == second_req[lane].lines)
+    else $error("arn_range_matcher: lane %0d cost %0d out of range", lane, check_cost[lane]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        check_valid[lane] && is_atomic(second_req[lane].opcode) |-> check_cost[lane] == 2'd1)
+    else $error("arn_range_matcher: lane %0d atomic costs %0d", lane, check_cost[lane]);
   end
 
 endmodule
@@ -171,5 +227,16 @@ bind arn_range_matcher arn_range_matcher_checker #(
     .first_hit(first_hit),
     .group_win(group_win),
     .second_valid(second_valid),
-    .final_win(final_win)
+    .final_win(final_win),
+    .table_permit({table_decision[1].permit, table_decision[0].permit}),
+    .governed(governed),
+    .lookup_result(rate.lookup_result),
+    .second_regulator({second_carry[1].regulator, second_carry[0].regulator}),
+    .second_req({second_carry[1].req, second_carry[0].req}),
+    .check_valid(rate.check_valid),
+    .check_index(rate.check_index),
+    .check_cost(rate.check_cost),
+    .check_accept(rate.check_accept),
+    .decision_permit({decision[1].permit, decision[0].permit}),
+    .decision_reason({decision[1].reason, decision[0].reason})
 );
