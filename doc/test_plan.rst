@@ -331,7 +331,10 @@ against the reference model totals.
        request across two windows (with and without adjacent outputs), a
        straddle inside a window and from its last page, sizes 2\ :sup:`0`
        and 2\ :sup:`40`, base bits below the size set, windows mapping
-       downward and upward, and a translated address in the top page
+       downward and upward, and a translated address in the top page. Sizes
+       41 to 62 sit on windows 16 to 37, each alone in its partition with
+       every ``in_base`` bit unlike the page it must hit, and each is reached
+       by a permitted READ or WRITE and by a read that no region holds.
      - A response, AR or AW address, or log entry differs from the model, or
        a case ends with another reason than its own
    * - ``xlat_commit`` (902)
@@ -355,26 +358,32 @@ against the reference model totals.
        commit every 5,000 cycles that moves windows
      - A port below 97% of offered load
    * - ``xlat_flood`` (905)
-     - The violation flood with TRANSLATE misses on the flooding port
+     - The violation flood with TRANSLATE misses on the flooding port. Once
+       the log is half full, a COMMIT moves every window, which changes the
+       translated page of the SOURCE denials on ports 1 to 3.
      - Another port below 97%, an entry lost before the log fills, a popped
        entry that differs in any field from every entry the tables the
-       request may have read give, a drop counter (DROP_COUNT_TRANSLATE
-       included) that differs from the model or is not zero after LOG_CLEAR
-       bit 1, or a statistics counter that differs from the model at idle
-       (TRANSLATE counted as DENIED)
+       request may have read give, no popped entry that only the table
+       before that COMMIT gives or none that only the table after it gives,
+       a drop counter (DROP_COUNT_TRANSLATE included) that differs from the
+       model or is not zero after LOG_CLEAR bit 1, or a statistics counter
+       that differs from the model at idle (TRANSLATE counted as DENIED)
    * - ``xlat_log`` (906)
      - Log entries with translation fields, an entry read after a commit that
        moved its window, a TRANSLATE entry, FIRST_ENTRY4 and 5, and read-back
        of windows and translation enables, unmapped window addresses included
      - A field, word or register read differs from the model
    * - ``xlat_reset`` (907)
-     - Reset in mid-traffic with translation on, an APB access and a flit in
-       the first cycle after reset, then a commit with translation on every
-       port and traffic on every port
-     - A request after reset is translated or denied with TRANSLATE instead
-       of NO_MATCH, a register or drop counter is not at its reset value, or
-       after the new commit a port has no request permitted at its translated
-       address or none denied with TRANSLATE
+     - Port 0 floods with TRANSLATE misses until the log is full and at
+       least 100 of them are dropped. Reset follows in mid-traffic with
+       translation on, with an APB access and a flit in the first cycle after
+       reset, then a commit with translation on every port and traffic on
+       every port.
+     - DROP_COUNT_TRANSLATE differs from the log model or reads zero just
+       before the reset, a request after reset is translated or denied with
+       TRANSLATE instead of NO_MATCH, a register or drop counter is not at its
+       reset value, or after the new commit a port has no request permitted at
+       its translated address or none denied with TRANSLATE
    * - ``xlat_stage_timing`` (908)
      - At zero load on every port, first with translation off and then on
        through one window of 64 pages: a lone read and a lone write in every
@@ -384,7 +393,8 @@ against the reference model totals.
      - AR or AW is not valid exactly at cycle 9 (first pair) or 10 (second
        pair) at the translated address, a fault's response is later than
        cycle 12 or 13, or a fault takes a different number of cycles with
-       translation on than with it off
+       translation on than with it off. Both figures of that last comparison
+       come from the block, so it can fail the test but adds no passed check.
    * - ``xlat_commit_edge`` (909)
      - On port 0, COMMIT in each cycle from 3 before to 3 after the
        translation cycle of a lone read and of a third header, each commit
@@ -418,10 +428,13 @@ against the reference model totals.
        port run with the translation enables 1100 and then 1010 on ports 0
        to 3. The test also runs on the gate-level netlist
        (``make gate-smoke``).
-     - A response or AXI transfer differs from the model, a port misses the
-       outcomes its enables allow, or the traffic holds no request whose
-       answer would change had its port read the enable or identity of
-       another port
+     - The answer of a request at the ports (status, reason and the page of
+       its first AR or AW) differs from the model under its own port's
+       identity and enable. The test names any other port whose identity or
+       enable would give the answer seen. It also fails, without counting a
+       passed check, when a port shows none of an outcome its enables allow,
+       or when no answer that matches the model would have changed had its
+       port read the enable or identity of another port.
    * - ``write_behind_data`` (43)
      - At zero load, a permitted one-line write in slot 3 behind three denied
        writes of one to three lines (three lines each in the first of 12

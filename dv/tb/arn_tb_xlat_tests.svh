@@ -118,6 +118,15 @@ class arn_tb_xlat_tests;
   localparam int unsigned OfferedHundredths = 81;
   localparam int unsigned GapPages = 6;
 
+  // TRANSLATE drops wanted before the reset of xlat_reset
+  localparam int unsigned ResetDrops = 100;
+
+  // Windows of the sizes from 41 to 62
+  localparam int unsigned WideSizes = 22;
+  localparam int unsigned WideWindow = 16;
+  localparam int unsigned WidePartition = 4;
+  localparam longint unsigned PageMask = 64'hFF_FFFF_FFFF;
+
   arn_tb_test test;
   arn_tb_env env;
   string name;
@@ -721,6 +730,13 @@ class arn_tb_xlat_tests;
     write_window(62, make_window(1, 3, 63, 64'h12_3456_789A, 64'hA9_8765_4321));
     write_window(63, make_window(1, 2, 40, 64'hFF_0000_1234, 64'h00_FFFF_0000));
 
+    // Sizes 41 to 62 on windows 16 to 37, each alone in its partition. Every in_base bit differs
+    // from the page it must hit, so any size below 40 misses.
+    for (int i = 0; i < WideSizes; i++)
+      write_window(WideWindow + i, make_window(1, WidePartition + i, 41 + i,
+                                               ~wide_page(i) & PageMask,
+                                               wide_page(i) ^ 64'h5A_A5C3_3C00));
+
     // Region 7 would permit a request that skipped translation
     regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1, 1, 0));
     regions.push_back(env.make_region(64'h100, 64'h1FF, 1, 1, 1, 1, 1));
@@ -730,12 +746,21 @@ class arn_tb_xlat_tests;
     regions.push_back(env.make_region(64'h720, 64'h72F, 1, 1, 1, 1, 3));
     regions.push_back(env.make_region(64'h1D8, 64'h1D8, 1, 0, 0, 5, 0));
     regions.push_back(env.make_region(64'h500, 64'h6FF, 1, 1, 1, 1, 0));
+    for (int i = 0; i < WideSizes; i++)
+      regions.push_back(env.make_region(wide_page(i), wide_page(i), 1, 1, 1, 1,
+                                        WidePartition + i));
     program_regions(regions);
     foreach (env.sources[p]) set_translate(p, 1'b1);
     commit();
   endtask
 
+  // Page of the requests through the window of size 41 + i
+  function longint unsigned wide_page(int unsigned i);
+    return 64'h80_0000_005A | (longint'(i) << 28) | (longint'(i) << 12);
+  endfunction
+
   function void window_cases(ref xlat_case_t cases[$]);
+    longint unsigned addr;
     add_case(cases, "hit", OP_READ, 64'h541040, 64, RSN_NONE, 3, 64'h161040);
     add_case(cases, "lower index inside a larger window", OP_READ, 64'h549100, 128, RSN_NONE, 2,
              64'h151100);
@@ -786,6 +811,16 @@ class arn_tb_xlat_tests;
              64'h900200);
     add_case(cases, "straddle after translation", OP_READ, 64'h608FC0, 128, RSN_STRADDLE, 14,
              64'h1D8FC0, 6);
+
+    // Sizes 41 to 62 keep the whole page, so the address passes unchanged
+    for (int i = 0; i < WideSizes; i++) begin
+      addr = wide_page(i) * PAGE_BYTES + 64'h240;
+      add_case(cases, $sformatf("size %0d acting as 40", 41 + i), (i % 2) ? OP_WRITE : OP_READ,
+               addr, 64, RSN_NONE, WideWindow + i, addr, -1, WidePartition + i);
+      addr = (wide_page(i) + 1) * PAGE_BYTES + 64'h80;
+      add_case(cases, $sformatf("no region through size %0d", 41 + i), OP_READ, addr, 64,
+               RSN_NO_MATCH, WideWindow + i, addr, -1, WidePartition + i);
+    end
   endfunction
 
   task xlat_windows();
@@ -1697,6 +1732,25 @@ class arn_tb_xlat_tests;
     end
   endfunction
 
+  // Entry of a request under one table, and whether that table denies it
+  function bit entry_under(arn_tb_request req, int unsigned bank, output log_entry_t entry);
+    xlat_outcome_t outcome = judge(req.port, req.hdr, banks[bank]);
+    entry = outcome_entry(req, outcome, banks[bank]);
+    return !outcome.permit;
+  endfunction
+
+  // Move every window once the log is half full, so that its entries come from two tables
+  task fill_commit(output int unsigned bank);
+    while (env.log_model.entries_added < LOG_DEPTH / 2) env.wait_cycles(1);
+    move_layout();
+    commit();
+    bank = banks.size() - 1;
+    $display("[%0d] windows moved by a COMMIT with %0d of %0d entries logged", env.now(),
+             env.log_model.entries_added, LOG_DEPTH);
+    if (env.log_model.entries_added >= LOG_DEPTH)
+      report_error("the log was full before the COMMIT that moves the windows");
+  endtask
+
   task xlat_flood();
     bit others[NUM_PORTS] = '{0, 1, 1, 1};
     longint unsigned start;
@@ -1715,6 +1769,13 @@ class arn_tb_xlat_tests;
     bit differ;
     bit [31:0] count;
     int unsigned used[NUM_PORTS];
+    int unsigned fill_bank;
+    int unsigned old_entries = 0;
+    int unsigned new_entries = 0;
+    log_entry_t old_entry;
+    log_entry_t new_entry;
+    bit old_denies;
+    bit new_denies;
 
     throughput_setup(others);
     env.log_model.sb = env.sb;
@@ -1739,6 +1800,7 @@ class arn_tb_xlat_tests;
     fork
       translate_flood(0, start + FloodCycles);
     join_none
+    fill_commit(fill_bank);
     moving_commits(start, FloodCycles);
     foreach (env.sources[p]) begin
       env.sources[p].measure = 1'b0;
@@ -1803,6 +1865,14 @@ class arn_tb_xlat_tests;
       if (differ) unpinned++;
       if (fits) begin
         checks_passed++;
+
+        // Count the entries that only the table before or after the fill commit gives
+        old_denies = entry_under(req, fill_bank - 1, old_entry);
+        new_denies = entry_under(req, fill_bank, new_entry);
+        if (old_denies && entry == old_entry && !(new_denies && entry == new_entry))
+          old_entries++;
+        if (new_denies && entry == new_entry && !(old_denies && entry == old_entry))
+          new_entries++;
       end else begin
         listed = "";
         foreach (candidates[c]) begin
@@ -1816,6 +1886,12 @@ class arn_tb_xlat_tests;
     end
     $display("[%0d] %0d entries compared with their tables, %0d of them under tables that log them differently",
              env.now(), popped, unpinned);
+    $display("[%0d] %0d entries fit only the table before the fill commit, %0d only the table after it",
+             env.now(), old_entries, new_entries);
+    if (old_entries == 0 || new_entries == 0)
+      report_error($sformatf(
+                   "%0d entries fit only the table before the fill commit and %0d only the table after it, expected both",
+                   old_entries, new_entries));
 
     // Logged and dropped add up to the violations the model predicts for each reason
     test.check_reasons("xlat_flood", from);
@@ -2116,9 +2192,32 @@ class arn_tb_xlat_tests;
     log_entry_t entry;
     int unsigned from;
     int unsigned differing;
+    longint unsigned start;
+    bit [31:0] translate_drops;
+
+    // Fill the log with TRANSLATE misses on port 0 until some are dropped
+    throughput_setup(test.all_ports);
+    env.log_model.clear_counts();
+    $display("[%0d] port 0 flooding with TRANSLATE misses until the log is full", env.now());
+    start = env.now();
+    flood_stop = 1'b0;
+    fork
+      translate_flood(0, start + FloodCycles);
+    join_none
+    while (env.log_model.drop_count[drop_counter(RSN_TRANSLATE)] < ResetDrops &&
+           env.now() < start + FloodCycles)
+      env.wait_cycles(10);
+    flood_stop = 1'b1;
+    env.drain();
+    $display("[%0d] %0d entries logged and %0d records dropped after %0d cycles of flooding",
+             env.now(), env.log_model.entries_added, env.log_model.records_dropped,
+             env.now() - start);
+    if (env.log_model.drop_count[drop_counter(RSN_TRANSLATE)] < ResetDrops)
+      report_error($sformatf("only %0d TRANSLATE records dropped after %0d cycles of flooding",
+                             env.log_model.drop_count[drop_counter(RSN_TRANSLATE)],
+                             FloodCycles));
 
     // Traffic through windows on every port, with AXI transactions open
-    throughput_setup(test.all_ports);
     foreach (env.sources[p]) begin
       env.sources[p].rate_hundredths = 0;
       env.sources[p].max_outstanding = 900;
@@ -2141,6 +2240,11 @@ class arn_tb_xlat_tests;
     check(busy, "not every port had translated requests and AXI transactions in flight at the reset");
     $display("[%0d] %0d violation records logged and %0d dropped before the reset", env.now(),
              env.log_model.entries_added, env.log_model.records_dropped);
+
+    // Read DROP_COUNT_TRANSLATE against the log model just before the reset
+    test.log_read(drop_count_address(drop_counter(RSN_TRANSLATE)), translate_drops);
+    $display("[%0d] DROP_COUNT_TRANSLATE reads %0d before the reset", env.now(), translate_drops);
+    check(translate_drops != 0, "DROP_COUNT_TRANSLATE reads 0 before the reset");
 
     // Reset, then a header flit on every port and a window write in the first cycle
     $display("[%0d] reset with translated requests in flight", env.now());
@@ -2189,6 +2293,8 @@ class arn_tb_xlat_tests;
     check(value == 0, $sformatf("TABLE_STATUS 0x%08h after reset", value));
 
     // Read every drop counter, TRANSLATE included
+    $display("[%0d] reading the drop counters, DROP_COUNT_TRANSLATE %0d before the reset",
+             env.now(), translate_drops);
     test.check_drops_zero("reset");
 
     // Pages that were translated before the reset are denied NO_MATCH
