@@ -60,7 +60,8 @@ class arn_tb_apb_driver;
         end
         coverage.on_commit(!slverr, model.latest_version() % NUM_EPOCHS, busiest_port());
       end else begin
-        check(!slverr, $sformatf("PSLVERR on a write to 0x%04h", addr));
+        if (!is_regulator_address(addr & 16'hFFFC))
+          check(!slverr, $sformatf("PSLVERR on a write to 0x%04h", addr));
         model.register_write(addr, wdata, strobe);
       end
     end else begin

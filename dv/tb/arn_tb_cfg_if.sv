@@ -40,4 +40,19 @@ interface arn_tb_cfg_if
     output pprot;
   endclocking
 
+  // APB signals as sampled at the edge, for monitors
+  clocking mon @(posedge clk);
+    input rst_n;
+    input cycle;
+    input psel;
+    input penable;
+    input pwrite;
+    input paddr;
+    input pwdata;
+    input pstrb;
+    input prdata;
+    input pready;
+    input pslverr;
+  endclocking
+
 endinterface

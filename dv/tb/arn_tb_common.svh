@@ -21,6 +21,9 @@ localparam bit [15:0] REG_WINDOW_BASE = 16'h0800;
 localparam bit [15:0] REG_REGION_BASE = 16'h1000;
 localparam int unsigned IRQ_COMMIT_DONE = 3;
 
+// Regulators per port, set by the top from its parameter
+int unsigned tb_num_regulators = NUM_REGULATORS;
+
 // Virtual interfaces, filled in by the top
 virtual arn_tb_link_if link_vifs[NUM_PORTS];
 virtual arn_tb_axi_if axi_vifs[NUM_PORTS];

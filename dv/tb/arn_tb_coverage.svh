@@ -12,7 +12,8 @@ typedef enum int unsigned {
 typedef enum int unsigned {
   COV_PERMITTED,
   COV_DENIED,
-  COV_MALFORMED
+  COV_MALFORMED,
+  COV_REFUSED
 } cov_verdict_e;
 
 typedef enum int unsigned {
@@ -31,6 +32,27 @@ typedef enum int unsigned {
   COV_SPLIT_WINDOWS,
   COV_COMMIT_TRANSLATION
 } cov_translation_e;
+
+typedef enum int unsigned {
+  COV_RATE_PAIR_ACCEPTED,
+  COV_RATE_A_REFUSED_B_ACCEPTED,
+  COV_RATE_B_REFUSED_BY_A,
+  COV_RATE_REFUSED_LEVEL,
+  COV_RATE_REFUSED_LIMIT,
+  COV_RATE_LIMIT_ZERO,
+  COV_RATE_ZERO_RATE,
+  COV_RATE_SHARED_PARTITION,
+  COV_RATE_STALE_LOOKUP,
+  COV_RATE_WRITE_AT_LOOKUP,
+  COV_RATE_WRITE_AT_DECISION,
+  COV_RATE_ENABLE_LEVEL,
+  COV_RATE_BURST_CLAMP,
+  COV_RATE_BURST_CLAMP_PAIR,
+  COV_RATE_BURST_REFUSED,
+  COV_RATE_PARTITION_REFUSED,
+  COV_RATE_RETIRE_DISABLED,
+  COV_RATE_CLEAR
+} cov_regulator_e;
 
 class arn_tb_coverage;
   bit [3:0] irq_enable;
@@ -56,6 +78,7 @@ class arn_tb_coverage;
       bins fault_no_match = {ST_FAULT * 16 + RSN_NO_MATCH};
       bins fault_straddle = {ST_FAULT * 16 + RSN_STRADDLE};
       bins fault_permission = {ST_FAULT * 16 + RSN_PERMISSION};
+      bins fault_rate = {ST_FAULT * 16 + RSN_RATE};
     }
     x_slot_outcome: cross cp_slot, cp_outcome;
   endgroup
@@ -74,6 +97,7 @@ class arn_tb_coverage;
       bins permitted = {COV_PERMITTED};
       bins denied = {COV_DENIED};
       bins malformed = {COV_MALFORMED};
+      bins refused = {COV_REFUSED};
     }
     x_opcode_verdict: cross cp_opcode, cp_verdict;
   endgroup
@@ -202,6 +226,7 @@ class arn_tb_coverage;
       bins slverr = {RSN_SLVERR};
       bins decerr = {RSN_DECERR};
       bins translate = {RSN_TRANSLATE};
+      bins rate = {RSN_RATE};
     }
   endgroup
 
@@ -233,6 +258,30 @@ class arn_tb_coverage;
     }
   endgroup
 
+  // Regulator checks and register writes as the regulator model saw them
+  covergroup cg_regulator with function sample (int unsigned event_kind);
+    cp_event: coverpoint event_kind {
+      bins pair_accepted = {COV_RATE_PAIR_ACCEPTED};
+      bins a_refused_b_accepted = {COV_RATE_A_REFUSED_B_ACCEPTED};
+      bins b_refused_by_a = {COV_RATE_B_REFUSED_BY_A};
+      bins refused_level = {COV_RATE_REFUSED_LEVEL};
+      bins refused_limit = {COV_RATE_REFUSED_LIMIT};
+      bins limit_zero = {COV_RATE_LIMIT_ZERO};
+      bins zero_rate = {COV_RATE_ZERO_RATE};
+      bins shared_partition = {COV_RATE_SHARED_PARTITION};
+      bins stale_lookup = {COV_RATE_STALE_LOOKUP};
+      bins write_at_lookup = {COV_RATE_WRITE_AT_LOOKUP};
+      bins write_at_decision = {COV_RATE_WRITE_AT_DECISION};
+      bins enable_level = {COV_RATE_ENABLE_LEVEL};
+      bins burst_clamp = {COV_RATE_BURST_CLAMP};
+      bins burst_clamp_pair = {COV_RATE_BURST_CLAMP_PAIR};
+      bins burst_refused = {COV_RATE_BURST_REFUSED};
+      bins partition_refused = {COV_RATE_PARTITION_REFUSED};
+      bins retire_disabled = {COV_RATE_RETIRE_DISABLED};
+      bins clear = {COV_RATE_CLEAR};
+    }
+  endgroup
+
   // Resets with and without traffic in flight
   covergroup cg_reset with function sample (bit busy);
     cp_busy: coverpoint busy {
@@ -260,6 +309,7 @@ class arn_tb_coverage;
     cg_reason = new();
     cg_window = new();
     cg_translation = new();
+    cg_regulator = new();
   endfunction
 
   function void reset(bit busy);
@@ -273,6 +323,7 @@ class arn_tb_coverage;
     int unsigned verdict;
     cg_outcome.sample(slot, rsp.status * 16 + rsp.reason);
     if (malformed) verdict = COV_MALFORMED;
+    else if (rsp.reason == RSN_RATE) verdict = COV_REFUSED;
     else if (rsp.status inside {ST_OK, ST_FABRIC_ERROR}) verdict = COV_PERMITTED;
     else verdict = COV_DENIED;
     cg_opcode.sample(hdr.opcode, verdict);
@@ -313,6 +364,10 @@ class arn_tb_coverage;
 
   function void on_commit_in_translation();
     cg_translation.sample(COV_COMMIT_TRANSLATION);
+  endfunction
+
+  function void on_regulator(cov_regulator_e event_kind);
+    cg_regulator.sample(event_kind);
   endfunction
 
   function void on_log(bit full, bit drop, bit timer);

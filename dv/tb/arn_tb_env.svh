@@ -13,6 +13,7 @@ class arn_tb_env;
   arn_tb_apb_driver apb;
   arn_tb_log_model log_model;
   arn_tb_stats_model stats_model;
+  arn_tb_rate_model rate_model;
 
   int unsigned regions_written;
 
@@ -32,6 +33,7 @@ class arn_tb_env;
     apb = new(cfg, model, sb);
     log_model = new(probe_vif);
     stats_model = new(probe_vif);
+    rate_model = new(model, sb, tb_num_regulators);
 
     // Feed the statistics model the response flits and fabric responses seen at the ports
     foreach (sinks[p]) begin
@@ -49,6 +51,7 @@ class arn_tb_env;
     fork
       log_model.run();
       stats_model.run();
+      rate_model.run();
     join_none
     foreach (sources[p]) begin
       automatic int unsigned port = p;

@@ -32,4 +32,17 @@ interface arn_tb_link_if
     output tx_ready;
   endclocking
 
+  // Port signals as sampled at the edge, for monitors
+  clocking mon @(posedge clk);
+    input rst_n;
+    input cycle;
+    input rx_valid;
+    input rx_ready;
+    input rx_flit;
+    input rx_credit_return;
+    input tx_valid;
+    input tx_ready;
+    input tx_flit;
+  endclocking
+
 endinterface

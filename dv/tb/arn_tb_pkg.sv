@@ -15,6 +15,7 @@ package arn_tb_pkg;
   `include "arn_tb_model.svh"
   `include "arn_tb_scoreboard.svh"
   `include "arn_tb_stats_model.svh"
+  `include "arn_tb_rate_model.svh"
   `include "arn_tb_flit_source.svh"
   `include "arn_tb_rsp_sink.svh"
   `include "arn_tb_axi_memory.svh"

@@ -48,14 +48,15 @@
     reg_info_t info = '{access: ACCESS_UNMAPPED, reset_value: 0, mask: 0, name: "unmapped"};
     int unsigned index;
     int unsigned offset;
+    string name;
     if (addr[1:0] != 0) return info;
 
     // Control and status
     case (addr)
       16'h0000: return '{ACCESS_RO, 32'h4152_4E01, 32'hFFFF_FFFF, "ID"};
       16'h0004:
-      return '{ACCESS_RO, {4'b0, 8'(env.model.num_windows), 4'(NUM_PORTS), 16'(env.num_regions)},
-               32'h0FFF_FFFF, "PARAMS"};
+      return '{ACCESS_RO, {4'(env.model.num_regulators - 1), 8'(env.model.num_windows),
+                            4'(NUM_PORTS), 16'(env.num_regions)}, 32'hFFFF_FFFF, "PARAMS"};
       16'h0010: return '{ACCESS_W1C, 32'h0, 32'h0000_000F, "IRQ_STATUS"};
       16'h0014: return '{ACCESS_RW, 32'h0, 32'h0000_000F, "IRQ_ENABLE"};
       16'h0100: return '{ACCESS_WO, 32'h0, 32'h0, "COMMIT"};
@@ -90,6 +91,24 @@
       if (offset < 4 * NUM_STATS)
         return '{ACCESS_RO, 32'h0, 32'hFFFF_FFFF, $sformatf("port %0d %s", index, stat_name(offset / 4))};
       return info;
+    end
+
+    // Regulators, up to NumRegulators of each port
+    if (is_regulator_address(addr)) begin
+      index = ((addr - REG_REGULATOR_BASE) % 16'h200) / 16'h20;
+      offset = addr % 16'h20;
+      if (index >= env.model.num_regulators) return info;
+      name = $sformatf("port %0d regulator %0d", (addr - REG_REGULATOR_BASE) / 16'h200, index);
+      case (offset)
+        REGULATOR_CONTROL: return '{ACCESS_RW, 32'h0, 32'h0000_FF01, {name, " CONTROL"}};
+        REGULATOR_RATE: return '{ACCESS_RW, 32'h0, 32'h0001_FFFF, {name, " RATE"}};
+        REGULATOR_BURST: return '{ACCESS_RW, MIN_BURST, 32'h0000_3FFF, {name, " BURST"}};
+        REGULATOR_LIMIT: return '{ACCESS_RW, RESET_LIMIT, 32'h0000_07FF, {name, " LIMIT"}};
+        REGULATOR_LEVEL: return '{ACCESS_RO, 32'h0, 32'h3FFF_FFFF, {name, " LEVEL"}};
+        REGULATOR_OUTSTANDING: return '{ACCESS_RO, 32'h0, 32'h0000_07FF, {name, " OUTSTANDING"}};
+        REGULATOR_REFUSALS: return '{ACCESS_RO, 32'h0, 32'hFFFF_FFFF, {name, " REFUSALS"}};
+        default: return info;
+      endcase
     end
 
     // Port identities
@@ -251,10 +270,12 @@
       check(changing == 0, $sformatf("%s: %0d counters changed at idle", label, changing));
       for (int p = 0; p < NUM_PORTS; p++) begin
         check(read_value[p][STAT_ACCEPTED] == read_value[p][STAT_PERMITTED] +
-              read_value[p][STAT_DENIED] + read_value[p][STAT_MALFORMED], $sformatf(
-              "%s: port %0d ACCEPTED %0d is not PERMITTED %0d + DENIED %0d + MALFORMED %0d",
+              read_value[p][STAT_DENIED] + read_value[p][STAT_MALFORMED] +
+              read_value[p][STAT_REFUSED], $sformatf(
+              "%s: port %0d ACCEPTED %0d is not PERMITTED %0d + DENIED %0d + MALFORMED %0d + REFUSED %0d",
               label, p, read_value[p][STAT_ACCEPTED], read_value[p][STAT_PERMITTED],
-              read_value[p][STAT_DENIED], read_value[p][STAT_MALFORMED]));
+              read_value[p][STAT_DENIED], read_value[p][STAT_MALFORMED],
+              read_value[p][STAT_REFUSED]));
         if (since_reset)
           for (int kind = 0; kind < NUM_STATS; kind++)
             check(read_value[p][kind] == expected[p][kind], $sformatf(
@@ -263,9 +284,9 @@
       end
     end
     for (int p = 0; p < NUM_PORTS; p++)
-      $display("[%0d] %s: port %0d counters %0d accepted, %0d permitted, %0d denied, %0d malformed, %0d fabric errors, %0d responses",
+      $display("[%0d] %s: port %0d counters %0d accepted, %0d permitted, %0d denied, %0d malformed, %0d fabric errors, %0d responses, %0d refused",
                env.now(), label, p, read_value[p][0], read_value[p][1], read_value[p][2],
-               read_value[p][3], read_value[p][4], read_value[p][5]);
+               read_value[p][3], read_value[p][4], read_value[p][5], read_value[p][6]);
   endtask
 
   // Let the last events reach the counters, then compare boundary, model and registers
@@ -291,6 +312,14 @@
     ident.partition_mask[2] = 1'b0;
     foreach (env.sources[p]) env.apb.write_ident(p, ident);
     env.commit();
+
+    // Police partition 1 tightly, so that every port also refuses requests
+    foreach (env.sources[p]) begin
+      env.apb.write(regulator_address(p, 0, REGULATOR_RATE), 32'h2000);
+      env.apb.write(regulator_address(p, 0, REGULATOR_BURST), 4);
+      env.apb.write(regulator_address(p, 0, REGULATOR_LIMIT), 8);
+      env.apb.write(regulator_address(p, 0, REGULATOR_CONTROL), 32'h0101);
+    end
 
     env.set_backpressure(75);
     foreach (env.sources[p]) begin

@@ -11,6 +11,14 @@ typedef struct {
   bit [PAGE_W-1:0] page;
 } decision_t;
 
+// Regulator outcome of a request, known from its decision cycle on
+typedef enum int unsigned {
+  RATE_PENDING,
+  RATE_UNGOVERNED,
+  RATE_ACCEPTED,
+  RATE_REFUSED
+} rate_outcome_e;
+
 typedef struct {
   longint unsigned addr;
   int unsigned beats;
@@ -50,6 +58,16 @@ class arn_tb_request;
   bit version_open;
   decision_t decisions[int unsigned];
   bit issue_ruled_out;
+
+  // Regulator lookup and check, timed from the credit pulse of the header flit
+  rate_outcome_e rate_outcome;
+  int regulator = -1;
+  bit rate_lane_b;
+  bit rate_permit;
+  int unsigned rate_version;
+  longint unsigned credit_cycle;
+  longint unsigned lookup_cycle;
+  longint unsigned decision_cycle;
 
   // Fabric side, with the start page the first AR or AW carried
   burst_t bursts[$];

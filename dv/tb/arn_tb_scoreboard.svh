@@ -785,10 +785,18 @@ class arn_tb_scoreboard;
     end
     remove_waiting(port, req);
 
-    // Header against every candidate table
+    // Header against every candidate table, or against the regulator model's refusal
     candidate_versions(req, versions);
     matched = 1'b0;
     have_first = 1'b0;
+    check_regulated(port, req, rsp);
+    if (req.rate_outcome == RATE_REFUSED) begin
+      first_expected = refusal_header(req);
+      have_first = 1'b1;
+      matched = rsp == first_expected;
+      req.chosen_version = req.rate_version;
+      versions.delete();
+    end
     // Newest first, so commit-done checks never blame an ambiguous request on an old table
     versions.reverse();
     foreach (versions[i]) begin
@@ -859,6 +867,40 @@ class arn_tb_scoreboard;
       tag_map[port].delete(req.axi_id);
     if (req.bursts_issued != 0) lines_held[port] -= req.r_expected;
     completed[port].push_back(req);
+  endfunction
+
+  // A refused request is answered FAULT with reason RATE and no data, whatever its opcode
+  function rsp_hdr_t refusal_header(arn_tb_request req);
+    rsp_hdr_t rsp = '0;
+    rsp.opcode = req.hdr.opcode;
+    rsp.rtag = req.hdr.rtag;
+    rsp.source = req.hdr.source;
+    rsp.stream = req.hdr.stream;
+    rsp.status = ST_FAULT;
+    rsp.reason = RSN_RATE;
+    return rsp;
+  endfunction
+
+  // Compare a response with the regulator outcome of its decision cycle
+  function void check_regulated(int unsigned port, arn_tb_request req, rsp_hdr_t rsp);
+    if (req.rate_outcome == RATE_PENDING) begin
+      report_error($sformatf("port %0d: %s answered before the regulator model saw its decision",
+                             port, req.describe()));
+      return;
+    end
+    if (req.rate_outcome == RATE_REFUSED) begin
+      check(rsp.status == ST_FAULT && rsp.reason == RSN_RATE && rsp.dcount == 0, $sformatf(
+            "port %0d: %s refused by regulator %0d at cycle %0d, answered status %0d reason %0d dcount %0d",
+            port, req.describe(), req.regulator, req.decision_cycle, rsp.status, rsp.reason,
+            rsp.dcount));
+      check(req.bursts_issued == 0, $sformatf("port %0d: refused %s reached AXI", port,
+                                              req.describe()));
+    end else if (rsp.reason == RSN_RATE) begin
+      report_error($sformatf(
+                   "port %0d: %s answered with reason RATE, the regulator model %s it at cycle %0d (regulator %0d)",
+                   port, req.describe(), req.rate_outcome == RATE_ACCEPTED ? "accepted" :
+                   "did not regulate", req.decision_cycle, req.regulator));
+    end
   endfunction
 
   // Translation cover points of a checked response, from the table that decided it

@@ -20,7 +20,8 @@ function automatic int unsigned stat_field(stat_event_t events, int unsigned kin
     STAT_DENIED: return events.denied;
     STAT_MALFORMED: return events.malformed;
     STAT_FABRIC_ERROR: return events.fabric_error;
-    default: return events.responses;
+    STAT_RESPONSES: return events.responses;
+    default: return events.refused;
   endcase
 endfunction
 
@@ -31,7 +32,8 @@ function automatic string stat_name(int unsigned kind);
     STAT_DENIED: return "DENIED";
     STAT_MALFORMED: return "MALFORMED";
     STAT_FABRIC_ERROR: return "FABRIC_ERROR";
-    default: return "RESPONSES";
+    STAT_RESPONSES: return "RESPONSES";
+    default: return "REFUSED";
   endcase
 endfunction
 
@@ -159,9 +161,11 @@ class arn_tb_stats_model;
     for (int kind = 0; kind < NUM_STATS; kind++) if (stat_field(events, kind) > 2) in_range = 1'b0;
     check(in_range, $sformatf("port %0d: stat_event 0x%03h at cycle %0d has a count above 2",
                               port, events, cycle));
-    check(events.accepted == events.permitted + events.denied + events.malformed, $sformatf(
-          "port %0d: stat_event at cycle %0d has ACCEPTED %0d, PERMITTED %0d, DENIED %0d, MALFORMED %0d",
-          port, cycle, events.accepted, events.permitted, events.denied, events.malformed));
+    check(events.accepted == events.permitted + events.denied + events.malformed + events.refused,
+          $sformatf(
+          "port %0d: stat_event at cycle %0d has ACCEPTED %0d, PERMITTED %0d, DENIED %0d, MALFORMED %0d, REFUSED %0d",
+          port, cycle, events.accepted, events.permitted, events.denied, events.malformed,
+          events.refused));
   endfunction
 
   function void reset();
@@ -224,9 +228,11 @@ class arn_tb_stats_model;
       if (!req.responded) continue;
       decision = sb.decision(req, req.chosen_version);
       if (req.malformed != RSN_NONE) totals[req.port][STAT_MALFORMED]++;
+      else if (req.rate_outcome == RATE_REFUSED) totals[req.port][STAT_REFUSED]++;
       else if (decision.permit) totals[req.port][STAT_PERMITTED]++;
       else totals[req.port][STAT_DENIED]++;
-      expected = sb.model.expected_header(req, decision);
+      expected = (req.rate_outcome == RATE_REFUSED) ? sb.refusal_header(req) :
+          sb.model.expected_header(req, decision);
       totals[req.port][STAT_RESPONSES]++;
       if (expected.status == ST_FABRIC_ERROR) totals[req.port][STAT_FABRIC_ERROR]++;
     end

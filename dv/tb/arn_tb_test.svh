@@ -96,6 +96,7 @@ class arn_tb_test;
             RX_DEPTH));
     env.sb.final_check();
     env.stats_model.final_check();
+    env.rate_model.final_check();
     env.report_progress("done");
     finish();
   endtask

@@ -6,6 +6,7 @@ module arn_tb_top;
 
   parameter int unsigned NumRegions = NUM_REGIONS;
   parameter int unsigned NumWindows = NUM_WINDOWS;
+  parameter int unsigned NumRegulators = NUM_REGULATORS;
   parameter int unsigned NumTags = NUM_TAGS;
   parameter int unsigned NumFaultSlots = NUM_FAULT_SLOTS;
   parameter int unsigned NumReadLines = NUM_READ_LINES;
@@ -303,6 +304,7 @@ module arn_tb_top;
     arn_tb_test test;
     cfg_vif = cfg;
     probe_vif = probe;
+    tb_num_regulators = NumRegulators;
     #0;
     test = new(NumRegions, NumTags, NumWindows);
     test.run();
