@@ -538,6 +538,60 @@ model, and they also compare their figure with the specification's number.
        credit returns (0.98 at the two decimals the specification gives), or
        the header flits drawn do not give 0.98 by the specification's cycle
        count.
+   * - ``reg_conformance`` (931)
+     - Every port carries permitted traffic of four partitions for 100,000
+       cycles, each under its own regulator (rates of 0.01 to 0.07 beats per
+       cycle and bursts of 3 to 400 beats, combined differently on each
+       port). The mix is reads, writes and atomics of 1 to 256 bytes at 0.81
+       flits per cycle with the AXI model of the throughput target.
+     - In some window of *T* cycles a regulator accepts more than RATE x *T* /
+       2\ :sup:`16` + BURST beats. A tenant is offered less than twice RATE x
+       *T*, or is never refused, or is accepted less than half of RATE x *T*.
+   * - ``reg_no_overpolicing`` (932)
+     - The throughput conditions on every port for 100,000 cycles, all
+       traffic in one partition under a regulator with a burst of 6 beats
+       and a rate of 0.08 to 0.2 beats per cycle
+     - The beats accepted with a decision cycle in the run are fewer than
+       97% of RATE x *T* / 2\ :sup:`16`, or fewer than three times RATE x *T*
+       are offered.
+   * - ``reg_isolation`` (933)
+     - Port 0 carries partitions 1 (under a loose regulator) and 2 (not
+       regulated) on the throughput mix, and partition 3 floods it with
+       one-line reads over eight ordered streams in every other slot, half
+       the header flits holding four of them. After 50,000 cycles partition 3
+       switches to three-line reads and its limit drops from 1,024 to 32.
+       Responses are taken in every cycle, the rest is the AXI model of the
+       throughput target with a commit every 5,000 cycles.
+     - Partition 1 or 2 keeps less than 97% of its offered load (the link's
+       share of the flits it wanted to send times the share of requests not
+       refused), or a denial of theirs with nothing earlier pending on its
+       stream is valid more than 14 cycles after its flit. Partition 3 is
+       offered fewer than 1.2 or more than 1.5 requests per cycle in a phase,
+       is never refused in a phase, exceeds the window bound of
+       ``reg_conformance`` under either rate (the phases split at the first
+       decision cycle under the new rate), or has more than 32 accepted
+       requests unanswered 2,000 cycles into the second phase.
+   * - ``reg_throughput`` (934)
+     - The throughput conditions on every port for 100,000 cycles, the
+       traffic spread over four partitions, each under a regulator at the
+       largest rate (2\ :sup:`17` - 1), a burst of 64 and a limit of 2,047
+     - As ``throughput``, or a request is refused
+
+The regulator tests take their figures from the link alone, through a monitor
+that frames the request and response flits of each port. A request is
+accepted when its response has status OK or FABRIC_ERROR and refused when it
+is FAULT with reason RATE. Its decision cycle is counted from the credit pulse
+that returns its header flit, as section Decision cycle of the interface
+specification gives it, and its cost is the lines it touches (1 for an
+atomic). The window bound is checked over all windows at once: with *G*\
+(*k*) = 2\ :sup:`16` times the beats decided before cycle *k* less RATE x *k*,
+the worst window ending at cycle *j* is *G*\ (*j* + 1) less the lowest *G*
+before it, so one pass over the decision cycles finds the worst window of
+the run. The fault latency of ``reg_isolation`` is counted from the credit
+pulse plus the 2 cycles that the pulse lags the handshake at zero load, and
+the cycles in which other response flits leave are not counted, as in
+section Flow control and freedom from deadlock of the interface
+specification.
 
 Coverage
 ========
