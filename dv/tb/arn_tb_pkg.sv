@@ -24,9 +24,11 @@ package arn_tb_pkg;
   `include "arn_tb_env.svh"
   typedef class arn_tb_xlat_tests;
   typedef class arn_tb_xlat_edge_tests;
+  typedef class arn_tb_rate_tests;
   `include "arn_tb_test.svh"
   `include "arn_tb_xlat_tests.svh"
   `include "arn_tb_xlat_edge_tests.svh"
+  `include "arn_tb_rate_tests.svh"
   `include "arn_tb_coverage.svh"
 
 endpackage

@@ -82,6 +82,7 @@ class arn_tb_test;
         if (!found) run_order_test(name, found);
         if (!found) run_gap_test(name, found);
         if (!found) arn_tb_xlat_edge_tests::run_edge_test(this, name, found);
+        if (!found) arn_tb_rate_tests::run_rate_test(this, name, found);
         if (!found) report_error($sformatf("unknown test %s", name));
       end
     endcase
