@@ -31,6 +31,11 @@ mismatch in either direction fails the test. Decisions cannot be seen at the
 ports, so their events are only checked against each other and, at idle,
 against the reference model totals.
 
+The regulator model predicts the outcome of every permitted request from the
+credit pulse of its header flit, and the scoreboard compares each response
+and AXI transfer with it in every test (verification guide, section Regulator
+model).
+
 .. list-table::
    :header-rows: 1
    :widths: 22 44 34
@@ -244,9 +249,10 @@ against the reference model totals.
        stage-budget cycle, or the first decision under the new table comes
        more than 8 cycles after the access
    * - ``stats_traffic`` (701)
-     - A random table and identities with every outcome on every port,
-       counter reads during traffic, and an ordered SLVERR or DECERR read held
-       behind a slow read of its key
+     - A random table and identities with every outcome on every port, a
+       regulator that polices partition 1 on every port, counter reads during
+       traffic, and an ordered SLVERR or DECERR read held behind a slow read
+       of its key
      - A counter differs from the statistics model
    * - ``stats_clear`` (702)
      - STATS_CLEAR in mid-traffic with full strobes, with PSTRB 0 and as a
@@ -430,6 +436,58 @@ against the reference model totals.
        its last data flit, or more than its one AW and W beat reach AXI. The
        cycles from the flit to AWVALID are printed and not judged, because
        the interface specification gives no bound for this case.
+   * - ``reg_corners`` (920)
+     - Port 0 with one region per partition. Two three-line reads on one
+       regulator with the level for one, lane A refused for its level beside
+       an accepted lane B, and a pair that takes both counts of LIMIT 2
+       before a third header. LIMIT 0 on each of the six opcodes, RATE 0,
+       and BURST writes below 3, also through strobes. ENABLE set and
+       cleared, PARTITION moved to and from the request's partition, RATE,
+       BURST and LIMIT, each written 3 cycles before to 5 cycles after a
+       request's lookup cycle (BURST below the level of a pair of three-line
+       reads). A PARTITION move with a request outstanding, a disable and
+       enable with two requests outstanding at LIMIT 2, two regulators on one
+       partition, a refusal between two permitted reads of one ordered key
+       behind a slow read, and 2,400 refusals of one ordered key at two per
+       cycle behind a 4,000-cycle read, with a request of another tenant
+       behind them. STATS_CLEAR at the end.
+     - A response differs from the outcome that the test works out from the
+       rule of its case, a write offset from -3 to 5 is not reached, a
+       regulator write is refused or accepted against its rule, a read-back
+       differs from the case's figure, fewer than 2,048 or more than 2,064
+       refusals are decided at the peak of the overload, the link takes a
+       flit less than 1,000 cycles before the slow read is answered, or
+       REFUSALS is not 0 after STATS_CLEAR
+   * - ``reg_reset`` (922)
+     - Every port with a regulator for partition 1 (a quarter beat per
+       cycle, BURST 12, LIMIT 24) and one for partition 2 (half a beat per
+       cycle, BURST 6), random traffic on partitions 0 to 2 and a 200-cycle
+       mean fabric latency. Reset once every port has a partly drained
+       level, requests outstanding on both regulators and a refusal counted,
+       with a header flit and a read of REGULATOR_BURST set up for the first
+       cycle after it, then 200 requests a port with a regulator.
+     - A port's regulators are not busy at the reset, the read does not
+       complete in the second cycle with 3, the header is not taken in the
+       first cycle or not answered with NO_MATCH, or a regulator register of
+       any port differs from its reset value after the reset
+   * - ``reg_commit`` (923)
+     - Four reads held 300 to 450 cycles at the fabric on four keys, each
+       with six refused reads and writes of its key behind it, and a COMMIT
+       of the same table once every refusal is decided. IRQ_STATUS is polled
+       until the last refusal is answered.
+     - A refusal is not decided under the old table or is answered before
+       the COMMIT, COMMIT_DONE is read as set while a refusal is out, or it
+       is clear 24 cycles after the last old-table response
+   * - ``reg_registers`` (924)
+     - PARAMS, every regulator word of every port at reset, CONTROL, RATE,
+       BURST and LIMIT of every regulator through all sixteen strobe
+       patterns, writes to LEVEL, OUTSTANDING, REFUSALS and the reserved
+       word, reads of the words after port 3, a write and read at byte
+       offsets, and LEVEL after an enable, a BURST write and a disable
+     - PARAMS is not 0xF4040080, a read differs from the reset value or the
+       merged write, PSLVERR does not follow the BURST rule, a write to an RO
+       word changes it, or LEVEL is not BURST after the enable or the new
+       BURST after the clamp
 
 Top-level measurements
 ======================
@@ -538,6 +596,15 @@ model, and they also compare their figure with the specification's number.
        credit returns (0.98 at the two decimals the specification gives), or
        the header flits drawn do not give 0.98 by the specification's cycle
        count.
+   * - ``reg_latency`` (921)
+     - Port 0 at zero load with partition 1 refused (LIMIT 0) and partition 2
+       accepted by a regulator of its own. In each slot a lone refused read
+       or write and a lone accepted read and write, and in slots 2 and 3 a
+       refusal behind accepted reads of other keys and an accepted read
+       behind refusals.
+     - A lone refusal is valid later than cycle 12, a refusal as third or
+       fourth header later than cycle 13, a lone accepted read has ARVALID
+       later than cycle 9, or any accepted AR or AW is later than cycle 10
 
 Coverage
 ========
@@ -599,11 +666,12 @@ only combinations that the specification allows.
    * - ``cg_outcome``
      - Each of the four slots of a header flit by each response outcome: OK,
        FABRIC_ERROR with SLVERR and DECERR, FAULT with each malformed reason,
-       and POISON and FAULT with each denial reason (68 bins)
+       POISON and FAULT with each denial reason, and FAULT with RATE (72
+       bins)
      - ``random`` (seed 4)
    * - ``cg_opcode``
-     - READ, WRITE and the four atomic opcodes, each permitted, denied and
-       malformed
+     - READ, WRITE and the four atomic opcodes, each permitted, denied,
+       malformed and refused
      - ``random`` (seed 4)
    * - ``cg_reserved``
      - Each reserved opcode 7 to 15, answered as malformed
@@ -649,11 +717,24 @@ only combinations that the specification allows.
      - AR, AW, W and ``tx_flit`` valid while not ready, and a due R beat or B
        response held back by the memory model
      - ``key_space_scale`` (seed 819)
+   * - ``cg_regulator``
+     - As the regulator model sees them: a pair accepted by one regulator,
+       lane A refused with lane B accepted, lane B refused for what lane A
+       took, refusals for the level, for the count, at LIMIT 0 and at RATE
+       0, a lookup with two regulators on the partition, a decision against
+       a regulator disabled or moved after its lookup, a CONTROL write in a
+       lookup cycle and a RATE, BURST or LIMIT write in a decision cycle, an
+       enable that fills the level, a BURST write that lowers the level (also
+       in the cycle of an accepted pair), a refused BURST and a refused
+       PARTITION write, a retirement on a disabled regulator, and STATS_CLEAR
+       with refusals counted
+     - ``reg_corners`` (seed 920)
    * - ``cg_reset``
      - Reset while idle and while traffic is in flight
      - ``log_reset`` (seed 606)
    * - ``cg_reason``
-     - Every reason code of a checked response, TRANSLATE (12) included
+     - Every reason code of a checked response, TRANSLATE (12) and RATE (13)
+       included
      - ``random`` (seed 4), ``xlat_commit`` (seed 902)
    * - ``cg_window``
      - The translating window's index (0, 1 to 62, 63), its size (one page,

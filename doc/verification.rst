@@ -101,6 +101,99 @@ README.
      - The RAM wrapper on the register file models of ``dv/macros/``, in nine
        shapes
 
+Regulator model
+===============
+
+The top-level testbench predicts every acceptance and refusal of the
+bandwidth regulators in ``dv/tb/arn_tb_rate_model.svh``. The model reads only
+the port signals. It samples ``rx_flit``, ``rx_credit_return``, ``tx_flit``
+and the APB access phases at every clock edge, and it takes the request
+objects from the scoreboard in request order. It holds the settings and state
+of every regulator of every port and applies the rules of the specification
+cycle by cycle.
+
+Each accepted flit is queued with its kind, which the model takes from the
+framing (the ``dcount`` fields of the non-NOP slots), and every
+``rx_credit_return`` pulse takes the oldest one. The pulse of a header flit is
+cycle *K*, and the model then fixes the cycles of its headers as in the table.
+The translation cycle also gives the table that decides the request, so the
+model knows exactly whether the access decision permits it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Headers of the flit
+     - Translation cycle
+     - Lookup cycle
+     - Decision cycle
+   * - First and second
+     - *K*
+     - *K* + 1
+     - *K* + 3
+   * - Third and fourth
+     - *K* + 1
+     - *K* + 2
+     - *K* + 4
+
+In every cycle the model works in this order:
+
+1. It keeps the state held in the cycle, which a read set up in that cycle
+   must return.
+2. It looks up the regulator of each header whose lookup cycle it is, with
+   ENABLE and PARTITION as held.
+3. It checks the permitted headers of the decision cycle, lane A first. Lane
+   B sees the cost and count of lane A only when lane A was accepted by the
+   same regulator.
+4. It retires the two oldest response headers that have left on
+   ``tx_flit``, and an OK or FABRIC_ERROR header lowers OUTSTANDING of the
+   regulator that accepted its request.
+5. It updates every regulator, LEVEL to min(LEVEL - cost + RATE, BURST),
+   OUTSTANDING by the accepted and retired requests, and REFUSALS by the
+   refusals of the cycle before.
+6. It applies the APB write of the cycle to the updated state, unless the
+   write must be refused, and STATS_CLEAR empties every REFUSALS.
+
+A refused request leaves the scoreboard's list of requests that may reach
+AXI, so an AR or AW that carries it matches no request and fails the test.
+The checks of the model are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Check
+     - Fails when
+   * - Response of a refused request
+     - It is not FAULT with reason RATE and ``dcount`` 0, or the request
+       reached AXI
+   * - Response of any other request
+     - It carries reason RATE
+   * - Read of a regulator register
+     - PRDATA differs from the value the model holds in the setup cycle, or
+       PSLVERR is high
+   * - Write of a regulator register
+     - PSLVERR differs from the rule for PARTITION and BURST
+   * - Credit pulses
+     - A pulse comes with no flit held, a header flit's pulse comes less than
+       two cycles after its handshake, or its headers differ from the ones
+       the sources sent
+   * - Decision cycles
+     - More than two headers of a port share a decision cycle
+   * - End of the test
+     - An accepted request has not retired, or OUTSTANDING is not zero
+   * - Statistics
+     - The REFUSED total at idle differs from the refusals of the model, or
+       ACCEPTED is not the sum of the four decision kinds
+
+The model matches a retiring OK or FABRIC_ERROR header to the oldest
+permitted request that was not refused and has the same source, ``rtag``,
+stream and opcode. Ordered requests of one key leave in request order, so the
+match is exact unless two unordered requests with the same fields are
+outstanding under different regulators, which no test sends. The REFUSED
+events at the statistics boundary are checked only in total and in each
+cycle's sum, not by their cycle.
+
 Coverage
 ========
 
