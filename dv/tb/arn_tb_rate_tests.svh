@@ -80,6 +80,11 @@ class arn_tb_rate_tests;
                                       int unsigned lines = 1, bit [STREAM_W-1:0] stream = 0,
                                       bit [SRC_W-1:0] source = 12'h010);
     longint unsigned addr = fresh_address();
+
+    // Start a three-line read half a line in, because a read is at most 256 bytes
+    if (lines == 3)
+      return env.sources[port].build(OP_READ, addr + LINE_BYTES / 2, 2 * LINE_BYTES, source,
+                                     stream, 1'b0, partition);
     return env.sources[port].build(OP_READ, addr, lines * LINE_BYTES, source, stream, 1'b0,
                                    partition);
   endfunction
@@ -198,8 +203,10 @@ class arn_tb_rate_tests;
   task shared_level();
     arn_tb_request first;
     arn_tb_request second;
+    bit [31:0] counted;
     $display("[%0d] %s: two lanes, level for one", env.now(), name);
     configure(0, 0, 1'b1, Tenant, 0, 3, 1024);
+    regulator_read(0, 0, REGULATOR_REFUSALS, counted);
     first = tenant_read(0, Tenant, 3, 0);
     second = tenant_read(0, Tenant, 3, 1);
     expect_outcome(first, 1'b0);
@@ -209,7 +216,7 @@ class arn_tb_rate_tests;
           "%s: the pair was decided at cycles %0d and %0d", name, first.decision_cycle,
           second.decision_cycle));
     expect_register(0, 0, REGULATOR_LEVEL, 0, "LEVEL after the pair");
-    expect_register(0, 0, REGULATOR_REFUSALS, 1, "REFUSALS after the pair");
+    expect_register(0, 0, REGULATOR_REFUSALS, counted + 1, "REFUSALS after the pair");
   endtask
 
   // Lane A needs more than the level and is refused, lane B fits and is accepted
@@ -265,8 +272,10 @@ class arn_tb_rate_tests;
   // RATE 0 never refills: BURST beats pass, then everything is refused
   task zero_rate();
     arn_tb_request request;
+    bit [31:0] counted;
     $display("[%0d] %s: RATE 0", env.now(), name);
     configure(0, 0, 1'b1, Tenant, 0, 4, 1024);
+    regulator_read(0, 0, REGULATOR_REFUSALS, counted);
     for (int i = 0; i < 6; i++) begin
       request = tenant_read(0, Tenant, 1, i);
       expect_outcome(request, i >= 4);
@@ -274,7 +283,7 @@ class arn_tb_rate_tests;
       if (i == 4) env.wait_cycles(300);
     end
     expect_register(0, 0, REGULATOR_LEVEL, 0, "LEVEL at RATE 0");
-    expect_register(0, 0, REGULATOR_REFUSALS, 2, "REFUSALS at RATE 0");
+    expect_register(0, 0, REGULATOR_REFUSALS, counted + 2, "REFUSALS at RATE 0");
   endtask
 
   // A BURST below 3 is refused with PSLVERR and changes nothing
@@ -784,7 +793,7 @@ class arn_tb_rate_tests;
     env.set_backpressure(100);
     configure(0, 0, 1'b1, Tenant, FullRate, 64, 0);
     for (int k = 0; k < Keys; k++) begin
-      slow.push_back(tenant_read(0, Open, 1, 50 + k));
+      slow.push_back(tenant_read(0, Open, 1, 50 + k, 12'h020));
       env.memories[0].extra_latency[slow[k].hdr.addr] = 300 + 50 * k;
       expect_outcome(slow[k], 1'b0);
       env.sources[0].send('{slow[k]});
