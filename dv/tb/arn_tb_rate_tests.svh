@@ -245,6 +245,14 @@ class arn_tb_rate_tests;
     expect_outcome(first, 1'b0);
     expect_outcome(second, 1'b1);
     send_and_drain(0, '{drain, first, second});
+
+    // At LIMIT 1 lane A takes the count and lane B is refused for it
+    configure(0, 0, 1'b1, Tenant, 0, 64, 1);
+    first = tenant_read(0, Tenant, 1, 0);
+    second = tenant_read(0, Tenant, 1, 1);
+    expect_outcome(first, 1'b0);
+    expect_outcome(second, 1'b1);
+    send_and_drain(0, '{first, second});
   endtask
 
   // LIMIT 0 refuses every opcode with a full level, answered FAULT RATE without data
