@@ -194,6 +194,151 @@ outstanding under different regulators, which no test sends. The REFUSED
 events at the statistics boundary are checked only in total and in each
 cycle's sum, not by their cycle.
 
+Regulator measurements
+======================
+
+Four long top-level tests hold the bandwidth regulators to the figures of the
+specification, each over a run of 100,000 cycles. They take their figures
+from the link alone. A monitor on each port
+frames the request and response flits, matches every response to its request
+by source and ``rtag``, and gives every request the decision cycle that the
+credit pulse of its header flit fixes. A request is accepted when its
+response has status OK or FABRIC_ERROR and refused when it has FAULT with
+reason RATE, and it costs the lines it touches (1 for an atomic). The
+scoreboard and the regulator model check every response of these runs, as in
+every other test.
+
+The test plan describes their stimulus, the scan over every window and how
+the fault latency of ``reg_isolation`` is counted. That latency leaves out
+the cycles in which other response flits leave, because the specification
+gives the 14-cycle target at zero load.
+
+.. list-table:: Regulator figures
+   :header-rows: 1
+   :widths: 22 38 14 26
+
+   * - Test (seed)
+     - Figure
+     - Target
+     - Measured
+   * - ``reg_conformance`` (931)
+     - Beats of each of the 16 regulators in its worst window, above RATE x
+       *T* / 2\ :sup:`16`
+     - At most BURST
+     - Every regulator within BURST, each by 0.01 to 0.07 beats. The closest
+       (port 0, RATE 655, BURST 3) held 658 beats in cycles 390 to 65,926
+       against a bound of 658.01
+   * - ``reg_no_overpolicing`` (932)
+     - Accepted beats of the one tenant of each port, as a share of RATE x
+       *T* / 2\ :sup:`16`
+     - At least 97%
+     - 100.05%, 100.03%, 100.03% and 100.01% on ports 0 to 3, offered 9.7
+       to 3.9 times RATE x *T*
+   * - ``reg_isolation`` (933)
+     - Offered load kept by partitions 1 and 2 of port 0
+     - At least 97%
+     - 100.00% for both, with every flit taken and none of their 19,485
+       requests refused
+   * - ``reg_isolation`` (933)
+     - Slowest denial of partitions 1 and 2 on an idle key
+     - 14 cycles
+     - 13 cycles over 3,837 denials (29 when every cycle is counted)
+   * - ``reg_isolation`` (933)
+     - Accepted requests of partition 3 outstanding, from 2,000 cycles after
+       LIMIT fell to 32
+     - At most 32
+     - 32, with partition 3 offered 1.363 and 1.369 requests per cycle in
+       the two phases
+   * - ``reg_throughput`` (934)
+     - Offered load sustained on each port
+     - At least 97%
+     - 100.00% on every port, and no request refused
+
+Each figure was measured with ``make top-run TEST=<test> SEED=<seed>``
+on the RTL of commit 0bbde60. The runs took these CPU times (user and system
+time of the make target), measured while the machine ran about 16 jobs on 8
+cores, so a quiet machine will take less.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Test (seed)
+     - CPU time
+     - Wall time
+   * - ``reg_conformance`` (931)
+     - 146 s
+     - 6 min 48 s
+   * - ``reg_no_overpolicing`` (932)
+     - 113 s
+     - 3 min 29 s
+   * - ``reg_isolation`` (933)
+     - 96 s
+     - 4 min 41 s
+   * - ``reg_throughput`` (934)
+     - 167 s
+     - 5 min 10 s
+
+Deliberate test bugs
+--------------------
+
+Each new check was shown to fail on a planted error in the test's own
+arithmetic. The errors were applied to a scratch copy of the testbench outside
+the repository, each enabled by a plusarg of that copy only, and each test was
+run once for each error on its own seed, with the RTL of commit 0bbde60. These are
+deliberate test bugs, and the faulty copy is not kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 42 38
+
+   * - Test
+     - Planted error
+     - Check that failed
+   * - ``reg_conformance``
+     - Refused requests counted as accepted in the beats of each decision
+       cycle
+     - Window bound, on all 16 regulators (port 2, RATE 655, BURST 3: 24,131
+       beats in cycles 390 to 100,396 against 1,002.52)
+   * - ``reg_conformance``
+     - Refused requests left out of the offered beats
+     - Offered beats of twice RATE x *T*, on all 16 tenants
+   * - ``reg_conformance``
+     - Refusals left out of the count of each tenant
+     - Every tenant refused and accepted at least half of RATE x *T*, on all
+       16 tenants
+   * - ``reg_no_overpolicing``
+     - Every accepted request counted as one beat
+     - 97% of RATE x *T*, on all four ports (94.34% to 79.02%)
+   * - ``reg_no_overpolicing``
+     - Refused requests left out of the offered beats
+     - Offered beats of three times RATE x *T*, on all four ports
+   * - ``reg_isolation``
+     - The requests of every tenant counted as those of partitions 1 and 2
+     - 97% of offered load kept (17.49% for both)
+   * - ``reg_isolation``
+     - Fault latency counted with the cycles in which other response flits
+       leave
+     - 14 cycles (1,307 of 3,837 denials late, the slowest at 29 cycles)
+   * - ``reg_isolation``
+     - Refused requests of partition 3 counted as outstanding
+     - LIMIT of 32 (914 outstanding)
+   * - ``reg_isolation``
+     - Request rate of the first phase taken over twice its length
+     - Offered rate of partition 3 between 1.2 and 1.5 requests per cycle
+       (0.681)
+   * - ``reg_throughput``
+     - Header flits alone counted as the flits the link took
+     - 97% of offered load, on all four ports (28.72% to 28.93%)
+   * - ``reg_throughput``
+     - Every FAULT taken for a refusal
+     - No refusal, on all four ports (7,225 to 7,243 refused)
+
+Three checks have not been shown failing, because their runs were stopped
+unfinished: that every request of the four tests is decided and answered,
+that ``reg_isolation`` refuses partition 3 in each phase, and that it judges
+at least 100 denials of the other tenants.
+
 Coverage
 ========
 

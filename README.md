@@ -116,6 +116,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - In `xlat_flood` the log fills about 1,100 cycles after the flood starts and the first commit comes 5,000 cycles later, so every popped entry was read under one table, and its check against the entries of several candidate tables is never met with two that differ (`make top-run TEST=xlat_flood SEED=905`). `xlat_reset` drops no violation before its reset, so it cannot show that DROP_COUNT_TRANSLATE is cleared by reset from a nonzero count.
 - No row of the mutant table is a translation fault caught by a top-level translation test. M61 and M62 are caught by the `range_matcher` unit testbench, and M56 is proved equivalent. Planted faults in scratch copies have been caught by `xlat_corners`, `xlat_ports` and `xlat_commit`, outside the mutant table.
 - Two outstanding requests of one source with the same `rtag`, which the specification allows and answers separately, are never sent, because the scoreboard identifies a response by source and `rtag` and treats a repeated pair as a testbench error.
+- Under load `reg_isolation` judges the 14-cycle fault target of the other tenants from the credit pulse of the header flit plus 2 cycles, not from the handshake, and leaves out the cycles in which other response flits leave. The specification gives that target at zero load, and a header flit can wait in the receive buffer behind those of the flooding tenant. Counted from the credit pulse plus 2 with every cycle included, the slowest judged denial took 29 cycles (`make top-run TEST=reg_isolation SEED=933`).
 - `make test` and `make formal` set no wall-clock limit on a run. A hung simulation is stopped by its cycle watchdog, but a proof that never finishes (the `.sby` files set no timeout) is stopped only by the time limit of CI.
 - A build with `COVERAGE=0` draws other stimulus on the same seed, so a failing seed of `make test` may not repeat in such a build. The cause has not been found.
 - The cover bin `commit_in_translation` (`cg_translation`) takes a request's translation cycle as its zero-load cycle, 2 or 3 cycles after its header flit. A hit in a loaded run therefore does not show that the COMMIT met the request's real translation cycle. Only a hit from a request at zero load does, as in `xlat_commit_edge` and in the lone reads of `xlat_commit`.
