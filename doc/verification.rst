@@ -254,10 +254,11 @@ gives the 14-cycle target at zero load.
      - At least 97%
      - 100.00% on every port, and no request refused
 
-Each figure was measured with ``make top-run TEST=<test> SEED=<seed>``
-on the RTL of commit 0bbde60. The runs took these CPU times (user and system
-time of the make target), measured while the machine ran about 16 jobs on 8
-cores, so a quiet machine will take less.
+Each figure was measured with ``make top-run TEST=<test> SEED=<seed>`` on
+the RTL of commit f820858, and the RTL of commit 0bbde60, before the
+regulator's write staging changed, gave the same figures. The runs took
+these CPU times (user and system time of the make target, two runs at a time
+on a machine that ran about ten jobs on 8 cores).
 
 .. list-table::
    :header-rows: 1
@@ -267,17 +268,17 @@ cores, so a quiet machine will take less.
      - CPU time
      - Wall time
    * - ``reg_conformance`` (931)
-     - 146 s
-     - 6 min 48 s
+     - 87 s
+     - 1 min 54 s
    * - ``reg_no_overpolicing`` (932)
-     - 113 s
-     - 3 min 29 s
+     - 93 s
+     - 1 min 50 s
    * - ``reg_isolation`` (933)
-     - 96 s
-     - 4 min 41 s
+     - 72 s
+     - 1 min 21 s
    * - ``reg_throughput`` (934)
-     - 167 s
-     - 5 min 10 s
+     - 116 s
+     - 2 min 30 s
 
 Deliberate test bugs
 --------------------
@@ -285,8 +286,10 @@ Deliberate test bugs
 Each new check was shown to fail on a planted error in the test's own
 arithmetic. The errors were applied to a scratch copy of the testbench outside
 the repository, each enabled by a plusarg of that copy only, and each test was
-run once for each error on its own seed, with the RTL of commit 0bbde60. These are
-deliberate test bugs, and the faulty copy is not kept.
+run once for each error on its own seed, with the RTL of commit 0bbde60.
+These are deliberate test bugs, and the faulty copy is not kept. The window
+bound of ``reg_isolation`` runs the same code as that of ``reg_conformance``
+and had no error of its own.
 
 .. list-table::
    :header-rows: 1
@@ -313,6 +316,9 @@ deliberate test bugs, and the faulty copy is not kept.
    * - ``reg_no_overpolicing``
      - Refused requests left out of the offered beats
      - Offered beats of three times RATE x *T*, on all four ports
+   * - ``reg_no_overpolicing``
+     - The third and fourth headers of a header flit never marked as decided
+     - Every request decided and answered
    * - ``reg_isolation``
      - The requests of every tenant counted as those of partitions 1 and 2
      - 97% of offered load kept (17.49% for both)
@@ -327,17 +333,18 @@ deliberate test bugs, and the faulty copy is not kept.
      - Request rate of the first phase taken over twice its length
      - Offered rate of partition 3 between 1.2 and 1.5 requests per cycle
        (0.681)
+   * - ``reg_isolation``
+     - Refusals of partition 3 left out of the count of each phase
+     - Partition 3 refused in each phase (both phases)
+   * - ``reg_isolation``
+     - Refusals taken for the denials of partitions 1 and 2
+     - At least 100 denials of partitions 1 and 2 judged (0)
    * - ``reg_throughput``
      - Header flits alone counted as the flits the link took
      - 97% of offered load, on all four ports (28.72% to 28.93%)
    * - ``reg_throughput``
      - Every FAULT taken for a refusal
      - No refusal, on all four ports (7,225 to 7,243 refused)
-
-Three checks have not been shown failing, because their runs were stopped
-unfinished: that every request of the four tests is decided and answered,
-that ``reg_isolation`` refuses partition 3 in each phase, and that it judges
-at least 100 denials of the other tenants.
 
 Coverage
 ========
