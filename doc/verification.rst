@@ -93,13 +93,154 @@ README.
        every read word and the PSLVERR of every write are compared in the
        cycle they appear. The directed cases and a random run of 200,000
        cycles (40,000 at 2 regulators) with a reset in mid-run are described
-       in the test plan.
+       in the test plan. In ``make unit-rate_regulator`` the run took 6 to
+       9 CPU seconds and a build without the compiler cache 52, with other
+       jobs sharing the machine
    * - ``stats``
      - The statistics counters at 6 bits, so that they wrap, with clears and
        resets in mid-run
    * - ``ram_macro``
      - The RAM wrapper on the register file models of ``dv/macros/``, in nine
        shapes
+
+Regulator testbench faults
+--------------------------
+
+Each class of check of the ``rate_regulator`` testbench was shown to fail on
+a deliberate test bug. A fault of one line was applied to
+``arn_rate_regulator.sv`` in a copy of the tree outside the repository, and
+the testbench was built from that copy without ``arn_rate_regulator_checker``,
+so that the testbench's own checks had to find the fault. These are
+deliberate test bugs, and the faulty copies are not kept. Each copy ran the
+whole testbench at seed 1, and every run but one ended in failure.
+
+In every failing run the first failed check was a value worked out by hand in
+a directed case, and the scoreboard's comparison with the model failed in the
+same cycle. The table gives that check with the value read and the value
+expected, and the failed checks of the whole run. Every row was run on the
+RTL of commit 153bd72 with the testbench as it stands. The fault of reset
+value 0 in BURST less RATE was at first caught only in the random run, 13,739
+cycles in, so the reset case was given a check on the reset settings. Values
+of LEVEL are in units of 2\ :sup:`-16` beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 38 12
+
+   * - Check
+     - Fault applied to the copy
+     - First check that failed
+     - Checks failed
+   * - Level update
+     - RATE added twice in the refill
+       (``charged + level_t'(refill_rate) + level_t'(refill_rate)``)
+     - RATE 1: LEVEL 0x40028, expected 0x40014
+     - 361,104
+   * - Level cap
+     - The cap one step below BURST
+       (``{cap, LEVEL_FRAC_W'(0)} - 1'b1``)
+     - LIMIT 0: full LEVEL 0x7FFFF, expected 0x80000
+     - 458,071
+   * - BURST less RATE
+     - A RATE write keeps the old RATE in the threshold
+       (``next_rate = access_rate;``)
+     - BURST 3 beside costs 3 and 3 at LEVEL 6 and RATE 1.5: LEVEL 0x30000,
+       expected 0x18000
+     - 279,090
+   * - BURST less RATE
+     - A BURST write keeps the old BURST in the threshold
+       (``next_burst = access_burst;``)
+     - RATE 0: LEVEL 0xA0000, expected 0x40000
+     - 321,479
+   * - BURST less RATE
+     - Reset value 0 (``ResetBurstLessRate = '0``)
+     - Reset values, enabled and charged 1 on the reset settings: LEVEL
+       0x30000, expected 0x20000
+     - 4,764
+   * - BURST less RATE
+     - Reset value 2 beats instead of 3
+       (``level_t'(MIN_BURST - 1) << LEVEL_FRAC_W``)
+     - None, the run passed
+     - 0
+   * - Lane B after lane A
+     - Lane B of a pair compared with its own cost only
+       (``second_beats >= BeatsW'(check.check_cost[1])``)
+     - Costs 3 and 2 at LEVEL 4: lane B accepted
+     - 320,267
+   * - Lane B after lane A
+     - A refused lane A still charges lane B
+       (``follow_first = check.check_index[0] == check.check_index[1];``)
+     - Costs 3 and 2 at LEVEL 2: lane B refused
+     - 413,370
+   * - Lane B after lane A
+     - The update takes lane B's lone check in a pair
+       (``take_second[r] = check.check_valid[1] && hit_second_alone[r];``)
+     - Costs 3 and 2 at LEVEL 4: LEVEL 0x40000 after the pair, expected
+       0x10000
+     - 368,636
+   * - Two accepts
+     - Two accepts count as one (``+ OUTSTANDING_W'(1)`` for both)
+     - After both pairs: OUTSTANDING 2, expected 3
+     - 461,827
+   * - Two retires
+     - Two retires count as one (``retired = 2'd1;``)
+     - Disable and enable, all retired: OUTSTANDING 3, expected 0
+     - 380,818
+   * - LIMIT
+     - Lane A accepted at LIMIT (``lane_outstanding[0] <= lane_limit[0]``)
+     - One at OUTSTANDING 3 of LIMIT 3: lane A accepted
+     - 390,536
+   * - LIMIT
+     - Lane B of a pair without lane A's count
+       (``&& lane_outstanding[1] < lane_limit[1];``)
+     - Two at OUTSTANDING 2 of LIMIT 3: lane B accepted
+     - 271,208
+   * - Enable load
+     - Every ENABLE write loads LEVEL (``&& !enable[r]`` removed)
+     - Enable while enabled: LEVEL 0x60000, expected 0x40000
+     - 281,804
+   * - BURST clamp under a pair
+     - The checked lanes keep the old cap and threshold
+       (``if (1'b0) begin`` for the lowered BURST in the lane select)
+     - BURST 5 beside a pair at LEVEL 100: LEVEL 0x620000, expected 0x50000
+     - 24,723
+   * - REFUSALS
+     - Lane B refusals not counted (``& 2'b01``)
+     - After the pair of costs 3 and 2: REFUSALS 0, expected 1
+     - 994
+   * - REFUSALS clear
+     - The clear ignored (``if (!rst_n) begin``)
+     - Right after the clear: REFUSALS 5, expected 0
+     - 3,578
+   * - PSLVERR of BURST
+     - BURST 2 taken (``write_burst < BURST_W'(MIN_BURST - 1)``)
+     - BURST 2 beside costs 3 and 3 at LEVEL 64: not refused
+     - 330,966
+   * - PSLVERR of PARTITION
+     - A move refused only above 1 outstanding
+       (``access_outstanding > OUTSTANDING_W'(1)``)
+     - Move with 1 outstanding: not refused
+     - 76,186
+   * - Reset values
+     - LIMIT resets to 1,023 (``LIMIT_W'(RESET_LIMIT - 1)``)
+     - Reset: LIMIT 0x3FF, expected 0x400
+     - 49
+   * - Read values
+     - OUTSTANDING read without its top bit
+     - LIMIT above 1,024, every tag: OUTSTANDING 0, expected 0x400
+     - 16
+   * - Lookup priority
+     - The highest-indexed regulator wins (the lookup loop runs upward)
+     - Lowest wins: partition 0x90 found regulator 15, expected 0
+     - 269,057
+
+The fault in the reset value of BURST less RATE that the run missed cannot be
+seen at the block's ports. The reset value governs only while RATE and BURST
+keep their reset values (0 and 3), because every accepted RATE or BURST write
+sets the register again. With RATE 0, LEVEL holds a whole number of beats from
+0 to 3, and the cap then gives the same value for a threshold of 2 or 3
+beats. The checker (assertion on BURST less RATE) and the regulator proof
+(``threshold_held``, step 1) both catch it.
 
 Regulator model
 ===============
@@ -404,11 +545,13 @@ Formal proofs
 ``JOBS`` at a time, and prints a line per proof with its result, engine, kind,
 depth, time and property. Beside the proofs it simulates the harness of the
 matcher proof in Verilator (``matcher.sim``, see below), started right after
-the longest proof. A proof that fails,
+the longest proof, and the deny and response harnesses of the port proofs
+(``port.sim``, see `Port harness`_). A proof that fails,
 errors or stays undecided fails the target, and so does a failing simulation.
 The four units that carry the requirements' invariants and the ownership of
-tags are proved alone, where a trace reaches far enough, and the port proofs
-check the units together at the depth they reach.
+tags, and the bandwidth regulators, are proved alone, where a trace reaches
+far enough, and the port proofs check the units together at the depth they
+reach.
 
 Unit proofs
 -----------
@@ -571,14 +714,20 @@ numbered every flit in five bits instead, which does not hold without a
 bound, because a flit held on W while 32 others are dropped shares its number
 with a later flit.
 
+The bridge has no regulator. A refused request reaches it as a record without
+permit, as a denied one does, and the ``permit`` and ``drop`` proofs assume
+nothing of such records, so they cover refusals at any number of regulators.
 The ``bursts`` proof is bounded at 10 cycles. The cover task ``reach`` shows
-that a trace of 10 cycles holds four finished requests, two of them from lane
-1 and one split at a page, and one dropped data flit, and that the marked flit
-can reach W and can be dropped. Address, length and fields are checked on one
-tag that the solver picks. None of the proofs checks the strobes, WLAST or the
-line-to-beat mapping of W, or the R and B path. The invariants name internal
-signals of ``arn_axi_bridge``, ``arn_bridge_wdata`` and their queues, so
-renaming them breaks the proofs.
+that a trace of 10 cycles holds four finished requests, two of them from lane 1
+and one split at a page, and one dropped data flit, and that the marked flit
+can reach W and can be dropped. It also shows the marked flit dropped under a
+well-formed WRITE record of legal geometry without permit, which is what a
+refused write gives the bridge, once with that record's tag still owing AXI
+traffic to a permitted request, because a refusal takes no tag. Address, length
+and fields are checked on one tag that the solver picks. None of the proofs
+checks the strobes, WLAST or the line-to-beat mapping of W, or the R and B
+path. The invariants name internal signals of ``arn_axi_bridge``,
+``arn_bridge_wdata`` and their queues, so renaming them breaks the proofs.
 
 The merger proofs (``dv/formal/merger.sby``) run ``arn_rsp_merger`` with its
 order table and slot memory at 8 tags and 8 fault slots, with 2 order-list
@@ -640,6 +789,36 @@ carries the label of the later allocation before that allocation is chosen, so
 an unbounded proof needs invariants on every label held in the merger (slot
 memory, event queues and flit packer) and then on the order of its lists.
 
+The regulator proof (``dv/formal/rate.sby``) runs ``arn_rate_regulator``
+alone at 2 regulators. Lookups, checks, retires, register reads and writes,
+clears and resets are free in every cycle, within the port's rules: a check
+names a regulator below 2 with a cost of 1 to 3, and a retire names a
+regulator below 2 and never retires more requests than the harness counts as
+accepted and not yet retired on it. The 1,024 tags of the port are not
+assumed, so a count can climb to the largest LIMIT. The ``regulator`` task
+closes by k-induction at depth 1 and proves these for each regulator:
+
+- ``level_in_burst``: LEVEL is at most BURST. LEVEL is unsigned, so a charge
+  below zero would show as a wrap above BURST.
+- ``pair_left``: when both lanes of a pair are accepted by one regulator, its
+  LEVEL is at least the sum of their costs, so lane B is never accepted on a
+  level that lane A's cost emptied.
+- ``count_exact``: OUTSTANDING equals the harness count of accepts less
+  retires, which is kept wider than the register and never exceeds 2,047.
+
+Two invariants are asserted and proved beside them: BURST is at least 3, and
+the register of BURST less RATE holds exactly that difference. They name
+internal signals of ``arn_rate_regulator``, so renaming them breaks the proof.
+The cover task ``reach`` (depth 8) shows that a pair can empty a level
+exactly (step 2), that lane B can be refused on the level that lane A used
+(step 2), that BURST can be lowered under a pair that its regulator accepts
+(step 3), and that one regulator can accept two requests and retire two in
+one cycle (step 4). The proof does not show that an allowed request is
+accepted, and it leaves out REFUSALS, lookups and read data, which rest on the
+unit testbench. The same three properties and both invariants are concurrent
+assertions of ``arn_rate_regulator_checker``, which is bound in every
+simulation.
+
 Port harness
 ------------
 
@@ -661,18 +840,87 @@ inputs under the specification's rules:
   translation enable for the port.
 
 Each proof follows one request that the solver picks. The harness numbers the
-headers in request order and places the number in the requester tag and in
-the cache and QoS fields, which the port echoes on the response and on AR or
-AW. The expected outcome is computed in the harness from the specification's
-malformed-header checks, address translation and access decision, never from
-the RTL. A header accepted before a COMMIT may be translated and compared under
-either table, so a request counts as permitted when a table active between its
-acceptance and its AR or AW permits it. The harness also keeps the translated
-start pages of the tables that permit it. Its first burst must go to one of
-those pages at the header's byte offset, and a second burst to the start of
-the page after the first.
+headers in request order and places the number in the requester tag and in the
+cache and QoS fields, which the port echoes on the response and on AR or AW.
+The data flits of the followed request carry a one in bit 0 and every other
+data flit is zero. The expected outcome is computed in the harness from the
+specification's malformed-header checks, address translation and access
+decision, never from the RTL. A header accepted before a COMMIT may be
+translated and compared under either table, so a request counts as permitted
+when a table active between its acceptance and its AR or AW permits it. The
+harness also keeps the translated start pages of the tables that permit it. Its
+first burst must go to one of those pages at the header's byte offset, and a
+second burst to the start of the page after the first.
 
-.. list-table:: Proofs in the two-core ``.ci/run`` of commit 17c5884 (RTL with translation)
+The deny and response harnesses build the port with two regulators and write
+their registers through the port's regulator window as the register block
+does, one word in at most every other cycle, with every byte strobe set. The
+solver chooses in each cycle whether to write, which regulator, which of
+CONTROL, RATE, BURST and LIMIT, and the ENABLE bit. Every other value comes
+from settings chosen at reset for each regulator (partition, rate, burst of 3
+or more, limit), so a word only ever holds its reset value or its setting. A
+partition then changes only on the first CONTROL write, before the regulator
+was ever enabled, and no write is refused, which the deny proof asserts.
+
+The harness finds the followed request's lookup and decision cycles from
+``rx_credit_return`` as the specification gives them (section Decision cycle),
+counting flits and pulses from reset. From the settings it has written, it
+takes the governing regulator in the lookup cycle and judges the decision with
+the settings of the decision cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Verdict
+     - Condition
+   * - must refuse
+     - The governing regulator's LIMIT is 0, so a permitted request is refused
+   * - must accept
+     - LIMIT is 6 or more and the level was loaded from a burst of 18 or more
+       when the regulator was last enabled, with no lower burst written since.
+       With at most six requests of at most three beats in a trace, such a
+       regulator accepts every permitted request
+   * - either
+     - Any other governed request, whose outcome depends on the other requests
+       of the trace and is not predicted
+
+The deny proof adds three checks. The followed request reaches AR or AW only
+after its decision cycle and never when it must be refused. A W beat carries
+its data only when it is permitted, is no READ, has passed its decision cycle
+and need not be refused. No regulator write is answered with an error.
+
+The response proof accepts FAULT with reason RATE and no data flits, for any
+opcode, only from a request that a regulator governs and that need not be
+accepted, and OK or FABRIC_ERROR only from a request that need not be refused
+and whose fabric responses are in. Every response leaves after the request's
+last AR or AW. A request that must be refused is complete from its handshake,
+whether it is refused or denied, so the progress bound is also checked for it,
+counted from the handshake as for a malformed request and checked once the
+verdict is known in the lookup cycle (``refusal_progress``).
+
+The cover task ``port.reach`` runs the deny harness to depth 11 and reaches a
+request that must be refused and that every table it could see permits (step
+7), governed and must-accept requests on AR or AW, and the followed request's
+data on W (step 10). The order and owner proofs build the port with one
+regulator that is never enabled.
+
+Every check and cover of the deny and response harnesses is written once,
+through a macro that gives SymbiYosys an immediate assertion or a cover
+statement and simulation a concurrent assertion or a hit count, as in the
+matcher harness. ``port.sim`` builds both harnesses in Verilator with
+``ARN_FORMAL_SIM`` defined, with the checkers of ``rtl/arn_checkers.f``
+bound, and drives them from one random stream for 200,000 cycles, in traces of
+64 cycles that each start with a reset and a new followed request
+(``dv/formal/arn_formal_port_sim.sv``). Headers use two partitions, which
+every regulator setting also uses, a COMMIT is offered in one cycle of four
+and a regulator write in one of two. The run fails on any assertion and when
+a cover is never hit. Beyond those of the deny harness it requires a RATE
+answer, one from a regulator that need not refuse (a refusal by level or
+count), a RATE answer checked against the progress bound, and an OK answer to
+a governed request.
+
+.. list-table:: Proofs in the two-core ``.ci/run`` of commit 17c5884 (RTL with translation), regulator rows in ``make formal`` on the RTL with regulators
    :header-rows: 1
    :widths: 40 8 16 7 8 8
 
@@ -738,13 +986,13 @@ the page after the first.
      - pass
      - 5 s
    * - ``bridge.reach``: a trace of 10 cycles finishes four requests, two from
-       lane 1, one split, and drops a flit, and others send or drop the marked
-       flit
+       lane 1, one split, and drops a flit, others send or drop the marked
+       flit, and a refused write drops it
      - bridge
      - cover
      - 10
      - pass
-     - 10 s
+     - 22 s
    * - ``merger.order``: responses of an ordered key leave in allocation order
      - merger
      - bounded (smtbmc, bitwuzla)
@@ -790,24 +1038,28 @@ the page after the first.
        a table active between its acceptance and the transfer permits it, on
        the channel of its opcode, with its first burst at a page that such a
        table translates it to and at the header's byte offset, its second at
-       the start of the next page, and no more bursts than its geometry gives
+       the start of the next page, and no more bursts than its geometry gives.
+       With two regulators, a request that must be refused never reaches AR,
+       AW or W, and its data never reaches W
      - port
      - bounded (smtbmc, bitwuzla)
      - 11
      - pass
-     - 36 s
+     - 63 s
    * - ``port.response``: every response header belongs to an accepted
        request. The tracked request is answered at most once, with opcode,
        requester tag, source and stream echoed and status, reason and dcount
        as specified, and within the bound of the specification (Flow control
-       and freedom from deadlock). Response flits are framed as specified and
+       and freedom from deadlock). A refusal is FAULT with reason RATE and no
+       data flits, only from a governed request, and one that must be refused
+       is answered within the bound. Response flits are framed as specified and
        hold valid and header fields while stalled, and RREADY and BREADY stay
        high
      - port
      - bounded (ABC ``bmc3``)
      - 16
      - pass
-     - 65 s
+     - 170 s
    * - ``port.order``: no later ordered response of the tracked request's key
        leaves before it, in an earlier cycle or in an earlier slot of the same
        header flit
@@ -824,6 +1076,14 @@ the page after the first.
      - 14
      - pass
      - 35 s
+   * - ``port.reach``: a request that must be refused is decided, governed and
+       must-accept requests reach AR or AW, and the followed request's data
+       reaches W
+     - port
+     - cover
+     - 11
+     - pass
+     - 38 s
    * - ``matcher.sim``: the checks and input rules of ``matcher.decision`` as
        concurrent assertions over 200,000 random cycles, with every reason
        reached
@@ -832,11 +1092,28 @@ the page after the first.
      - none
      - pass
      - 16 s
+   * - ``port.sim``: the checks of ``port.deny`` and ``port.response`` as
+       concurrent assertions over 200,000 random cycles, with every cover hit
+     - port
+     - simulation (Verilator)
+     - none
+     - pass
+     - 134 s
 
 The results, depths and times are those of the formal step of ``.ci/run`` at
 commit 17c5884, pinned to two cores (``taskset -c 0,1``) and run with two
 jobs, where the 19 proofs and the simulation took 5 min 16 s together. That
 commit holds the RTL of commit 745b807, the RTL with translation.
+
+The rows of ``port.deny``, ``port.response``, ``port.reach``, ``bridge.reach``
+and ``port.sim`` are from ``make formal JOBS=2`` on the RTL with regulators
+(commit 0bbde60), run on a machine shared with other jobs, and give each
+proof's process time as SymbiYosys reports it, because the wall-clock times
+there were about twice as long. The time of ``port.sim`` is the CPU time of
+its Verilator build (127 s) and run (7 s), measured with ``/usr/bin/time`` on
+the commands that ``make formal`` runs.
+Before the regulators, the deny proof took 36 s and the response proof 65 s
+in the ``.ci/run`` above.
 The deny proof moved from Yices to Bitwuzla, because Yices had not finished
 step 10 after 10 minutes once the harness translated.
 
@@ -856,8 +1133,9 @@ leaves this out:
   table interface, loads the regions one edge after the windows, delays the
   priority copies as the interface expects and refuses a COMMIT as the
   specification does.
-- Data flits and R data are zero. No property reads payload beyond the header
-  fields, so the tools cut the data path.
+- Data flits are zero but for bit 0 of the followed request's flits, and R
+  data is zero. Only the deny proof reads payload beyond the header fields,
+  that one bit on W, so the tools cut the rest of the data path.
 - The response proof checks the status and reason of a fabric or malformed
   response exactly, but for a denied request only that it is POISON or FAULT
   with an access reason (SOURCE to PERMISSION, or TRANSLATE). It checks the progress bound for malformed requests
@@ -869,12 +1147,21 @@ leaves this out:
   interfaces (``arn_formal_owner_check``). The same rules run in simulation as
   concurrent assertions in ``arn_port_checker``. Both, and the tracker
   proofs, keep the owners in ``arn_owner_track``, one instance per resource.
+- The regulators are checked only through the verdicts above. No proof checks
+  LEVEL, OUTSTANDING or REFUSALS, the update rule, the pair rule of lanes A
+  and B, the timing of settings writes or the write refusals, and a refusal
+  by level or count is accepted but not predicted. Writes carry full strobes
+  and only the settings chosen at reset, no register is read, and STATS_CLEAR
+  is never written. The order and owner proofs see no refusal.
 
 Yosys with ``read_slang`` turns a variable that is never driven into an
 independent free value at each place it is read, so an ``anyseq`` or
 ``anyconst`` attribute does not give one shared value. The harnesses therefore
-take every free choice from top-level inputs and pick the tracked request with
-a register that holds its own unset initial value.
+take every free choice from top-level inputs. The deny and response harnesses
+load the tracked request and the regulator settings from inputs in the reset
+cycle, so that their simulation can pick new ones at each reset, and the
+other harnesses pick the tracked request with a register that holds its own
+unset initial value.
 
 Deliberate test bugs
 --------------------
@@ -904,13 +1191,21 @@ the proof table. The rows were measured on three states of the RTL:
 - The three bridge rows were run again on the RTL with translation (commit
   745b807), after the bridge and its proof took their queue record types from
   the package, and each failed at the step the table gives.
+- The six regulator rows of ``port.deny`` and ``port.response`` were run on
+  the RTL with regulators (commit 0bbde60) with the regulator harness. The
+  copies with the matcher fault and the tracker fault also fail ``port.sim``,
+  where the bound checkers of ``arn_range_matcher`` and ``arn_port`` fire
+  first. Of the checks added with the regulators, ``answered_after_axi`` has
+  not been shown to fail.
 
 ABC reports the failing frame of a ``bmc3`` run in its log, but SymbiYosys
 then stops with an error in ``yosys-witness`` while it converts the trace,
 also on the release 1.0 tree, so ``make formal`` shows such a run as ERROR
 and no trace is written. The steps of the ``port.response``, ``port.order``
 and ``port.owner`` rows are ABC's frames, and each failing assertion is the
-one behind the output number that ABC gives.
+one behind the output number that ABC gives. The assertions of the response
+harness carry names, and ``model/design_aiger.ywa`` lists them in output
+order.
 
 .. list-table::
    :header-rows: 1
@@ -932,6 +1227,41 @@ one behind the output number that ABC gives.
      - The tracked request's first burst is at no page that a permitting
        table translates it to
      - 10
+   * - ``port.deny``
+     - ``arn_range_matcher``: the regulator's verdict is not applied
+       (``decision[lane].permit = table_decision[lane].permit;``)
+     - A request that must be refused reaches AR or AW (``refused_off_axi``)
+     - 10
+   * - ``port.deny``
+     - ``arn_rate_regulator``: lane A ignores LIMIT
+       (``&& lane_outstanding[0] < lane_limit[0]`` removed from ``pass_first``)
+     - The data of a request that must be refused reaches W
+       (``refused_data_off_w``)
+     - 10
+   * - ``port.deny``
+     - ``arn_rate_regulator``: a CONTROL write that changes PARTITION is
+       always refused (``&& access_outstanding != '0`` removed)
+     - A legal regulator write is answered with an error
+       (``rate_write_taken``)
+     - 1
+   * - ``port.deny``
+     - ``arn_axi_bridge``: every data flit is forwarded
+       (``disposition_forward[lane] = 1'b1;``)
+     - The followed request's data reaches W although it was not permitted or
+       must be refused (``refused_data_off_w``)
+     - 10
+   * - ``port.response``
+     - ``arn_req_tracker``: a refused READ is answered like a denied one, POISON
+       with its lines (``&& candidate[lane].reason != RSN_RATE`` removed)
+     - The refusal's response carries data flits (``data_count``)
+     - 13
+   * - ``port.response``
+     - ``arn_req_tracker``: a refusal takes a tag instead of a fault slot
+       (``&& candidate[lane].reason != RSN_RATE`` added to ``need_fault`` and
+       to the record's ``fault``, two lines)
+     - A request that must be refused is not answered within the bound
+       (``refusal_progress``)
+     - 14
    * - ``port.response``
      - ``arn_merger_flit_packer``: the response queue is never popped
        (``assign response_pop_count = '0;``)
@@ -1038,6 +1368,64 @@ one behind the output number that ABC gives.
        their first cycle
      - A lone fault waits 6 cycles with the link idle
      - 7
+
+The ``rate.regulator`` rows below were run on the RTL of commit 153bd72,
+each by the k-induction task, which ends undecided, and by a bounded run of 8
+cycles from reset, which gives the step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 28 12
+
+   * - Proof
+     - Fault applied to the copy
+     - Assertion that failed
+     - Step
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: the checked lanes keep the old cap and
+       threshold when BURST is lowered in their cycle
+     - ``level_in_burst``
+     - 4
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: lane B of a pair compared with its own cost
+       only
+     - ``pair_left``
+     - 2
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: two accepts count as one
+     - ``count_exact``
+     - 3
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: two retires count as one
+     - ``count_exact``
+     - 4
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: the update takes lane B's lone check in a pair
+     - ``count_exact``
+     - 3
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: a RATE write keeps the old RATE in the
+       threshold
+     - ``threshold_held``
+     - 2
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: the reset value of BURST less RATE is 2 beats
+     - ``threshold_held``
+     - 1
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: BURST 2 taken without PSLVERR
+     - ``burst_legal``
+     - 2
+   * - ``rate.regulator``
+     - ``arn_rate_regulator``: lane B of a pair checked against LIMIT without
+       lane A's count
+     - ``count_exact`` (induction). No failure within 8 cycles from reset,
+       because the count must first reach 2,046.
+     - none
+
+A refused lane A that still charges lane B refuses requests that should be
+accepted, and the proof passes on that copy, because it checks no acceptance
+of an allowed request. The unit testbench catches it.
 
 With the bound lowered from 12 to 11 cycles in a copy of the response
 harness, the response proof fails in step 13 on the RTL of commit 07dd877, so
