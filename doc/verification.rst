@@ -396,10 +396,12 @@ gives the 14-cycle target at zero load.
      - 100.00% on every port, and no request refused
 
 Each figure was measured with ``make top-run TEST=<test> SEED=<seed>`` on
-the RTL of commit f820858, and the RTL of commit 0bbde60, before the
-regulator's write staging changed, gave the same figures. The runs took
-these CPU times (user and system time of the make target, two runs at a time
-on a machine that ran about ten jobs on 8 cores).
+the RTL of commit f820858. The RTL of commit 0bbde60, before the regulator's
+write staging changed, and that of commit 995804c, whose regulator checker
+asserts more, gave the same figures. The runs on commit f820858 took these
+CPU times (user and system time of the make target, two runs at a time on a
+machine that ran about ten jobs on 8 cores). On commit 995804c, with about
+fourteen jobs running, they took 102, 91, 74 and 141 s.
 
 .. list-table::
    :header-rows: 1
