@@ -31,6 +31,11 @@ mismatch in either direction fails the test. Decisions cannot be seen at the
 ports, so their events are only checked against each other and, at idle,
 against the reference model totals.
 
+The regulator model predicts the outcome of every permitted request from the
+credit pulse of its header flit, and the scoreboard compares each response
+and AXI transfer with it in every test (verification guide, section Regulator
+model).
+
 .. list-table::
    :header-rows: 1
    :widths: 22 44 34
@@ -244,9 +249,10 @@ against the reference model totals.
        stage-budget cycle, or the first decision under the new table comes
        more than 8 cycles after the access
    * - ``stats_traffic`` (701)
-     - A random table and identities with every outcome on every port,
-       counter reads during traffic, and an ordered SLVERR or DECERR read held
-       behind a slow read of its key
+     - A random table and identities with every outcome on every port, a
+       regulator that polices partition 1 on every port, counter reads during
+       traffic, and an ordered SLVERR or DECERR read held behind a slow read
+       of its key
      - A counter differs from the statistics model
    * - ``stats_clear`` (702)
      - STATS_CLEAR in mid-traffic with full strobes, with PSTRB 0 and as a
@@ -443,6 +449,58 @@ against the reference model totals.
        its last data flit, or more than its one AW and W beat reach AXI. The
        cycles from the flit to AWVALID are printed and not judged, because
        the interface specification gives no bound for this case.
+   * - ``reg_corners`` (920)
+     - Port 0 with one region per partition. Two three-line reads on one
+       regulator with the level for one, lane A refused for its level beside
+       an accepted lane B, and a pair that takes both counts of LIMIT 2
+       before a third header. LIMIT 0 on each of the six opcodes, RATE 0,
+       and BURST writes below 3, also through strobes. ENABLE set and
+       cleared, PARTITION moved to and from the request's partition, RATE,
+       BURST and LIMIT, each written 3 cycles before to 5 cycles after a
+       request's lookup cycle (BURST below the level of a pair of three-line
+       reads). A PARTITION move with a request outstanding, a disable and
+       enable with two requests outstanding at LIMIT 2, two regulators on one
+       partition, a refusal between two permitted reads of one ordered key
+       behind a slow read, and 2,400 refusals of one ordered key at two per
+       cycle behind a 4,000-cycle read, with a request of another tenant
+       behind them. STATS_CLEAR at the end.
+     - A response differs from the outcome that the test works out from the
+       rule of its case, a write offset from -3 to 5 is not reached, a
+       regulator write is refused or accepted against its rule, a read-back
+       differs from the case's figure, fewer than 2,048 or more than 2,064
+       refusals are decided at the peak of the overload, the link takes a
+       flit less than 1,000 cycles before the slow read is answered, or
+       REFUSALS is not 0 after STATS_CLEAR
+   * - ``reg_reset`` (922)
+     - Every port with a regulator for partition 1 (a quarter beat per
+       cycle, BURST 12, LIMIT 24) and one for partition 2 (half a beat per
+       cycle, BURST 6), random traffic on partitions 0 to 2 and a 200-cycle
+       mean fabric latency. Reset once every port has a partly drained
+       level, requests outstanding on both regulators and a refusal counted,
+       with a header flit and a read of REGULATOR_BURST set up for the first
+       cycle after it, then 200 requests a port with a regulator.
+     - A port's regulators are not busy at the reset, the read does not
+       complete in the second cycle with 3, the header is not taken in the
+       first cycle or not answered with NO_MATCH, or a regulator register of
+       any port differs from its reset value after the reset
+   * - ``reg_commit`` (923)
+     - Four reads held 300 to 450 cycles at the fabric on four keys, each
+       with six refused reads and writes of its key behind it, and a COMMIT
+       of the same table once every refusal is decided. IRQ_STATUS is polled
+       until the last refusal is answered.
+     - A refusal is not decided under the old table or is answered before
+       the COMMIT, COMMIT_DONE is read as set while a refusal is out, or it
+       is clear 24 cycles after the last old-table response
+   * - ``reg_registers`` (924)
+     - PARAMS, every regulator word of every port at reset, CONTROL, RATE,
+       BURST and LIMIT of every regulator through all sixteen strobe
+       patterns, writes to LEVEL, OUTSTANDING, REFUSALS and the reserved
+       word, reads of the words after port 3, a write and read at byte
+       offsets, and LEVEL after an enable, a BURST write and a disable
+     - PARAMS is not 0xF4040080, a read differs from the reset value or the
+       merged write, PSLVERR does not follow the BURST rule, a write to an RO
+       word changes it, or LEVEL is not BURST after the enable or the new
+       BURST after the clamp
 
 Top-level measurements
 ======================
@@ -551,6 +609,69 @@ model, and they also compare their figure with the specification's number.
        credit returns (0.98 at the two decimals the specification gives), or
        the header flits drawn do not give 0.98 by the specification's cycle
        count.
+   * - ``reg_latency`` (921)
+     - Port 0 at zero load with partition 1 refused (LIMIT 0) and partition 2
+       accepted by a regulator of its own. In each slot a lone refused read
+       or write and a lone accepted read and write, and in slots 2 and 3 a
+       refusal behind accepted reads of other keys and an accepted read
+       behind refusals.
+     - A lone refusal is valid later than cycle 12, a refusal as third or
+       fourth header later than cycle 13, a lone accepted read has ARVALID
+       later than cycle 9, or any accepted AR or AW is later than cycle 10
+   * - ``reg_conformance`` (931)
+     - Every port carries permitted traffic of four partitions for 100,000
+       cycles, each under its own regulator (rates of 0.01 to 0.07 beats per
+       cycle and bursts of 3 to 400 beats, combined differently on each
+       port). The mix is reads, writes and atomics of 1 to 256 bytes at 0.81
+       flits per cycle with the AXI model of the throughput target.
+     - In some window of *T* cycles a regulator accepts more than RATE x *T* /
+       2\ :sup:`16` + BURST beats. A tenant is offered less than twice RATE x
+       *T*, or is never refused, or is accepted less than half of RATE x *T*.
+   * - ``reg_no_overpolicing`` (932)
+     - The throughput conditions on every port for 100,000 cycles, all
+       traffic in one partition under a regulator with a burst of 6 beats
+       and a rate of 0.08 to 0.2 beats per cycle
+     - The beats accepted with a decision cycle in the run are fewer than
+       97% of RATE x *T* / 2\ :sup:`16`, or fewer than three times RATE x *T*
+       are offered.
+   * - ``reg_isolation`` (933)
+     - Port 0 carries partitions 1 (under a loose regulator) and 2 (not
+       regulated) on the throughput mix, and partition 3 floods it with
+       one-line reads over eight ordered streams in every other slot, half
+       the header flits holding four of them. After 50,000 cycles partition 3
+       switches to three-line reads and its limit drops from 1,024 to 32.
+       Responses are taken in every cycle, the rest is the AXI model of the
+       throughput target with a commit every 5,000 cycles.
+     - Partition 1 or 2 keeps less than 97% of its offered load (the link's
+       share of the flits it wanted to send times the share of requests not
+       refused), or a denial of theirs with nothing earlier pending on its
+       stream is valid more than 14 cycles after its flit. Partition 3 is
+       offered fewer than 1.2 or more than 1.5 requests per cycle in a phase,
+       is never refused in a phase, exceeds the window bound of
+       ``reg_conformance`` under either rate (the phases split at the first
+       decision cycle under the new rate), or has more than 32 accepted
+       requests unanswered 2,000 cycles into the second phase.
+   * - ``reg_throughput`` (934)
+     - The throughput conditions on every port for 100,000 cycles, the
+       traffic spread over four partitions, each under a regulator at the
+       largest rate (2\ :sup:`17` - 1), a burst of 64 and a limit of 2,047
+     - As ``throughput``, or a request is refused
+
+The regulator tests take their figures from the link alone, through a monitor
+that frames the request and response flits of each port. A request is
+accepted when its response has status OK or FABRIC_ERROR and refused when it
+is FAULT with reason RATE. Its decision cycle is counted from the credit pulse
+that returns its header flit, as section Decision cycle of the interface
+specification gives it, and its cost is the lines it touches (1 for an
+atomic). The window bound is checked over all windows at once: with *G*\
+(*k*) = 2\ :sup:`16` times the beats decided before cycle *k* less RATE x *k*,
+the worst window ending at cycle *j* is *G*\ (*j* + 1) less the lowest *G*
+before it, so one pass over the decision cycles finds the worst window of
+the run. The fault latency of ``reg_isolation`` is counted from the credit
+pulse plus the 2 cycles that the pulse lags the handshake at zero load, and
+the cycles in which other response flits leave are not counted, as in
+section Flow control and freedom from deadlock of the interface
+specification.
 
 Coverage
 ========
@@ -612,11 +733,12 @@ only combinations that the specification allows.
    * - ``cg_outcome``
      - Each of the four slots of a header flit by each response outcome: OK,
        FABRIC_ERROR with SLVERR and DECERR, FAULT with each malformed reason,
-       and POISON and FAULT with each denial reason (68 bins)
+       POISON and FAULT with each denial reason, and FAULT with RATE (72
+       bins)
      - ``random`` (seed 4)
    * - ``cg_opcode``
-     - READ, WRITE and the four atomic opcodes, each permitted, denied and
-       malformed
+     - READ, WRITE and the four atomic opcodes, each permitted, denied,
+       malformed and refused
      - ``random`` (seed 4)
    * - ``cg_reserved``
      - Each reserved opcode 7 to 15, answered as malformed
@@ -662,11 +784,24 @@ only combinations that the specification allows.
      - AR, AW, W and ``tx_flit`` valid while not ready, and a due R beat or B
        response held back by the memory model
      - ``key_space_scale`` (seed 819)
+   * - ``cg_regulator``
+     - As the regulator model sees them: a pair accepted by one regulator,
+       lane A refused with lane B accepted, lane B refused for what lane A
+       took, refusals for the level, for the count, at LIMIT 0 and at RATE
+       0, a lookup with two regulators on the partition, a decision against
+       a regulator disabled or moved after its lookup, a CONTROL write in a
+       lookup cycle and a RATE, BURST or LIMIT write in a decision cycle, an
+       enable that fills the level, a BURST write that lowers the level (also
+       in the cycle of an accepted pair), a refused BURST and a refused
+       PARTITION write, a retirement on a disabled regulator, and STATS_CLEAR
+       with refusals counted
+     - ``reg_corners`` (seed 920)
    * - ``cg_reset``
      - Reset while idle and while traffic is in flight
      - ``log_reset`` (seed 606)
    * - ``cg_reason``
-     - Every reason code of a checked response, TRANSLATE (12) included
+     - Every reason code of a checked response, TRANSLATE (12) and RATE (13)
+       included
      - ``random`` (seed 4), ``xlat_commit`` (seed 902)
    * - ``cg_window``
      - The translating window's index (0, 1 to 62, 63), its size (one page,

@@ -321,6 +321,253 @@ sets the register again. With RATE 0, LEVEL holds a whole number of beats from
 beats. The checker (assertion on BURST less RATE) and the regulator proof
 (``threshold_held``, step 1) both catch it.
 
+Regulator model
+===============
+
+The top-level testbench predicts every acceptance and refusal of the
+bandwidth regulators in ``dv/tb/arn_tb_rate_model.svh``. The model reads only
+the port signals. It samples ``rx_flit``, ``rx_credit_return``, ``tx_flit``
+and the APB access phases at every clock edge, and it takes the request
+objects from the scoreboard in request order. It holds the settings and state
+of every regulator of every port and applies the rules of the specification
+cycle by cycle.
+
+Each accepted flit is queued with its kind, which the model takes from the
+framing (the ``dcount`` fields of the non-NOP slots), and every
+``rx_credit_return`` pulse takes the oldest one. The pulse of a header flit is
+cycle *K*, and the model then fixes the cycles of its headers as in the table.
+The translation cycle also gives the table that decides the request, so the
+model knows exactly whether the access decision permits it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Headers of the flit
+     - Translation cycle
+     - Lookup cycle
+     - Decision cycle
+   * - First and second
+     - *K*
+     - *K* + 1
+     - *K* + 3
+   * - Third and fourth
+     - *K* + 1
+     - *K* + 2
+     - *K* + 4
+
+In every cycle the model works in this order:
+
+1. It keeps the state held in the cycle, which a read set up in that cycle
+   must return.
+2. It looks up the regulator of each header whose lookup cycle it is, with
+   ENABLE and PARTITION as held.
+3. It checks the permitted headers of the decision cycle, lane A first. Lane
+   B sees the cost and count of lane A only when lane A was accepted by the
+   same regulator.
+4. It retires the two oldest response headers that have left on
+   ``tx_flit``, and an OK or FABRIC_ERROR header lowers OUTSTANDING of the
+   regulator that accepted its request.
+5. It updates every regulator, LEVEL to min(LEVEL - cost + RATE, BURST),
+   OUTSTANDING by the accepted and retired requests, and REFUSALS by the
+   refusals of the cycle before.
+6. It applies the APB write of the cycle to the updated state, unless the
+   write must be refused, and STATS_CLEAR empties every REFUSALS.
+
+A refused request leaves the scoreboard's list of requests that may reach
+AXI, so an AR or AW that carries it matches no request and fails the test.
+The checks of the model are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Check
+     - Fails when
+   * - Response of a refused request
+     - It is not FAULT with reason RATE and ``dcount`` 0, or the request
+       reached AXI
+   * - Response of any other request
+     - It carries reason RATE
+   * - Read of a regulator register
+     - PRDATA differs from the value the model holds in the setup cycle, or
+       PSLVERR is high
+   * - Write of a regulator register
+     - PSLVERR differs from the rule for PARTITION and BURST
+   * - Credit pulses
+     - A pulse comes with no flit held, a header flit's pulse comes less than
+       two cycles after its handshake, or its headers differ from the ones
+       the sources sent
+   * - Decision cycles
+     - More than two headers of a port share a decision cycle
+   * - End of the test
+     - An accepted request has not retired, or OUTSTANDING is not zero
+   * - Statistics
+     - The REFUSED total at idle differs from the refusals of the model, or
+       ACCEPTED is not the sum of the four decision kinds
+
+The model matches a retiring OK or FABRIC_ERROR header to the oldest
+permitted request that was not refused and has the same source, ``rtag``,
+stream and opcode. Ordered requests of one key leave in request order, so the
+match is exact unless two unordered requests with the same fields are
+outstanding under different regulators, which no test sends. The REFUSED
+events at the statistics boundary are checked only in total and in each
+cycle's sum, not by their cycle.
+
+Regulator measurements
+======================
+
+Four long top-level tests hold the bandwidth regulators to the figures of the
+specification, each over a run of 100,000 cycles. They take their figures
+from the link alone. A monitor on each port
+frames the request and response flits, matches every response to its request
+by source and ``rtag``, and gives every request the decision cycle that the
+credit pulse of its header flit fixes. A request is accepted when its
+response has status OK or FABRIC_ERROR and refused when it has FAULT with
+reason RATE, and it costs the lines it touches (1 for an atomic). The
+scoreboard and the regulator model check every response of these runs, as in
+every other test.
+
+The test plan describes their stimulus, the scan over every window and how
+the fault latency of ``reg_isolation`` is counted. That latency leaves out
+the cycles in which other response flits leave, because the specification
+gives the 14-cycle target at zero load.
+
+.. list-table:: Regulator figures
+   :header-rows: 1
+   :widths: 22 38 14 26
+
+   * - Test (seed)
+     - Figure
+     - Target
+     - Measured
+   * - ``reg_conformance`` (931)
+     - Beats of each of the 16 regulators in its worst window, above RATE x
+       *T* / 2\ :sup:`16`
+     - At most BURST
+     - Every regulator within BURST, each by 0.01 to 0.07 beats. The closest
+       (port 0, RATE 655, BURST 3) held 658 beats in cycles 390 to 65,926
+       against a bound of 658.01
+   * - ``reg_no_overpolicing`` (932)
+     - Accepted beats of the one tenant of each port, as a share of RATE x
+       *T* / 2\ :sup:`16`
+     - At least 97%
+     - 100.05%, 100.03%, 100.03% and 100.01% on ports 0 to 3, offered 9.7
+       to 3.9 times RATE x *T*
+   * - ``reg_isolation`` (933)
+     - Offered load kept by partitions 1 and 2 of port 0
+     - At least 97%
+     - 100.00% for both, with every flit taken and none of their 19,485
+       requests refused
+   * - ``reg_isolation`` (933)
+     - Slowest denial of partitions 1 and 2 on an idle key
+     - 14 cycles
+     - 13 cycles over 3,837 denials (29 when every cycle is counted)
+   * - ``reg_isolation`` (933)
+     - Accepted requests of partition 3 outstanding, from 2,000 cycles after
+       LIMIT fell to 32
+     - At most 32
+     - 32, with partition 3 offered 1.363 and 1.369 requests per cycle in
+       the two phases
+   * - ``reg_throughput`` (934)
+     - Offered load sustained on each port
+     - At least 97%
+     - 100.00% on every port, and no request refused
+
+Each figure was measured with ``make top-run TEST=<test> SEED=<seed>`` on
+the RTL of commit f820858. The RTL of commit 0bbde60, before the regulator's
+write staging changed, and that of commit 995804c, whose regulator checker
+asserts more, gave the same figures. The runs on commit f820858 took these
+CPU times (user and system time of the make target, two runs at a time on a
+machine that ran about ten jobs on 8 cores). On commit 995804c, with about
+fourteen jobs running, they took 102, 91, 74 and 141 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Test (seed)
+     - CPU time
+     - Wall time
+   * - ``reg_conformance`` (931)
+     - 87 s
+     - 1 min 54 s
+   * - ``reg_no_overpolicing`` (932)
+     - 93 s
+     - 1 min 50 s
+   * - ``reg_isolation`` (933)
+     - 72 s
+     - 1 min 21 s
+   * - ``reg_throughput`` (934)
+     - 116 s
+     - 2 min 30 s
+
+Deliberate test bugs
+--------------------
+
+Each new check was shown to fail on a planted error in the test's own
+arithmetic. The errors were applied to a scratch copy of the testbench outside
+the repository, each enabled by a plusarg of that copy only, and each test was
+run once for each error on its own seed, with the RTL of commit 0bbde60.
+These are deliberate test bugs, and the faulty copy is not kept. The window
+bound of ``reg_isolation`` runs the same code as that of ``reg_conformance``
+and had no error of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 42 38
+
+   * - Test
+     - Planted error
+     - Check that failed
+   * - ``reg_conformance``
+     - Refused requests counted as accepted in the beats of each decision
+       cycle
+     - Window bound, on all 16 regulators (port 2, RATE 655, BURST 3: 24,131
+       beats in cycles 390 to 100,396 against 1,002.52)
+   * - ``reg_conformance``
+     - Refused requests left out of the offered beats
+     - Offered beats of twice RATE x *T*, on all 16 tenants
+   * - ``reg_conformance``
+     - Refusals left out of the count of each tenant
+     - Every tenant refused and accepted at least half of RATE x *T*, on all
+       16 tenants
+   * - ``reg_no_overpolicing``
+     - Every accepted request counted as one beat
+     - 97% of RATE x *T*, on all four ports (94.34% to 79.02%)
+   * - ``reg_no_overpolicing``
+     - Refused requests left out of the offered beats
+     - Offered beats of three times RATE x *T*, on all four ports
+   * - ``reg_no_overpolicing``
+     - The third and fourth headers of a header flit never marked as decided
+     - Every request decided and answered
+   * - ``reg_isolation``
+     - The requests of every tenant counted as those of partitions 1 and 2
+     - 97% of offered load kept (17.49% for both)
+   * - ``reg_isolation``
+     - Fault latency counted with the cycles in which other response flits
+       leave
+     - 14 cycles (1,307 of 3,837 denials late, the slowest at 29 cycles)
+   * - ``reg_isolation``
+     - Refused requests of partition 3 counted as outstanding
+     - LIMIT of 32 (914 outstanding)
+   * - ``reg_isolation``
+     - Request rate of the first phase taken over twice its length
+     - Offered rate of partition 3 between 1.2 and 1.5 requests per cycle
+       (0.681)
+   * - ``reg_isolation``
+     - Refusals of partition 3 left out of the count of each phase
+     - Partition 3 refused in each phase (both phases)
+   * - ``reg_isolation``
+     - Refusals taken for the denials of partitions 1 and 2
+     - At least 100 denials of partitions 1 and 2 judged (0)
+   * - ``reg_throughput``
+     - Header flits alone counted as the flits the link took
+     - 97% of offered load, on all four ports (28.72% to 28.93%)
+   * - ``reg_throughput``
+     - Every FAULT taken for a refusal
+     - No refusal, on all four ports (7,225 to 7,243 refused)
+
 Coverage
 ========
 

@@ -15,6 +15,7 @@ package arn_tb_pkg;
   `include "arn_tb_model.svh"
   `include "arn_tb_scoreboard.svh"
   `include "arn_tb_stats_model.svh"
+  `include "arn_tb_rate_model.svh"
   `include "arn_tb_flit_source.svh"
   `include "arn_tb_rsp_sink.svh"
   `include "arn_tb_axi_memory.svh"
@@ -23,9 +24,13 @@ package arn_tb_pkg;
   `include "arn_tb_env.svh"
   typedef class arn_tb_xlat_tests;
   typedef class arn_tb_xlat_edge_tests;
+  typedef class arn_tb_rate_tests;
+  typedef class arn_tb_rate_perf_tests;
   `include "arn_tb_test.svh"
   `include "arn_tb_xlat_tests.svh"
   `include "arn_tb_xlat_edge_tests.svh"
+  `include "arn_tb_rate_tests.svh"
+  `include "arn_tb_rate_perf_tests.svh"
   `include "arn_tb_coverage.svh"
 
 endpackage
