@@ -55,7 +55,9 @@ module arn_stats_env
       STAT_DENIED: return events.denied;
       STAT_MALFORMED: return events.malformed;
       STAT_FABRIC_ERROR: return events.fabric_error;
-      default: return events.responses;
+      STAT_RESPONSES: return events.responses;
+      STAT_REFUSED: return events.refused;
+      default: return 0;
     endcase
   endfunction
 
@@ -75,6 +77,7 @@ module arn_stats_env
     events.malformed = counts[STAT_MALFORMED];
     events.fabric_error = counts[STAT_FABRIC_ERROR];
     events.responses = counts[STAT_RESPONSES];
+    events.refused = counts[STAT_REFUSED];
     return events;
   endfunction
 
