@@ -5,6 +5,7 @@ module arn_region_table_env
 #(
     parameter int unsigned NumRegions = NUM_REGIONS,
     parameter int unsigned NumWindows = NUM_WINDOWS,
+    parameter int unsigned NumRegulators = NUM_REGULATORS,
     parameter int unsigned Seed = 1,
     parameter int unsigned RandomAccesses = 600
 ) (
@@ -28,9 +29,13 @@ module arn_region_table_env
   localparam logic [15:0] FirstEntryHighAddr = 16'h02B0;
   localparam logic [15:0] DropCountAddr = 16'h0260;
   localparam logic [15:0] DropTranslateAddr = 16'h0284;
+  localparam logic [15:0] StatsAddr = 16'h0300;
+  localparam logic [15:0] StatsClearAddr = 16'h0380;
   localparam logic [15:0] IdentBase = 16'h0400;
   localparam logic [15:0] WindowBase = 16'h0800;
   localparam logic [15:0] RegionBase = 16'h1000;
+  localparam logic [15:0] RegulatorBase = 16'h2000;
+  localparam logic [15:0] RegulatorEnd = 16'h2800;
   localparam logic [31:0] CommitDone = 32'h8;
   localparam int unsigned DrainBound = 6;
   localparam int unsigned MaxWindowSize = 40;
@@ -50,6 +55,7 @@ module arn_region_table_env
 
   arn_apb_if apb ();
   arn_cfg_if table_cfg ();
+  arn_cfg_if rate_cfg ();
   arn_log_if log ();
   arn_stats_if stats ();
   arn_table_if #(
@@ -60,12 +66,14 @@ module arn_region_table_env
   arn_regs #(
       .NumRegions(NumRegions),
       .NumWindows(NumWindows),
-      .NumPorts  (NUM_PORTS)
+      .NumRegulators(NumRegulators),
+      .NumPorts(NUM_PORTS)
   ) regs (
       .clk(clk),
       .rst_n(rst_n),
       .apb(apb),
       .table_cfg(table_cfg),
+      .rate_cfg(rate_cfg),
       .log(log),
       .stats(stats),
       .commit_accepted(commit_accepted),
@@ -73,7 +81,7 @@ module arn_region_table_env
       .irq(irq)
   );
 
-  // Hold the logger at fixed values and the statistics idle
+  // Hold the logger and the statistics at fixed values
   logic [LOG_COUNT_W-1:0] log_count_value;
   log_entry_t oldest_value;
   log_entry_t first_value;
@@ -87,7 +95,38 @@ module arn_region_table_env
   assign log.threshold_event = 1'b0;
   assign log.timer_event = 1'b0;
   assign log.drop_event = 1'b0;
-  assign stats.count = '0;
+  logic [NUM_PORTS-1:0][NUM_STATS-1:0][STAT_W-1:0] stats_value;
+  int unsigned stats_clears = 0;
+
+  assign stats.count = stats_value;
+
+  // Regulator window completer. It keeps the words written through rate_cfg, returns them in
+  // the cycle after the read strobe and refuses every write while refuse_writes is set. The
+  // error is raised outside writes as well, because the register block must pass it on only
+  // for a write.
+  logic [31:0] completer_words[int unsigned];
+  logic [31:0] regulator_words[int unsigned];
+  bit refuse_writes = 0;
+  int unsigned rate_reads = 0;
+  int unsigned rate_writes = 0;
+
+  assign rate_cfg.error = refuse_writes;
+
+  always @(posedge clk) begin
+    logic [15:0] key;
+    key = word_key(rate_cfg.addr);
+    if (!completer_words.exists(key)) completer_words[key] = unwritten_regulator_word(key);
+    if (rate_cfg.read) begin
+      rate_cfg.rdata <= completer_words[key];
+      rate_reads <= rate_reads + 1;
+    end
+    if (rate_cfg.write) begin
+      rate_writes <= rate_writes + 1;
+      if (!refuse_writes) begin
+        completer_words[key] = merge_strobed(completer_words[key], rate_cfg.wdata, rate_cfg.wstrb);
+      end
+    end
+  end
 
   arn_region_table #(
       .NumRegions(NumRegions),
@@ -157,6 +196,43 @@ module arn_region_table_env
 
   function automatic logic [15:0] word_key(logic [15:0] addr);
     return addr & 16'hFFFC;
+  endfunction
+
+  function automatic logic [31:0] merge_strobed(logic [31:0] current, logic [31:0] data,
+                                                logic [3:0] strobe);
+    logic [31:0] merged = current;
+    for (int b = 0; b < 4; b++) begin
+      if (strobe[b]) merged[8*b+:8] = data[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  // Regulator words read before any write carry their own address
+  function automatic logic [31:0] unwritten_regulator_word(logic [15:0] addr);
+    return {16'hA5C3, word_key(addr)};
+  endfunction
+
+  function automatic bit in_regulator_window(logic [15:0] addr);
+    return addr >= RegulatorBase && addr < RegulatorEnd;
+  endfunction
+
+  function automatic logic [31:0] regulator_word(logic [15:0] addr);
+    logic [15:0] key = word_key(addr);
+    if (regulator_words.exists(key)) return regulator_words[key];
+    return unwritten_regulator_word(key);
+  endfunction
+
+  // Counter c of port p at StatsAddr + 0x20 p + 4 c, word 7 of each block reserved
+  function automatic bit stats_word(logic [15:0] addr, output logic [31:0] value);
+    int unsigned offset = int'(word_key(addr)) - int'(StatsAddr);
+    value = 0;
+    if (word_key(addr) < StatsAddr || offset >= NUM_PORTS * 32) return 0;
+    if (offset % 32 / 4 < NUM_STATS) value = stats_value[offset/32][offset%32/4];
+    return 1;
+  endfunction
+
+  function automatic logic [15:0] stats_addr(int unsigned p, int unsigned c);
+    return 16'(StatsAddr + p * 32 + c * 4);
   endfunction
 
   function automatic logic [15:0] region_addr(int unsigned r, int unsigned offset);
@@ -326,7 +402,7 @@ module arn_region_table_env
   endfunction
 
   function automatic logic [31:0] params_word();
-    return {4'b0, 8'(NumWindows), 4'(NUM_PORTS), 16'(NumRegions)};
+    return {4'(NumRegulators - 1), 8'(NumWindows), 4'(NUM_PORTS), 16'(NumRegions)};
   endfunction
 
   function automatic logic [31:0] expected_read(logic [15:0] addr, logic [31:0] status_word,
@@ -341,6 +417,8 @@ module arn_region_table_env
       IrqEnableAddr: return enable_word;
       default: begin
         if (log_word(addr, value)) return value;
+        if (stats_word(addr, value)) return value;
+        if (in_regulator_window(addr)) return regulator_word(addr);
         return bank_word(BANK_SHADOW, addr) & writable(addr);
       end
     endcase
@@ -527,6 +605,7 @@ module arn_region_table_env
     if (cycle_model_ready) compare_cycle_model();
     advance_cycle_model();
     if (rst_n) begin
+      if (stats.clear) stats_clears++;
       if (commit_accepted) accepted_pulses++;
       if (commit_drained) drained_pulses++;
       if (commit_drained && commit_accepted) drained_with_commit++;
@@ -590,6 +669,9 @@ module arn_region_table_env
       if (strobe[b]) merged[8*b+:8] = data[8*b+:8];
     end
     if (writable(addr) != 0) shadow_words[word_key(addr)] = merged & writable(addr);
+    if (in_regulator_window(addr)) begin
+      regulator_words[word_key(addr)] = merge_strobed(regulator_word(addr), data, strobe);
+    end
   endtask
 
   task automatic apb_read_check(logic [15:0] addr, logic [31:0] expected);
@@ -670,7 +752,7 @@ module arn_region_table_env
   function automatic logic [15:0] random_addr();
     logic [15:0] addr;
     case ($urandom_range(
-        0, 11
+        0, 12
     ))
       0, 1, 2, 3: addr = region_addr($urandom_range(0, NumRegions - 1), $urandom_range(0, 7) * 4);
       4, 5: addr = window_addr($urandom_range(0, NumWindows - 1), $urandom_range(0, 7) * 4);
@@ -678,6 +760,7 @@ module arn_region_table_env
       7: addr = window_addr($urandom_range(0, 63), $urandom_range(0, 7) * 4);
       8, 9: addr = ident_addr($urandom_range(0, NUM_PORTS - 1), $urandom_range(0, 15) * 4);
       10: addr = 16'($urandom_range(16'h0400, 16'hFFFF));
+      11: addr = 16'($urandom_range(RegulatorBase, RegulatorEnd - 1));
       default: addr = region_addr($urandom_range(0, 127), $urandom_range(0, 7) * 4);
     endcase
     return addr | 16'($urandom_range(0, 3));
@@ -695,8 +778,8 @@ module arn_region_table_env
       16'h0288,
       16'h02A8,
       16'h02B8,
-      16'h0300,
-      16'h0314,
+      16'h031C,
+      16'h037C,
       16'h0380,
       16'h0408,
       16'h041C,
@@ -705,7 +788,8 @@ module arn_region_table_env
       16'h0814,
       16'h081C,
       16'h1018,
-      16'h2000,
+      16'h2800,
+      16'h3000,
       16'hFFFC
   };
 
@@ -713,7 +797,9 @@ module arn_region_table_env
   task automatic check_reset_values();
     apb_read_check(IdAddr, 32'h4152_4E01);
     apb_read_check(ParamsAddr, params_word());
-    if (NumRegions == 128 && NumWindows == 64) apb_read_check(ParamsAddr, 32'h0404_0080);
+    if (NumRegions == 128 && NumWindows == 64 && NumRegulators == 16) begin
+      apb_read_check(ParamsAddr, 32'hF404_0080);
+    end
     apb_read_check(IrqStatusAddr, 0);
     apb_read_check(IrqEnableAddr, 0);
     apb_read_check(CommitAddr, 0);
@@ -749,6 +835,109 @@ module arn_region_table_env
         apb_read_check(window_addr(w, word * 4), expected_read(window_addr(w, word * 4), 0, 0));
       end
     end
+  endtask
+
+  // Regulator words at the window's edges and at regulator boundaries
+  logic [15:0] regulator_edges[] = '{
+      16'h2000,
+      16'h2004,
+      16'h201C,
+      16'h2020,
+      16'h21E8,
+      16'h2200,
+      16'h25FC,
+      16'h27FC
+  };
+
+  logic [15:0] regulator_neighbours[] = '{16'h1FFC, 16'h2800, 16'h2A00, 16'hA000};
+
+  // Whole regulator window to the completer, refused writes with PSLVERR
+  task automatic check_regulator_window();
+    logic [31:0] rdata;
+    logic [31:0] held;
+    bit slverr;
+    bit accepted;
+    int unsigned reads_before = rate_reads;
+    int unsigned writes_before = rate_writes;
+    foreach (regulator_edges[k]) begin
+      apb_write(regulator_edges[k], $urandom, 4'($urandom_range(1, 15)));
+      apb_read_check(regulator_edges[k], regulator_word(regulator_edges[k]));
+    end
+    idle(1);
+    check(
+        rate_writes == writes_before + regulator_edges.size()
+          && rate_reads == reads_before + regulator_edges.size(),
+        $sformatf(
+        "%0d regulator writes and %0d reads strobed, want %0d of each",
+        rate_writes - writes_before,
+        rate_reads - reads_before,
+        regulator_edges.size()
+        ));
+
+    // Neighbours of the window are not strobed
+    reads_before  = rate_reads;
+    writes_before = rate_writes;
+    foreach (regulator_neighbours[k]) begin
+      apb_write(regulator_neighbours[k], 32'hFFFF_FFFF);
+      apb_read_check(regulator_neighbours[k], expected_read(regulator_neighbours[k], 0, 0));
+    end
+    idle(1);
+    check(rate_writes == writes_before && rate_reads == reads_before,
+          "regulator strobes for an address outside the window");
+
+    // Refused writes change nothing and raise PSLVERR only for a regulator write
+    refuse_writes = 1;
+    foreach (regulator_edges[k]) begin
+      held = regulator_word(regulator_edges[k]);
+      apb_transfer(1, regulator_edges[k], ~held, 4'hF, rdata, slverr, accepted);
+      check(slverr, $sformatf("no PSLVERR for a refused write to %h", regulator_edges[k]));
+      apb_transfer(0, regulator_edges[k], 0, 0, rdata, slverr, accepted);
+      check(!slverr && rdata == held, $sformatf(
+            "read %h with the error raised: %h, want %h (slverr %0d)",
+            regulator_edges[k],
+            rdata,
+            held,
+            slverr
+            ));
+    end
+    apb_transfer(1, IrqEnableAddr, 0, 4'hF, rdata, slverr, accepted);
+    check(!slverr, "PSLVERR for an IRQ_ENABLE write while regulator writes are refused");
+    apb_transfer(1, region_addr(0, 0), 0, 4'hF, rdata, slverr, accepted);
+    check(!slverr, "PSLVERR for a region write while regulator writes are refused");
+    shadow_words[word_key(region_addr(0, 0))] = 0;
+    refuse_writes = 0;
+    apb_idle();
+    foreach (regulator_edges[k]) begin
+      apb_read_check(regulator_edges[k], regulator_word(regulator_edges[k]));
+    end
+  endtask
+
+  // Seven counters per port, the eighth word reserved, and the STATS_CLEAR strobe
+  task automatic check_stats_words();
+    int unsigned clears_before;
+    for (int pass = 0; pass < 2; pass++) begin
+      foreach (stats_value[p, c]) stats_value[p][c] = $urandom;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int c = 0; c < 8; c++) begin
+          apb_read_check(stats_addr(p, c), expected_read(stats_addr(p, c), 0, 0));
+        end
+      end
+    end
+    check(stats_value[1][STAT_REFUSED] != 0, "REFUSED of port 1 drawn as zero");
+    apb_read_check(stats_addr(1, 6), stats_value[1][STAT_REFUSED]);
+
+    clears_before = stats_clears;
+    apb_write(StatsClearAddr, 32'h1);
+    idle(1);
+    check(stats_clears == clears_before + 1, $sformatf(
+          "%0d statistics clear strobes for one STATS_CLEAR write", stats_clears - clears_before));
+    clears_before = stats_clears;
+    apb_write(StatsClearAddr, 32'hFFFF_FFFE);
+    apb_write(16'h0384, 32'h1);
+    apb_write(stats_addr(0, 6), 32'h1);
+    apb_read_check(StatsClearAddr, 0);
+    idle(1);
+    check(stats_clears == clears_before, "statistics clear strobe without bit 0 of STATS_CLEAR");
   endtask
 
   // Keep masks of the window sizes at their bounds
@@ -806,6 +995,7 @@ module arn_region_table_env
       first_value[32*k+:32]  = $urandom;
     end
     for (int n = 0; n < NUM_VIOL_REASONS; n++) drop_value[n] = $urandom;
+    foreach (stats_value[p, c]) stats_value[p][c] = $urandom;
 
     // Reset values, with a read in the first cycle after reset
     $display("%s reset values", name());
@@ -871,6 +1061,12 @@ module arn_region_table_env
     // Unmapped window addresses
     $display("%s unmapped window addresses", name());
     check_unmapped_windows();
+
+    // Regulator window and statistics words
+    $display("%s regulator window", name());
+    check_regulator_window();
+    $display("%s statistics words and STATS_CLEAR", name());
+    check_stats_words();
 
     // Translation enables through their byte lane, committed as a pattern
     $display("%s translation enables", name());

@@ -21,6 +21,7 @@ module arn_region_table_tb;
   arn_region_table_env #(
       .NumRegions(8),
       .NumWindows(4),
+      .NumRegulators(2),
       .Seed(5)
   ) small_env (
       .clk(clk),
@@ -32,6 +33,7 @@ module arn_region_table_tb;
   arn_region_table_env #(
       .NumRegions(128),
       .NumWindows(64),
+      .NumRegulators(16),
       .Seed(7)
   ) full_env (
       .clk(clk),
