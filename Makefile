@@ -150,7 +150,7 @@ formal:
 	BUILD=$(BUILD) JOBS=$(JOBS) bash dv/formal/run.sh
 
 # Synthesis of each unit at full size on ASAP7 with slow-corner timing, outside CI
-SYN_UNITS := port shared range_matcher rsp_merger
+SYN_UNITS := port shared range_matcher rsp_merger regulator
 SYN_WORK = $(abspath $(BUILD))/syn
 SYN_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/*RVT_SS*.lib*) \
 	$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_*.lib)
@@ -159,6 +159,7 @@ SYN_TOP_shared := arn_shared_syn
 SYN_TOP_range_matcher := arn_range_matcher_syn
 SYN_TOP_rsp_merger := arn_rsp_merger_syn
 SYN_TOP_logger := arn_viol_logger_syn
+SYN_TOP_regulator := arn_rate_regulator_syn
 
 synth: $(addprefix synth-,$(SYN_UNITS))
 
@@ -179,7 +180,8 @@ synth-%:
 	python3 syn/summary.py $(SYN_WORK)/reports/asap7/$*/base/synth_stat.txt $(SYN_WORK)/sta/$*/sta.log
 
 # Layout of each unit at reduced size on ASAP7, outside CI
-PNR_UNITS := merger_small logger table_small receive matcher_small tracker_small bridge translate_small
+PNR_UNITS := merger_small logger table_small receive matcher_small tracker_small bridge translate_small \
+	regulator
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3
 

@@ -63,6 +63,8 @@ export VERILOG_TOP_PARAMS = NumRegions 16
 # Spread the die to fit the 3,218 pins of the table and request inputs on its edge. At 40% the
 # edge holds about 3,100 pins at the placer's spacing of two tracks.
 export CORE_UTILIZATION = 20
+else ifeq ($(SYN_UNIT),regulator)
+export DESIGN_NAME = arn_rate_regulator_syn
 else ifeq ($(SYN_UNIT),translate_small)
 export DESIGN_NAME = arn_addr_translate_syn
 export VERILOG_TOP_PARAMS = NumWindows 16
@@ -71,7 +73,7 @@ export VERILOG_TOP_PARAMS = NumWindows 16
 export CORE_UTILIZATION = 15
 else
 $(error SYN_UNIT must be port, shared, rsp_merger, range_matcher, receive, tracker_small,\
-	bridge, merger_small, table_small, logger, matcher_small or translate_small)
+	bridge, merger_small, table_small, logger, matcher_small, translate_small or regulator)
 endif
 
 export DESIGN_NICKNAME = $(SYN_UNIT)
