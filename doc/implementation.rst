@@ -77,9 +77,11 @@ exception is set.
 Synthesis
 =========
 
-``make synth`` synthesizes the port, the shared units, the range matcher and
-the response merger at full size, one after another, and ``make synth-<unit>``
-runs one of them or the logger. It is not part of CI.
+``make synth`` synthesizes the port, the shared units, the range matcher, the
+response merger and the regulators at full size, one after another, and
+``make synth-<unit>`` runs one of them or the logger. It is not part of CI.
+The range matcher, the merger and the regulators are parts of the port, so
+the block is added up from the port and the shared units alone.
 
 .. list-table::
    :header-rows: 1
@@ -110,11 +112,17 @@ runs one of them or the logger. It is not part of CI.
      - ``make synth-logger``
      - ``arn_viol_logger_syn``
      - The violation logger alone, as the layout unit ``logger`` holds it
+   * - ``regulator``
+     - ``make synth-regulator``
+     - ``arn_rate_regulator_syn``
+     - The 16 regulators of one port (``arn_rate_regulator``), as the layout
+       unit ``regulator`` holds them
 
 The port, the merger and the shared units keep their hierarchy, so
 ``synth_stat.txt`` in the unit's report folder under ``build/syn/reports``
 gives cells and area per module. They are mapped with ABC's area script
-(``ABC_AREA``), and the range matcher and the logger with the speed script.
+(``ABC_AREA``), and the range matcher, the logger and the regulators with the
+speed script.
 The timing reports (``paths.txt`` and ``endpoints.txt``) are written to
 ``build/syn/sta/<unit>``.
 
@@ -209,12 +217,145 @@ it is 3,166,925 cells, 336,091 flops,
 1,204 register files and 721,746 um2
 (``make synth``).
 
+Regulators
+==========
+
+Each port holds its ``NumRegulators`` regulators (16) in one module,
+``arn_rate_regulator``, beside the range matcher. The matcher looks up and
+checks requests through ``arn_rate_if``, the response merger returns each
+retired tag with its regulator through ``arn_epoch_if``, and the register
+window 0x2000 to 0x27FF reaches it through ``arn_cfg_if``. The register block
+passes the whole window on, and ``arn_firewall`` selects the port by address
+bits [10:9].
+
+State
+-----
+
+Every regulator updates LEVEL and OUTSTANDING in every cycle from its own
+settings, so all regulators are read at once and their fields are kept in
+flops, not in ``arn_ram_1r1w``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Field
+     - Bits
+     - Use
+   * - ENABLE, PARTITION
+     - 1 + 8
+     - Lookup
+   * - RATE, BURST, LIMIT
+     - 17 + 14 + 11
+     - Settings of the check and the update
+   * - BURST - RATE
+     - 30
+     - Written with RATE and BURST, read by the update
+   * - LEVEL
+     - 30
+     - Bucket level, 16 fraction bits
+   * - OUTSTANDING
+     - 11
+     - Accepted requests not yet retired
+   * - REFUSALS
+     - 32
+     - Refusal count
+
+A regulator therefore holds 154 bits, and the 16 of a port 2,464. The
+refusals of the last decision cycle (two valid bits and two 4-bit indices)
+and the 32-bit read data add 42 flops, which gives the 2,506 flops that
+``make synth-regulator`` reports.
+
+Pipeline
+--------
+
+The lookup sits in the compare stage of the range matcher, in the request's
+lookup cycle. For each lane it compares the request's partition with the 16
+enabled regulators and takes the lowest index that matches. The matcher
+carries the result (a valid bit and the index) with the request through its
+second stage into the decision cycle two cycles later. There the check reads
+the regulator's LEVEL, OUTSTANDING and LIMIT by that index, takes the cost
+from the request's line count, and returns ``check_accept`` to the matcher in
+the same cycle. The matcher turns a permitted request that is not accepted
+into a refusal with reason RATE before it registers the decision.
+
+Lanes and update
+----------------
+
+``check_valid`` depends on the matcher's final region decision and arrives
+late. The check therefore evaluates every case before it:
+
+* lane A against its regulator,
+* lane B alone against its regulator,
+* lane B behind an accepted lane A on the same regulator, against LEVEL minus
+  lane A's cost and OUTSTANDING + 1.
+
+It also forms three charged levels, one for each lane's cost and one for both
+costs on lane A's regulator. Only the gates that pick one of these by
+``check_valid`` lie between the valids and the state flops.
+
+Each regulator computes min(LEVEL - *C* + RATE, BURST) in every cycle. It
+first subtracts the charge, then compares the charged level with BURST - RATE
+and adds RATE to it side by side. When the charged level is above
+BURST - RATE, the new level is BURST, otherwise the sum. Holding BURST - RATE
+in a register keeps an adder off the front of the compare. BURST is at least
+3 beats and RATE below 2, so the difference is never negative. The charge must
+come first. A level refilled and clamped to a lowered BURST before the charge
+of an accepted pair can fall below the pair's cost and wrap.
+
+A write that lowers BURST clamps LEVEL in the update of its own access cycle.
+For the written regulator the update and both lanes' charged levels take the
+written BURST and its BURST - RATE in place of the registered ones, so LEVEL
+ends the cycle at min(LEVEL - *C* + RATE, new BURST) without a further
+compare. A raised BURST needs no clamp. A write that sets ENABLE while it is
+clear loads LEVEL with BURST instead of the update.
+
+Refusals are registered with their indices and counted one cycle later.
+STATS_CLEAR clears every regulator's REFUSALS at the end of its access cycle.
+
+Timing after synthesis
+----------------------
+
+The figures below are from ``make synth-regulator`` at full size on the RTL
+of commit 153bd72, timed as described under Synthesis above.
+
+.. list-table:: Regulators of one port (``make synth-regulator``)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Worst setup slack after buffering
+     - +222.6 ps, below the 300 ps allowance
+   * - Worst setup slack as synthesized
+     - +372.7 ps
+   * - Failing endpoints after buffering
+     - 0
+   * - Cells
+     - 31,297
+   * - Flops
+     - 2,506
+   * - Area
+     - 3,824 um2
+
+The level update misses the allowance by 77.4 ps. The worst path runs from
+``cfg_addr[6]`` (bit 1 of the regulator index) through the select of the
+addressed regulator's BURST, the merge of the written bytes, the test for a
+lowered BURST and the clamp of regulator 8 into bit 19 of its LEVEL. The check
+misses it as well. Every one of the 199 endpoints that ``endpoints.txt`` lists
+is below 300 ps: 195 LEVEL flops, ``check_accept[1]`` at +259.5 ps and three
+OUTSTANDING flops from +268.1 ps. No register write reaches the last four,
+so they are set by the check, from the check inputs and the state through the
+lane select and the pass terms.
+
 Layout
 ======
 
-``make pnr`` places and routes eight layout units, each at most 40,000 cells
+``make pnr`` places and routes nine layout units, each at most 40,000 cells
 after synthesis and each at reduced sizes where its full size is larger. It
 runs them in the order of the table below, and ``make pnr-<unit>`` runs one.
+The ``regulator`` unit has not been laid out yet, so it has no row in the
+layout results.
 It is not part of CI. The cell counts are those printed by the synthesis step
 of ``make pnr-<unit>``. Every unit whose code has changed since release 1.0
 was laid out on the RTL with address translation: ``translate_small``,
@@ -283,6 +424,12 @@ in comments since.
        its pins
      - 16 windows
      - 9,116
+   * - ``regulator``
+     - ``arn_rate_regulator_syn``
+     - The regulators of one port (``arn_rate_regulator``) with their lookup,
+       check, update and register window
+     - Full size
+     - 31,297, from ``make synth-regulator``, which runs the same synthesis
 
 Every module of ``rtl/arn_firewall.f`` is in at least one unit, apart from the
 package, the interfaces, and ``arn_port`` and ``arn_firewall``, which connect

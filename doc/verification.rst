@@ -949,15 +949,23 @@ probe.
      - 28 s
      - 52 s
 
-The table holds 52 rows, 28 in control logic and 24 in data paths. M51 to M62
+The table holds 63 rows, 34 in control logic and 29 in data paths. M51 to M62
 were drawn only from the lines that address translation added or changed since
 release 1.0 (``draw.py --since b06347b``), six in control logic and six in data
-paths. These rows need a note:
+paths. M63 to M74 were drawn in the same way from ``arn_rate_regulator.sv``
+alone (``draw.py --since cde4b12``), six in control logic and six in data
+paths, and each runs against the ``rate_regulator`` unit testbench. The
+regulator lines of the port, the matcher, the tracker and the merger have no
+rows, because no test outside that testbench enables a regulator. Before that
+draw, ``draw.py --relocate`` moved 20 rows to the lines that now hold them.
+These rows need a note:
 
 - M03 and M40 apply the same fault to the same line of ``arn_regs.sv`` (the
-  reset test of its register process), so the table holds 51 distinct faults.
+  reset test of its register process), so the table holds 62 distinct faults.
   Both rows stay, because a row leaves only when it does not build or its line
   is gone.
+- M41 (the reserved bits of PARAMS set to ones) has left the table, because
+  PARAMS [31:28] now hold the number of regulators and its line is gone.
 - M16 (``arn_bridge_wdata``) and M18 (``arn_req_tracker``) survive their tests
   and are proved equivalent by eqy. Both change only the bound of a loop in
   combinational logic.
@@ -989,6 +997,15 @@ paths. These rows need a note:
   rejected by slang for its index out of range, but Verilator builds it with
   warnings, and an assertion of ``arn_addr_translate_checker`` in the
   ``range_matcher`` unit testbench kills it.
+- M71 (the reset value of the regulator's registered refusal indices set to
+  ones) survives and is neither proved nor waived, so ``make mutants`` fails
+  on it. The refusal valid bits are reset as well, so an index is read only
+  after a decision cycle has loaded it, and no output changes. eqy compares the
+  indices themselves, which differ in the first cycle after reset, so it cannot
+  prove the fault equivalent, and both waivers are used.
+- M74 (one regulator too many in the refusal counter loop) writes past the
+  end of the counters. Verilator builds it, and the ``rate_regulator`` unit
+  testbench kills it at 2 regulators on a wrong REFUSALS count of regulator 0.
 
 Protocol models
 ===============

@@ -29,7 +29,8 @@ The doc folder holds the Arnsberg-FW interface specification (ports, registers, 
 - 1,024 tags per port with the AXI ID equal to the tag, reads and writes split into two bursts at a 4 KiB boundary, and every AXI5 atomic (AtomicStore and AtomicLoad with all eight operations, AtomicSwap, AtomicCompare). AW waits until the write's data is inside the block, and W never waits for AW.
 - Responses in request order per exact source and stream for ordered requests, with POISON and zeroed data for denied reads, FAULT for denied writes, atomics and malformed headers, FABRIC_ERROR for SLVERR and DECERR, and up to four response headers per flit. Order lists live in 256 sets of 8 ways with a 32-entry overflow table beside them.
 - A violation logger shared by the four ports that takes up to eight records per cycle without backpressure into eight banks of 256 entries, with the oldest entry read and popped through registers, first-error capture, exact saturating drop counters per reason, and THRESHOLD, TIMER and DROP interrupts with coalescing.
-- Six 32-bit wrapping statistics counters per port, STATS_CLEAR, and one APB4 register block with a level interrupt output, which passes the COMMIT, identity and region addresses on to the region table.
+- Bandwidth regulators on every port, 16 by default: each governs one partition of its port with a token bucket (RATE, BURST) and a limit on outstanding requests, checks both headers of a decision cycle, and refuses a permitted request it cannot accept with FAULT and reason RATE instead of holding it back, counting it in REFUSALS and in the port's REFUSED counter.
+- Seven 32-bit wrapping statistics counters per port, STATS_CLEAR, and one APB4 register block with a level interrupt output, which passes the COMMIT, identity and region addresses on to the region table.
 
 ## Building and testing
 
@@ -50,8 +51,8 @@ make lint test elab coverage formal mutants
 | `make unit-<name>` | One unit testbench of `dv/unit/`. |
 | `make top-run TEST=<name> SEED=<n>` | One top-level test. |
 | `make model` | The Murphi models of `dv/model/` (not in CI). |
-| `make synth`, `make synth-<unit>` | Full-size synthesis of the port, the shared units, the range matcher and the merger, or of one of them or the logger, with slow-corner timing (not in CI). |
-| `make pnr`, `make pnr-<unit>` | Layout of the eight layout units (not in CI). |
+| `make synth`, `make synth-<unit>` | Full-size synthesis of the port, the shared units, the range matcher, the merger and the regulators, or of one of them or the logger, with slow-corner timing (not in CI). |
+| `make pnr`, `make pnr-<unit>` | Layout of the nine layout units (not in CI). |
 | `make top-macros` | Top-level tests on the register file models that the ASAP7 build maps to (not in CI). |
 | `make gate-netlist` | A proof-size ASAP7 netlist of the top (not in CI). |
 | `make gate-xcheck` | Reset from X on that netlist in Icarus Verilog (not in CI). |
@@ -60,7 +61,7 @@ make lint test elab coverage formal mutants
 
 `BUILD` sets the build folder (`build` by default) and `JOBS` the number of parallel jobs (every core by default). `COVERAGE=0` builds the simulators without coverage, and `MUTANT_JOBS` sets the number of mutant copies that run at a time. Lint waivers and their reasons are in `rtl/lint_waivers.vlt`, coverage exclusions in `dv/coverage/exclusions.txt`, and runs that are expected to fail in `dv/known_failures.txt`.
 
-The block is laid out unit by unit, from one flow configuration (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). The logger, the receive path and the AXI5 bridge of one port are placed at full size, and the response merger (8 tags, 2 order-list sets of 2 ways), the registers with the region table and statistics (8 regions and 4 windows), the range matcher (16 regions), the translation stage (16 windows) and the request tracker (32 tags) at reduced sizes. The Arnsberg-FW implementation guide gives every unit with its sizes.
+The block is laid out unit by unit, from one flow configuration (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). The logger, the receive path, the AXI5 bridge of one port and the regulators of one port are placed at full size (the regulators have not been laid out yet), and the response merger (8 tags, 2 order-list sets of 2 ways), the registers with the region table and statistics (8 regions and 4 windows), the range matcher (16 regions), the translation stage (16 windows) and the request tracker (32 tags) at reduced sizes. The Arnsberg-FW implementation guide gives every unit with its sizes.
 
 ## Measured results
 
@@ -89,6 +90,7 @@ The figures below were measured on the RTL with address translation, with transl
 | Worst setup slack of the range matcher after synthesis and buffering, slow corner | 300 ps or more (wire allowance) | +976.8 ps | `make synth-range_matcher` |
 | Worst setup slack of the response merger, as above | 300 ps or more | +392.9 ps | `make synth-merger` |
 | Worst setup slack of the shared units, as above | 300 ps or more | +871.9 ps | `make synth-shared` |
+| Worst setup slack of the regulators of one port, as above, on the RTL of commit 153bd72 | 300 ps or more | +222.6 ps, not met (31,297 cells, 2,506 flops, worst endpoints LEVEL flops behind the clamp of a lowered BURST) | `make synth-regulator` |
 | Worst setup slack of one port, as above | 300 ps or more | +369.6 ps (726,897 cells, the translation stage 55,450 of them, worst endpoints in the merger's context RAM) | `make synth-port` |
 | Layout of the units whose code changed since release 1.0, on the RTL with translation | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `translate_small`, `matcher_small`, `table_small`, `tracker_small`, `bridge` and `logger` meet every condition, each timed at each corner alone, with worst slacks over the six of +323.3 ps setup and +77.4 ps hold at WC and +883.0 ps setup and +32.7 ps hold at BC | `make pnr-translate_small`, `make pnr-matcher_small`, `make pnr-table_small`, `make pnr-tracker_small`, `make pnr-bridge`, `make pnr-logger` |
 | Layout of the other units, release 1.0 RTL | as above | `merger_small` and `receive`, whose code has changed only in comments since, meet every condition, with worst slacks over the two of +348.5 ps setup and +83.0 ps hold at WC and +1,018.0 ps setup and +32.4 ps hold at BC (each unit in the implementation guide) | `make pnr-merger_small`, `make pnr-receive` |
@@ -111,6 +113,8 @@ Each line is a limit of the block or of its verification as built, or work still
 - A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds. For the same reason AR or AW of the third or fourth header is valid at cycle 10, which leaves no cycle of the 10-cycle target for a further stage (`make test`, `latency` and `xlat_stage_timing`).
 - The mutant step takes about half of the test command's time on two cores (26 min 52 s of 51 min 37 s in the run of commit 17c5884). In the two-core run of commit 745b807 it spent 4,606 CPU seconds building its 52 copies and 1,690 CPU seconds in the four eqy proofs, so each further mutant row on the check pipeline or the tracker adds minutes there.
 - Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
+- `make mutants` fails on M71, the reset value of the regulator's registered refusal indices set to ones. The refusal valid bits are reset too, so the indices are read only after a decision cycle has loaded them and no output changes, but eqy cannot prove it because the indices themselves differ in the first cycle after reset, and no waiver is left (verification guide, section Mutants). The other eleven regulator rows (M63 to M74) are killed by the `rate_regulator` unit testbench.
+- The regulator lines of the port, the matcher, the tracker and the merger have no mutant rows, because no top-level test enables a regulator yet.
 - Around a commit, when a request's timing is not pinned, the scoreboard matches the response and the log record of a denied request each against every table that the request may have read, from its zero-load translation cycle up to its response. It picks that table for each request on its own, so two requests of one port could be judged by the new table and then the old one, and the response and log record of one request by two tables, without a failure. `check_tables` in `xlat_commit`, `xlat_flood` and `xlat_reset` checks that the requests of each port read the tables in request order and that the response and AXI bursts of each request fit one table, but it accepts the same open window, so under the churn of `xlat_commit` a request translated one commit late could pass. The exact translation cycle is checked only by `commit_sweep`, `commit_latency` and `xlat_commit_edge`, whose lone requests have pinned timing, and only `xlat_commit_edge` also checks the log entry against that table.
 - Some checks of the translation tests compare the testbench with itself or the design with itself, and count among the passed checks. In `xlat_ports` the per-port outcome counts and the checks that each borrowed identity or enable would change an answer are reference model against reference model, and show only that the stimulus reaches each case, so the design is checked there by the scoreboard alone. In `xlat_stage_timing` the fault latencies with translation on are compared with those with it off. Its fixed budgets and its exact AXI cycles and addresses are the checks against the specification.
 - In `xlat_flood` the log fills about 1,100 cycles after the flood starts and the first commit comes 5,000 cycles later, so every popped entry was read under one table, and its check against the entries of several candidate tables is never met with two that differ (`make top-run TEST=xlat_flood SEED=905`). `xlat_reset` drops no violation before its reset, so it cannot show that DROP_COUNT_TRANSLATE is cleared by reset from a nonzero count.
@@ -121,6 +125,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - The cover bin `commit_in_translation` (`cg_translation`) takes a request's translation cycle as its zero-load cycle, 2 or 3 cycles after its header flit. A hit in a loaded run therefore does not show that the COMMIT met the request's real translation cycle. Only a hit from a request at zero load does, as in `xlat_commit_edge` and in the lone reads of `xlat_commit`.
 - Verilator gives continuous assignments and package functions no coverage counter, so `arn_firewall.sv`, `arn_src_check.sv` and `arn_pkg.sv` add nothing to the line and branch figures of `make coverage`.
 - Verilator 5.052 ignores the scope argument of `$assertoff`, so the `viol_logger` unit testbench turns every assertion off for the two clock edges that sample its SLVERR, DECERR and NONE records on the full log. Its drop-counter checks and its model comparison still run on those cycles.
+- The regulators of one port keep only +222.6 ps of setup slack after synthesis and buffering, below the 300 ps wire allowance (`make synth-regulator`). The worst path runs from the register address through the clamp of a lowered BURST into LEVEL, and the check path from the check inputs to `check_accept` and OUTSTANDING is below 300 ps as well (implementation guide, section Regulators). The unit has not been laid out.
 - The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the three handshakes that cross a unit boundary without a register are timed only in two parts, because the block is laid out unit by unit.
 - The hold checks at the unit boundary are no bound for the block. The minimum input delay of 416.6 ps and the minimum output delay of zero take the clock of a neighbouring unit to arrive at the ideal edge. In the routed layouts, however, the clock reached a receive-buffer register file 174.7 ps after the edge at BC (first run of `make pnr-receive`, release 1.0 RTL) and a read pointer register of the logger 392.6 ps after it at WC (`make pnr-logger`, RTL with translation). A neighbour with such a tree can launch earlier and capture later than these delays assume.
 - Several paths are placed only at reduced depth, because each layout unit must stay within 40,000 cells. The range matcher resolves 16 regions instead of 128, the translation stage picks among 16 windows instead of 64, the tracker reads its per-tag counters through 5 multiplexer levels instead of 10, the register read multiplexer of the table unit holds 8 regions instead of 128, and the merger's path from the pick to the context RAM is shallower. At full size these paths have been timed only after synthesis (`make synth`).
