@@ -319,11 +319,13 @@ class arn_tb_model;
   function bit expected_read(bit [15:0] addr, output bit [31:0] value);
     value = '0;
     if (addr == REG_ID) value = ID_VALUE;
-    else if (addr == REG_PARAMS) value = {4'b0, 8'(num_windows), 4'(NUM_PORTS), 16'(num_regions)};
+    else if (addr == REG_PARAMS)
+      value = {4'(NUM_REGULATORS - 1), 8'(num_windows), 4'(NUM_PORTS), 16'(num_regions)};
     else if (addr == REG_IRQ_ENABLE) value = {28'b0, irq_enable};
     else if (addr == REG_COMMIT) value = '0;
     else if (addr == REG_IRQ_STATUS || addr == REG_TABLE_STATUS) return 1'b0;
     else if (addr >= 16'h0200 && addr < 16'h0400) return 1'b0;
+    else if (addr >= 16'h2000 && addr < 16'h2800) return 1'b0;
     else value = shadow.read_word(addr);
     return 1'b1;
   endfunction

@@ -54,8 +54,8 @@
     case (addr)
       16'h0000: return '{ACCESS_RO, 32'h4152_4E01, 32'hFFFF_FFFF, "ID"};
       16'h0004:
-      return '{ACCESS_RO, {4'b0, 8'(env.model.num_windows), 4'(NUM_PORTS), 16'(env.num_regions)},
-               32'h0FFF_FFFF, "PARAMS"};
+      return '{ACCESS_RO, {4'(NUM_REGULATORS - 1), 8'(env.model.num_windows), 4'(NUM_PORTS),
+                           16'(env.num_regions)}, 32'hFFFF_FFFF, "PARAMS"};
       16'h0010: return '{ACCESS_W1C, 32'h0, 32'h0000_000F, "IRQ_STATUS"};
       16'h0014: return '{ACCESS_RW, 32'h0, 32'h0000_000F, "IRQ_ENABLE"};
       16'h0100: return '{ACCESS_WO, 32'h0, 32'h0, "COMMIT"};
@@ -130,6 +130,25 @@
         12: return '{ACCESS_RW, 32'h0, 32'h0000_00FF, $sformatf("region %0d LIMIT_HI", index)};
         16: return '{ACCESS_RW, 32'h0, 32'h0FFF_0FFF, $sformatf("region %0d SOURCE", index)};
         20: return '{ACCESS_RW, 32'h0, 32'h00FF_FF0F, $sformatf("region %0d ATTR", index)};
+        default: return info;
+      endcase
+    end
+
+    // Regulators, never enabled by these tests, so LEVEL and the counts stay at zero
+    if (addr >= 16'h2000 && addr < 16'h2800) begin
+      string regulator;
+      index = (addr - 16'h2000) / 32;
+      offset = (addr - 16'h2000) % 32;
+      regulator = $sformatf("port %0d regulator %0d", index / 16, index % 16);
+      if (index % 16 >= NUM_REGULATORS) return info;
+      case (offset)
+        0: return '{ACCESS_RW, 32'h0, 32'h0000_FF01, {regulator, " CONTROL"}};
+        4: return '{ACCESS_RW, 32'h0, 32'h0001_FFFF, {regulator, " RATE"}};
+        8: return '{ACCESS_RW, 32'h3, 32'h0000_3FFF, {regulator, " BURST"}};
+        12: return '{ACCESS_RW, 32'h400, 32'h0000_07FF, {regulator, " LIMIT"}};
+        16: return '{ACCESS_RO, 32'h0, 32'h3FFF_FFFF, {regulator, " LEVEL"}};
+        20: return '{ACCESS_RO, 32'h0, 32'h0000_07FF, {regulator, " OUTSTANDING"}};
+        24: return '{ACCESS_RO, 32'h0, 32'hFFFF_FFFF, {regulator, " REFUSALS"}};
         default: return info;
       endcase
     end
