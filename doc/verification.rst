@@ -67,7 +67,12 @@ README.
        unmapped window addresses, keep masks, the two-edge load of windows
        and regions with its epochs, commits accepted, refused, back to back
        and in the cycle of a drain, COMMIT_DONE and ``irq``, the logger words
-       at their addresses, and accesses across the end of reset
+       at their addresses, and accesses across the end of reset. The
+       regulator window goes to a completer model. Words at the window's
+       edges, at regulator boundaries and at random must reach it and words
+       outside it must not, a refused regulator write must return PSLVERR and
+       no other access may, and PARAMS, the seven counters of each statistics
+       block and the STATS_CLEAR strobe are checked
    * - ``req_tracker``
      - Same-cycle allocation, R and B updates, slot parity, tag, read-line
        and fault-slot exhaustion, backpressure and random traffic
@@ -95,8 +100,8 @@ README.
        cycles (40,000 at 2 regulators) with a reset in mid-run are described
        in the test plan.
    * - ``stats``
-     - The statistics counters at 6 bits, so that they wrap, with clears and
-       resets in mid-run
+     - The seven statistics counters, REFUSED included, at 6 bits, so that
+       they wrap, and at 32 bits, with clears and resets in mid-run
    * - ``ram_macro``
      - The RAM wrapper on the register file models of ``dv/macros/``, in nine
        shapes
