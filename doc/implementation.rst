@@ -217,6 +217,11 @@ it is 3,166,925 cells, 336,091 flops,
 1,204 register files and 721,746 um2
 (``make synth``).
 
+The synthesis figures above were measured before the regulators and the
+2,048 fault slots were added, and ``make synth`` has not been run on the RTL
+with regulators. Only the regulators themselves have been synthesized on it
+(``make synth-regulator``, section Regulators).
+
 Regulators
 ==========
 
@@ -269,11 +274,14 @@ and the 32-bit read data add 42 flops, which gives the 2,506 flops that
 Pipeline
 --------
 
-The lookup sits in the compare stage of the range matcher, in the request's
-lookup cycle. For each lane it compares the request's partition with the 16
-enabled regulators and takes the lowest index that matches. The matcher
-carries the result (a valid bit and the index) with the request through its
-second stage into the decision cycle two cycles later. There the check reads
+The regulators add no stage to the check pipeline of a port. The lookup sits
+in the compare stage of the range matcher (cycle 3 of the stage table in the
+interface specification, section Latency and throughput), beside the region
+compare. For each lane it compares the request's partition with the 16
+regulator partitions and keeps the lowest enabled match, a shallower path
+than the page compares of that cycle. The matcher carries the result (a valid
+bit and the index) with the request through both resolution stages into the
+decision cycle (cycle 5). There the check reads
 the regulator's LEVEL, OUTSTANDING and LIMIT by that index, takes the cost
 from the request's line count, and returns ``check_accept`` to the matcher in
 the same cycle. The matcher turns a permitted request that is not accepted
@@ -282,8 +290,9 @@ into a refusal with reason RATE before it registers the decision.
 Lanes and update
 ----------------
 
-``check_valid`` depends on the matcher's final region decision and arrives
-late. The check therefore evaluates every case before it:
+``check_valid`` is the table permit of the lane, which settles last in the
+decision cycle, after the priority resolution across the groups. The check
+therefore evaluates every case before it:
 
 * lane A against its regulator,
 * lane B alone against its regulator,
@@ -307,8 +316,10 @@ A write that lowers BURST clamps LEVEL in the update of its own access cycle.
 For the written regulator the update and both lanes' charged levels take the
 written BURST and its BURST - RATE in place of the registered ones, so LEVEL
 ends the cycle at min(LEVEL - *C* + RATE, new BURST) without a further
-compare. A raised BURST needs no clamp. A write that sets ENABLE while it is
-clear loads LEVEL with BURST instead of the update.
+compare. The lowered BURST is decoded apart from the PSLVERR logic of the
+window, so the clamp does not wait on the read data select. A raised BURST
+needs no clamp. A write that sets ENABLE while it is clear loads LEVEL with
+BURST instead of the update.
 
 Refusals are registered with their indices and counted one cycle later.
 STATS_CLEAR clears every regulator's REFUSALS at the end of its access cycle.

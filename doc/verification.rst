@@ -954,23 +954,24 @@ probe.
      - 28 s
      - 52 s
 
-The table holds 63 rows, 34 in control logic and 29 in data paths. M51 to M62
+The table holds 64 rows, 34 in control logic and 30 in data paths. M51 to M62
 were drawn only from the lines that address translation added or changed since
 release 1.0 (``draw.py --since b06347b``), six in control logic and six in data
 paths. M63 to M74 were drawn in the same way from ``arn_rate_regulator.sv``
 alone (``draw.py --since cde4b12``), six in control logic and six in data
 paths, and each runs against the ``rate_regulator`` unit testbench. The
 regulator lines of the port, the matcher, the tracker and the merger have no
-rows, because no test outside that testbench enables a regulator. Before that
-draw, ``draw.py --relocate`` moved 20 rows to the lines that now hold them.
-These rows need a note:
+rows, because no test outside that testbench enables a regulator. The rows
+of existing lines were moved to the lines that now hold them
+(``draw.py --relocate``). These rows need a note:
 
 - M03 and M40 apply the same fault to the same line of ``arn_regs.sv`` (the
-  reset test of its register process), so the table holds 62 distinct faults.
+  reset test of its register process), so the table holds 63 distinct faults.
   Both rows stay, because a row leaves only when it does not build or its line
   is gone.
-- M41 (the reserved bits of PARAMS set to ones) has left the table, because
-  PARAMS [31:28] now hold the number of regulators and its line is gone.
+- M41 set the reserved bits of PARAMS to ones until PARAMS [31:28] took the
+  number of regulators and that line was gone. It now sets the field to
+  ``NumRegulators`` instead of ``NumRegulators`` - 1.
 - M16 (``arn_bridge_wdata``) and M18 (``arn_req_tracker``) survive their tests
   and are proved equivalent by eqy. Both change only the bound of a loop in
   combinational logic.
