@@ -114,7 +114,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - The mutant step takes about half of the test command's time on two cores (26 min 52 s of 51 min 37 s in the run of commit 17c5884). In the two-core run of commit 745b807 it spent 4,606 CPU seconds building its 52 copies and 1,690 CPU seconds in the four eqy proofs, so each further mutant row on the check pipeline or the tracker adds minutes there.
 - Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
 - `make mutants` fails on M71, the reset value of the regulator's registered refusal indices set to ones. The refusal valid bits are reset too, so the indices are read only after a decision cycle has loaded them and no output changes, but eqy cannot prove it because the indices themselves differ in the first cycle after reset, and no waiver is left (verification guide, section Mutants). The other eleven regulator rows (M63 to M74) are killed by the `rate_regulator` unit testbench.
-- The regulator lines of the port, the matcher, the tracker and the merger have no mutant rows, because no top-level test enables a regulator yet.
+- No top-level test enables a regulator yet. Refusals, REFUSALS and the counting of REFUSED are therefore checked only by the `rate_regulator` and `stats` unit testbenches, `stats_traffic`, `stats_clear` and `reset_stats` leave REFUSED out of their check that every counter saw an event (they still compare its zero count with the model), and the regulator lines of the port, the matcher, the tracker and the merger have no mutant rows.
 - Around a commit, when a request's timing is not pinned, the scoreboard matches the response and the log record of a denied request each against every table that the request may have read, from its zero-load translation cycle up to its response. It picks that table for each request on its own, so two requests of one port could be judged by the new table and then the old one, and the response and log record of one request by two tables, without a failure. `check_tables` in `xlat_commit`, `xlat_flood` and `xlat_reset` checks that the requests of each port read the tables in request order and that the response and AXI bursts of each request fit one table, but it accepts the same open window, so under the churn of `xlat_commit` a request translated one commit late could pass. The exact translation cycle is checked only by `commit_sweep`, `commit_latency` and `xlat_commit_edge`, whose lone requests have pinned timing, and only `xlat_commit_edge` also checks the log entry against that table.
 - Some checks of the translation tests compare the testbench with itself or the design with itself, and count among the passed checks. In `xlat_ports` the per-port outcome counts and the checks that each borrowed identity or enable would change an answer are reference model against reference model, and show only that the stimulus reaches each case, so the design is checked there by the scoreboard alone. In `xlat_stage_timing` the fault latencies with translation on are compared with those with it off. Its fixed budgets and its exact AXI cycles and addresses are the checks against the specification.
 - In `xlat_flood` the log fills about 1,100 cycles after the flood starts and the first commit comes 5,000 cycles later, so every popped entry was read under one table, and its check against the entries of several candidate tables is never met with two that differ (`make top-run TEST=xlat_flood SEED=905`). `xlat_reset` drops no violation before its reset, so it cannot show that DROP_COUNT_TRANSLATE is cleared by reset from a nonzero count.
