@@ -327,7 +327,6 @@ class arn_tb_model;
     else if (addr == REG_COMMIT) value = '0;
     else if (addr == REG_IRQ_STATUS || addr == REG_TABLE_STATUS) return 1'b0;
     else if (addr >= 16'h0200 && addr < 16'h0400) return 1'b0;
-
     // The regulator model checks its registers at the bus
     else if (addr >= 16'h2000 && addr < 16'h2800) return 1'b0;
     else value = shadow.read_word(addr);

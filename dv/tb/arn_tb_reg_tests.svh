@@ -152,6 +152,25 @@
         default: return info;
       endcase
     end
+
+    // Regulators, never enabled by these tests, so LEVEL and the counts stay at zero
+    if (addr >= 16'h2000 && addr < 16'h2800) begin
+      string regulator;
+      index = (addr - 16'h2000) / 32;
+      offset = (addr - 16'h2000) % 32;
+      regulator = $sformatf("port %0d regulator %0d", index / 16, index % 16);
+      if (index % 16 >= NUM_REGULATORS) return info;
+      case (offset)
+        0: return '{ACCESS_RW, 32'h0, 32'h0000_FF01, {regulator, " CONTROL"}};
+        4: return '{ACCESS_RW, 32'h0, 32'h0001_FFFF, {regulator, " RATE"}};
+        8: return '{ACCESS_RW, 32'h3, 32'h0000_3FFF, {regulator, " BURST"}};
+        12: return '{ACCESS_RW, 32'h400, 32'h0000_07FF, {regulator, " LIMIT"}};
+        16: return '{ACCESS_RO, 32'h0, 32'h3FFF_FFFF, {regulator, " LEVEL"}};
+        20: return '{ACCESS_RO, 32'h0, 32'h0000_07FF, {regulator, " OUTSTANDING"}};
+        24: return '{ACCESS_RO, 32'h0, 32'hFFFF_FFFF, {regulator, " REFUSALS"}};
+        default: return info;
+      endcase
+    end
     return info;
   endfunction
 
@@ -337,9 +356,13 @@
 
   function void check_every_kind(string label);
     stat_table_t totals = env.stats_model.model_totals(env.sb);
+
+    // Leave out REFUSED, because these tests enable no regulator. The boundary comparison
+    // with the model still checks that the design counts no refusal.
     foreach (totals[p, kind])
-      check(totals[p][kind] != 0, $sformatf("%s: port %0d saw no %s event", label, p,
-                                            stat_name(kind)));
+      if (kind != STAT_REFUSED)
+        check(totals[p][kind] != 0, $sformatf("%s: port %0d saw no %s event", label, p,
+                                              stat_name(kind)));
   endfunction
 
   function bit traffic_running();

@@ -55,8 +55,9 @@ module arn_stats_env
       STAT_DENIED: return events.denied;
       STAT_MALFORMED: return events.malformed;
       STAT_FABRIC_ERROR: return events.fabric_error;
+      STAT_RESPONSES: return events.responses;
       STAT_REFUSED: return events.refused;
-      default: return events.responses;
+      default: return 0;
     endcase
   endfunction
 
