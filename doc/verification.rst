@@ -1668,19 +1668,20 @@ probe.
      - 28 s
      - 52 s
 
-The table holds 64 rows, 34 in control logic and 30 in data paths. M51 to M62
+The table holds 63 rows, 33 in control logic and 30 in data paths. M51 to M62
 were drawn only from the lines that address translation added or changed since
 release 1.0 (``draw.py --since b06347b``), six in control logic and six in data
 paths. M63 to M74 were drawn in the same way from ``arn_rate_regulator.sv``
 alone (``draw.py --since cde4b12``), six in control logic and six in data
-paths, and each runs against the ``rate_regulator`` unit testbench. The
+paths, and M75 to M78 after the regulator's write path was restaged; each
+runs against the ``rate_regulator`` unit testbench. The
 regulator lines of the port, the matcher, the tracker and the merger have no
 rows, because no test outside that testbench enables a regulator. The rows
 of existing lines were moved to the lines that now hold them
 (``draw.py --relocate``). These rows need a note:
 
 - M03 and M40 apply the same fault to the same line of ``arn_regs.sv`` (the
-  reset test of its register process), so the table holds 63 distinct faults.
+  reset test of its register process), so the table holds 62 distinct faults.
   Both rows stay, because a row leaves only when it does not build or its line
   is gone.
 - M41 set the reserved bits of PARAMS to ones until PARAMS [31:28] took the
@@ -1717,12 +1718,19 @@ of existing lines were moved to the lines that now hold them
   rejected by slang for its index out of range, but Verilator builds it with
   warnings, and an assertion of ``arn_addr_translate_checker`` in the
   ``range_matcher`` unit testbench kills it.
-- M71 (the reset value of the regulator's registered refusal indices set to
-  ones) survives and is neither proved nor waived, so ``make mutants`` fails
-  on it. The refusal valid bits are reset as well, so an index is read only
-  after a decision cycle has loaded it, and no output changes. eqy compares the
-  indices themselves, which differ in the first cycle after reset, so it cannot
-  prove the fault equivalent, and both waivers are used.
+- M71 set the reset value of the regulator's registered refusal indices to
+  ones. It survived: the refusal valid bits are reset, so an index is read only
+  after a decision cycle has loaded it, and no output changed, but eqy compares
+  the indices themselves, which differ in the first cycle after reset, so it
+  could not prove the fault equivalent, and both waivers are used. The
+  indices are data qualified by those valid bits, so their reset was taken out
+  of the design; the row's line is gone and the row left the table.
+- M63, M64, M66 and M69 left the table because the staged register writes of
+  the regulator removed their lines (the partition and burst checks and the
+  write select of the old write decode, and the burst clamp select). M75 to
+  M78 were then drawn from the lines changed since ``153bd72``
+  (``draw.py --since 153bd72 5``, which found four lines with an operator of
+  the list), two in control logic and two in data paths.
 - M74 (one regulator too many in the refusal counter loop) writes past the
   end of the counters. Verilator builds it, and the ``rate_regulator`` unit
   testbench kills it at 2 regulators on a wrong REFUSALS count of regulator 0.

@@ -430,15 +430,17 @@ module arn_rate_regulator
     end
   end
 
-  // Register the refusals
+  // Register the refusals. The index is data, read only under its reset valid bit.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refused <= '0;
-      refused_index <= '0;
     end else begin
       refused <= check.check_valid & ~check.check_accept;
-      refused_index <= check.check_index;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    refused_index <= check.check_index;
   end
 
   // Count refusals a cycle late

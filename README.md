@@ -124,7 +124,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds. For the same reason AR or AW of the third or fourth header is valid at cycle 10, which leaves no cycle of the 10-cycle target for a further stage (`make test`, `latency` and `xlat_stage_timing`).
 - The mutant step takes about half of the test command's time on two cores (26 min 52 s of 51 min 37 s in the run of commit 17c5884). In the two-core run of commit 745b807 it spent 4,606 CPU seconds building its 52 copies and 1,690 CPU seconds in the four eqy proofs, so each further mutant row on the check pipeline or the tracker adds minutes there.
 - Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
-- `make mutants` fails on M71, the reset value of the regulator's registered refusal indices set to ones. The refusal valid bits are reset too, so the indices are read only after a decision cycle has loaded them and no output changes, but eqy cannot prove it because the indices themselves differ in the first cycle after reset, and no waiver is left (verification guide, section Mutants). The other eleven regulator rows (M63 to M74) are killed by the `rate_regulator` unit testbench.
+- M71 (the reset value of the regulator's registered refusal indices) survived and could not be proved equivalent by eqy with no waiver left; the reset of those data registers, which are read only under their reset valid bits, was taken out of the design, so its line and row are gone (verification guide, section Mutants).
 - No top-level test enables a regulator yet. Refusals, REFUSALS and the counting of REFUSED are therefore checked only by the `rate_regulator` and `stats` unit testbenches, `stats_traffic`, `stats_clear` and `reset_stats` leave REFUSED out of their check that every counter saw an event (they still compare its zero count with the model), and the regulator lines of the port, the matcher, the tracker and the merger have no mutant rows.
 - Around a commit, when a request's timing is not pinned, the scoreboard matches the response and the log record of a denied request each against every table that the request may have read, from its zero-load translation cycle up to its response. It picks that table for each request on its own, so two requests of one port could be judged by the new table and then the old one, and the response and log record of one request by two tables, without a failure. `check_tables` in `xlat_commit`, `xlat_flood` and `xlat_reset` checks that the requests of each port read the tables in request order and that the response and AXI bursts of each request fit one table, but it accepts the same open window, so under the churn of `xlat_commit` a request translated one commit late could pass. The exact translation cycle is checked only by `commit_sweep`, `commit_latency` and `xlat_commit_edge`, whose lone requests have pinned timing, and only `xlat_commit_edge` also checks the log entry against that table.
 - No row of the mutant table is a translation fault caught by a top-level translation test. M61 and M62 are caught by the `range_matcher` unit testbench, and M56 is proved equivalent. Planted faults in scratch copies have been caught by `xlat_corners`, `xlat_ports`, `xlat_commit`, `xlat_stage_timing` and `xlat_flood`, outside the mutant table.
