@@ -611,6 +611,10 @@ leaves this out:
   table interface, loads the regions one edge after the windows, delays the
   priority copies as the interface expects and refuses a COMMIT as the
   specification does.
+- The port has one regulator, and the harness never writes the regulator
+  window, so the regulator stays disabled and no request is refused. The
+  proofs therefore say nothing about refusals, and the matcher harness ties
+  the lookup to no regulator in the same way.
 - Data flits and R data are zero. No property reads payload beyond the header
   fields, so the tools cut the data path.
 - The response proof checks the status and reason of a fabric or malformed
