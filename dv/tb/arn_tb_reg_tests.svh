@@ -325,9 +325,11 @@
 
   function void check_every_kind(string label);
     stat_table_t totals = env.stats_model.model_totals(env.sb);
+    // Skip REFUSED, because these tests enable no regulator
     foreach (totals[p, kind])
-      check(totals[p][kind] != 0, $sformatf("%s: port %0d saw no %s event", label, p,
-                                            stat_name(kind)));
+      if (kind != STAT_REFUSED)
+        check(totals[p][kind] != 0, $sformatf("%s: port %0d saw no %s event", label, p,
+                                              stat_name(kind)));
   endfunction
 
   function bit traffic_running();

@@ -97,7 +97,7 @@ class arn_tb_xlat_tests;
   localparam bit [15:0] FirstStatus = 16'h0220;
   localparam bit [15:0] FirstEntryLow = 16'h0230;
   localparam bit [15:0] FirstEntryHigh = 16'h02B0;
-  localparam bit [31:0] ParamsValue = 32'h0404_0080;
+  localparam bit [31:0] ParamsValue = 32'hF404_0080;
   localparam int unsigned EntryWords = LOG_ENTRY_W / 32;
 
   // Stage budget and targets
