@@ -66,6 +66,7 @@ module arn_formal_tracker
     reason_e reason;
     logic [DCOUNT_W-1:0] dcount;
     logic [EPOCH_W-1:0] epoch;
+    regulator_t regulator;
     line_set_t line;
   } alloc_record_t;
 
