@@ -217,8 +217,13 @@ module arn_formal_matcher
         matcher.second_group[lane] == expect_lane_q[2][lane].group,
         ("matcher harness: lane %0d registered group winners differ", lane))
 
-    // Keep each expected decision in step with its own group winners
+    // Keep each expected decision in step with its own group winners, and every expected
+    // carry with the lookup, which finds no regulator
     for (genvar stage = 1; stage < Stages; stage++) begin : g_stage
+      `ARN_MATCHER_CHECK(
+          expected_regulator, expect_valid[stage][lane],
+          expect_lane_q[stage][lane].carry.regulator == '0,
+          ("matcher harness: lane %0d expected carry holds a regulator", lane))
       `ARN_MATCHER_CHECK(
           expected_groups, expect_valid[stage][lane],
           expect_lane_q[stage][lane].dec == decide_from_groups(

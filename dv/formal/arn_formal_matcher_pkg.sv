@@ -49,6 +49,7 @@ package arn_formal_matcher_pkg;
     xlat_t xlat;
     reason_e early_reason;
     logic [EPOCH_W-1:0] epoch;
+    regulator_t regulator;
   } carry_expect_t;
 
   // Expected outcome of one lane, with the group winners the proof checks on the way
