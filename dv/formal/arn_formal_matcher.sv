@@ -57,6 +57,7 @@ module arn_formal_matcher
   translated_t [1:0] translated_q;
   logic [EPOCH_W-1:0] translated_epoch_q;
   lane_expect_t [Stages-1:1][1:0] expect_lane_q;
+  logic [1:0] accept_q;
 
   // Drive the pipeline from the free inputs
   assign rst_n = free.rst_n;
@@ -64,9 +65,9 @@ module arn_formal_matcher
   assign request.req = free.req;
   assign decision.release_count = '0;
 
-  // Find no regulator
-  assign rate.lookup_result = '0;
-  assign rate.check_accept = '0;
+  // Find and accept regulators freely
+  assign rate.lookup_result = free.regulator;
+  assign rate.check_accept = free.accept;
 
   arn_addr_translate #(
       .PortIndex (MatcherPort),
@@ -145,8 +146,13 @@ module arn_formal_matcher
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       translate_expect[lane] = translate(free.req[lane], window_active, enable_active[MatcherPort]);
-      compare_expect[lane] = expect_lane(translated_q[lane], region_active,
-                                         ident_active[MatcherPort], translated_epoch_q);
+      compare_expect[lane] = expect_lane(
+        translated_q[lane],
+        region_active,
+        ident_active[MatcherPort],
+        translated_epoch_q,
+        free.regulator[lane]
+      );
     end
   end
 
@@ -161,7 +167,13 @@ module arn_formal_matcher
   always_ff @(posedge clk) begin
     translated_q <= translate_expect;
     translated_epoch_q <= epoch_active;
-    expect_lane_q <= {expect_lane_q[Stages-2:1], compare_expect};
+    expect_lane_q[1] <= compare_expect;
+    expect_lane_q[2] <= expect_lane_q[1];
+    expect_lane_q[3] <= expect_lane_q[2];
+    for (int lane = 0; lane < 2; lane++) begin
+      expect_lane_q[3][lane].dec <= regulate(expect_lane_q[2][lane].dec, free.accept[lane]);
+    end
+    accept_q <= free.accept;
   end
 
   // Count every header in its translation cycle under the table's epoch
@@ -217,19 +229,39 @@ module arn_formal_matcher
         matcher.second_group[lane] == expect_lane_q[2][lane].group,
         ("matcher harness: lane %0d registered group winners differ", lane))
 
-    // Keep each expected decision in step with its own group winners, and every expected
-    // carry with the lookup, which finds no regulator
-    for (genvar stage = 1; stage < Stages; stage++) begin : g_stage
-      `ARN_MATCHER_CHECK(
-          expected_regulator, expect_valid[stage][lane],
-          expect_lane_q[stage][lane].carry.regulator == '0,
-          ("matcher harness: lane %0d expected carry holds a regulator", lane))
+    // Look up the regulator by the translated request's partition
+    `ARN_MATCHER_CHECK(lookup_partition, expect_valid[0][lane],
+                       rate.lookup_partition[lane] == translated_q[lane].req.partition,
+                       ("matcher harness: lane %0d looks up another partition", lane))
+
+    // Check exactly the permitted, governed requests, at their cost in lines
+    `ARN_MATCHER_CHECK(
+        check_request, 1'b1,
+        rate.check_valid[lane] == (expect_valid[2][lane] && expect_lane_q[2][lane].dec.permit
+            && expect_lane_q[2][lane].carry.regulator.valid),
+        ("matcher harness: lane %0d regulator check differs", lane))
+    `ARN_MATCHER_CHECK(
+        check_fields, rate.check_valid[lane],
+        rate.check_index[lane] == expect_lane_q[2][lane].carry.regulator.index
+            && rate.check_cost[lane] == expect_lane_q[2][lane].carry.req.lines,
+        ("matcher harness: lane %0d regulator check fields differ", lane))
+
+    // Keep each expected decision in step with its own group winners and, in the decision
+    // register, with the regulator's answer
+    for (genvar stage = 1; stage < Stages - 1; stage++) begin : g_stage
       `ARN_MATCHER_CHECK(
           expected_groups, expect_valid[stage][lane],
           expect_lane_q[stage][lane].dec == decide_from_groups(
               expect_lane_q[stage][lane].carry, expect_lane_q[stage][lane].group),
           ("matcher harness: lane %0d expected decision differs from its groups", lane))
     end
+    `ARN_MATCHER_CHECK(
+        expected_regulated, expect_valid[Stages-1][lane],
+        expect_lane_q[Stages-1][lane].dec == regulate(
+            decide_from_groups(
+                expect_lane_q[Stages-1][lane].carry, expect_lane_q[Stages-1][lane].group),
+            accept_q[lane]),
+        ("matcher harness: lane %0d expected decision differs from its answer", lane))
 
     // Give every decision of the access rule
     `ARN_MATCHER_CHECK(decision_rule, decision.valid[lane],

@@ -27,6 +27,8 @@ package arn_formal_matcher_pkg;
     logic [NUM_PORTS-1:0] translate_enable;
     region_set_t region;
     ident_t [NUM_PORTS-1:0] ident;
+    regulator_t [1:0] regulator;
+    logic [1:0] accept;
   } matcher_free_t;
 
   // Request and translation as the translation stage registers them
@@ -132,7 +134,8 @@ package arn_formal_matcher_pkg;
 
   // Decide one translated request against the regions and identity of its table
   function automatic lane_expect_t expect_lane(translated_t translated, region_set_t region,
-                                               ident_t ident, logic [EPOCH_W-1:0] epoch);
+                                               ident_t ident, logic [EPOCH_W-1:0] epoch,
+                                               regulator_t regulator);
     lane_expect_t expected;
     req_t req;
     logic [PAGE_W-1:0] last_page;
@@ -147,9 +150,11 @@ package arn_formal_matcher_pkg;
     expected.dec.req = req;
     expected.dec.xlat = translated.xlat;
     expected.dec.epoch = epoch;
+    expected.dec.regulator = regulator;
     expected.carry.req = req;
     expected.carry.xlat = translated.xlat;
     expected.carry.epoch = epoch;
+    expected.carry.regulator = regulator;
 
     // Check what needs no region
     if (req.malformed != RSN_NONE) begin
@@ -231,6 +236,7 @@ package arn_formal_matcher_pkg;
     decided.req = carry.req;
     decided.xlat = carry.xlat;
     decided.epoch = carry.epoch;
+    decided.regulator = carry.regulator;
     found = 1'b0;
     best = 0;
     for (int g = 0; g < MatcherGroups; g++) begin
@@ -256,6 +262,22 @@ package arn_formal_matcher_pkg;
         decided.permit = 1'b1;
       end
     end
+    return decided;
+  endfunction
+
+  // Refuse a permitted, governed request that its regulator does not accept. The regulator
+  // stays valid only on a governed request that is still permitted.
+  function automatic dec_t regulate(dec_t table_decision, logic accept);
+    dec_t decided;
+    logic governed;
+
+    decided  = table_decision;
+    governed = table_decision.regulator.valid;
+    if (table_decision.permit && governed && !accept) begin
+      decided.permit = 1'b0;
+      decided.reason = RSN_RATE;
+    end
+    decided.regulator.valid = governed && decided.permit;
     return decided;
   endfunction
 

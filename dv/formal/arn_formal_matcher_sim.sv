@@ -151,6 +151,13 @@ module arn_formal_matcher_sim;
       for (int p = 0; p < NUM_PORTS; p++) begin
         free.ident[p] = draw_ident();
       end
+
+      // Govern about half the requests and refuse about a quarter of the checks
+      for (int lane = 0; lane < 2; lane++) begin
+        free.regulator[lane].valid = $urandom_range(1) == 0;
+        free.regulator[lane].index = REGULATOR_IDX_W'($urandom());
+        free.accept[lane] = $urandom_range(3) != 0;
+      end
       if (cycle % 20000 == 0) begin
         $display("matcher sim: cycle %0d, %0d decisions, %0d translated", cycle, decisions,
                  translated);
@@ -165,7 +172,7 @@ module arn_formal_matcher_sim;
       end
     end
     foreach (reason_count[reason]) begin
-      if (reason <= RSN_PERMISSION || reason == RSN_TRANSLATE) begin
+      if (reason <= RSN_PERMISSION || reason == RSN_TRANSLATE || reason == RSN_RATE) begin
         if (reason_count[reason] == 0) begin
           $fatal(1, "matcher sim: no decision with reason %0d", reason);
         end
