@@ -21,6 +21,7 @@ module arn_formal_tracker
     input logic [1:0] free_straddle,
     input logic [1:0][DCOUNT_W-1:0] free_dcount,
     input logic [1:0] free_malformed,
+    input logic [1:0] free_refused,
     input logic [1:0] free_unordered,
 
     input logic free_issue_ready,
@@ -132,8 +133,9 @@ module arn_formal_tracker
   // and a proof for it holds for every tag.
   always_ff @(posedge clk) tracked_tag <= tracked_tag;
 
-  // Drive decisions. Only the fields that steer intake are free. Addresses, sources, streams,
-  // regions and epochs feed no ownership property, so they are tied off.
+  // Drive decisions. Only the fields that steer intake are free, among them a refusal, which
+  // takes a fault slot where another denied read takes a tag. Addresses, sources, streams,
+  // regions, regulators and epochs feed no ownership property, so they are tied off.
   always_comb begin
     decision.valid = free_dec_valid;
     decision.dec   = '0;
@@ -145,7 +147,8 @@ module arn_formal_tracker
       decision.dec[lane].req.dcount = free_dcount[lane];
       decision.dec[lane].req.unordered = free_unordered[lane];
       decision.dec[lane].req.malformed = free_malformed[lane] ? RSN_OPCODE : RSN_NONE;
-      decision.dec[lane].reason = free_permit[lane] ? RSN_NONE : RSN_PERMISSION;
+      decision.dec[lane].reason = free_permit[lane] ? RSN_NONE
+          : free_refused[lane] ? RSN_RATE : RSN_PERMISSION;
     end
   end
 
@@ -385,6 +388,7 @@ module arn_formal_tracker
   logic [0:0] line_counts_add_up;
 
   // Decode the output stage and its skid entry
+
   assign stage_record[0] = out_record_t'(tracker.out_stage.out_data);
   assign stage_record[1] = out_record_t'(tracker.out_stage.skid_data);
   assign stage_valid = {tracker.out_stage.skid_valid, tracker.out_stage.out_valid};
