@@ -358,18 +358,21 @@ the others are in these checkers:
 
 The tracker proofs (``dv/formal/tracker.sby``) run ``arn_req_tracker`` at 8
 tags, 8 fault slots, 8 read lines and a decision queue of 4. Each proof shows
-that a tag, fault slot or read line is taken only while free and never by
-both lanes in one cycle, and that every index is in exactly one place (the
-free list, the output stage, an owner, or a retirement in flight), with the
-free counts of each parity adding up (``arn_formal_tracker_place``, once per
-resource). The ``axi_id`` proof follows one tag
-that the solver picks through its response counts. All four close by
+that a tag, fault slot or read line is taken only while free and never by both
+lanes in one cycle, and that every index is in exactly one place (the free
+list, the output stage, an owner, or a retirement in flight), with the free
+counts of each parity adding up (``arn_formal_tracker_place``, once per
+resource). A denied decision may carry reason RATE, so a refused read takes a
+fault slot where another denied read takes a tag. The ``axi_id`` proof follows
+one tag that the solver picks through its response counts. All four close by
 k-induction at depth 1, because the place invariants are themselves asserted
-and proved. They leave out every decision field other than permit, opcode,
-lines, straddle, data count, unordered and malformed, the R data and the epoch
-counters, which are tied off. They prove no liveness, do not bound the R
-beats of a burst (only RLAST is counted), and do not check response status or
-reason.
+and proved. The harness reads the tracker's output stage through its own copy
+of the stage record, which must keep the tracker's field order, regulator
+included. The proofs leave out every decision field other than permit, reason
+(RATE or PERMISSION on a denial), opcode, lines, straddle, data count,
+unordered and malformed, the R data and the epoch counters, which are tied
+off. They prove no liveness, do not bound the R beats of a burst (only RLAST
+is counted), and do not check response status or reason.
 
 The matcher proof (``dv/formal/matcher.sby``) runs the check pipeline of one
 port, ``arn_addr_translate`` followed by ``arn_range_matcher`` with
@@ -396,14 +399,28 @@ of its own beside the design and checks the following:
 - Every decision of both lanes follows the access rule with its reasons in
   the order SOURCE, PARTITION, TRANSLATE, NO_MATCH, STRADDLE, PERMISSION, and
   carries the translated address.
+- Each lane looks up its regulator by the translated request's partition in
+  the compare cycle and carries the result. In the decision cycle exactly the
+  permitted requests that a regulator governs are checked, with that
+  regulator and the request's line count as cost. A checked request that is
+  not accepted is refused with reason RATE, and the decision's regulator is
+  valid only on a governed request that stays permitted.
+
+The regulator lookup result and the answer of each check are free inputs of
+the harness, so the proof does not check which regulator governs a request or
+whether a check should be accepted. The lookup rests on the regulator unit
+testbench, and the regulator proof below bounds the levels and counts behind
+each answer. The cost is checked against the request's ``lines`` field, which
+the harness leaves free, so whether that field counts the lines the request
+touches is not checked here.
 
 The proof closes by k-induction at depth 1 with invariants on the valid flags,
-carried fields and group winners of each stage, and the invariant that a
-translated request stays inside the address space. It leaves out the
-malformed reason (taken from the unpacker), requests past the top of the
-address space as received, the region compare of headers that are denied
-before the match, and ``arn_region_table`` itself, whose load timing and keep
-masks are asserted in simulation by ``arn_region_table_checker``. The
+carried fields (the regulator included) and group winners of each stage, and
+the invariant that a translated request stays inside the address space. It
+leaves out the malformed reason (taken from the unpacker), requests past the
+top of the address space as received, the region compare of headers that are
+denied before the match, and ``arn_region_table`` itself, whose load timing
+and keep masks are asserted in simulation by ``arn_region_table_checker``. The
 invariants name internal signals of ``arn_range_matcher``, so renaming them
 breaks the proof.
 
@@ -412,12 +429,13 @@ SymbiYosys an immediate assertion of one expression and simulation a
 concurrent assertion, and every input rule becomes an assumption or a
 concurrent assertion in the same way. ``matcher.sim`` builds the harness in
 Verilator with ``ARN_FORMAL_SIM`` defined and runs it for 200,000 cycles on
-random requests and tables with pages mostly in the lowest 16, a COMMIT in
-one cycle of four and a reset every 40,000 cycles
+random requests and tables with pages mostly in the lowest 16, a COMMIT in one
+cycle of four, about half the lookups finding a regulator, about one check in
+four refused, and a reset every 40,000 cycles
 (``dv/formal/arn_formal_matcher_sim.sv``). It fails on any assertion and when
-some reason never occurs. In the two-core ``.ci/run`` of commit 17c5884 (RTL
-with translation) it gave 199,778 decisions with every reason, 3,130 of them
-permitted through a window.
+some reason, RATE included, never occurs. In the two-core ``.ci/run`` of
+commit 17c5884 (RTL with translation) it gave 199,778 decisions with every
+reason, 3,130 of them permitted through a window.
 
 The bridge proofs (``dv/formal/bridge.sby``) run ``arn_axi_bridge`` with 8
 tags and its AR, AW and disposition queues and write data buffer cut to two
