@@ -150,5 +150,5 @@ Each line is a limit of the block or of its verification as built, or work still
 - `make gate-smoke` runs two tests on one seed each in two-state Verilator, so it sees no X, and reset from X is checked only by `make gate-xcheck`. Both stay outside CI, because they need the ASAP7 platform and Icarus Verilog, which `.ci/run` does not install.
 - The gate-level netlist runs all four ports on the module of port 0 with the identity bus and the translation enables rotated (`syn/gate.tcl`). That the ports differ only in these two selects rests on the RTL, where `PortIndex` has no other use, not on an equivalence proof. The ports' elaborated RTLIL was compared with internal names masked only once, outside any make target, on an RTL before release 1.0 that had no translation. The test `xlat_ports` was added to `make gate-smoke` to catch a wrong rotation. It failed on three RTL copies with a planted wrong select, and it passes on the netlist, on the RTL at the netlist sizes and at full size, where `make test` runs it. It checks only these two selects, so a further table member selected by `PortIndex` would go unnoticed until it is added to the rotated members of the script.
 - The regulator proof shows only that nothing is accepted beyond the level or the count. It does not show that an allowed request is accepted, and it leaves out REFUSALS, lookups and read data, which only the `rate_regulator` unit testbench and the top-level tests check.
-- On the RTL of commit 153bd72 the matcher harness simulation of `make formal` (`matcher.sim`) stops at cycle 125 on the lane 0 `decision_rule` assertion. It passes on the parent of commit cde4b12, which gave the decision its regulator field, and the cause has not been looked into further.
+- The tracker and matcher proof harnesses hold their own copies of the tracker's output record and the matcher's carry, and read the design's registers through them. A field added to either record must be added to the copy in the same place. A copy out of step is not caught at elaboration, because the cast between unequal widths is accepted, and shows only as a failing check or an induction that does not close.
 - The top-level testbench works only with receive buffers of the full 64 flits, because its link holds that many credits. It cannot run the top at the proof size, so the gate-level netlist keeps full-depth receive buffers.
