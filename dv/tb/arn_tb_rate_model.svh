@@ -390,10 +390,19 @@ class arn_tb_rate_model;
             "port %0d: credit of the header flit of cycle %0d returned at %0d, before the unpacker can take it",
             port, flit.cycle, cycle));
       req.credit_cycle = cycle;
+      pin_translation(req, cycle + (ordinal < 2 ? 0 : 1));
       req.lookup_cycle = cycle + (ordinal < 2 ? 1 : 2);
       req.decision_cycle = cycle + (ordinal < 2 ? 3 : 4);
       lookups[port].push_back(req);
     end
+  endfunction
+
+  // Judge the request by the one table of its translation cycle from now on
+  function void pin_translation(arn_tb_request req, longint unsigned xlat_cycle);
+    req.xlat_cycle = xlat_cycle;
+    req.xlat_pinned = 1'b1;
+    req.timing_slack = 0;
+    req.version_open = 1'b0;
   endfunction
 
   // Lowest enabled regulator of the request's partition, from the settings of this cycle
@@ -442,8 +451,14 @@ class arn_tb_rate_model;
     foreach (lanes[lane]) begin
       req = lanes[lane];
       req.rate_lane_b = lane != 0;
-      req.rate_version = model.version_at(req.credit_cycle + (req.ordinal < 2 ? 0 : 1));
+      req.rate_version = model.version_at(req.xlat_cycle);
       req.rate_permit = sb.decision(req, req.rate_version).permit;
+
+      // A request its table denies must never reach AXI
+      if (!req.rate_permit) begin
+        req.issue_ruled_out = 1'b1;
+        sb.remove_waiting(port, req);
+      end
       if (!req.rate_permit || req.regulator < 0) begin
         req.rate_outcome = RATE_UNGOVERNED;
         ungoverned_requests[port]++;

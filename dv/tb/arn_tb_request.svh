@@ -53,6 +53,7 @@ class arn_tb_request;
 
   // Decisions by table version, picked by the translation cycle
   longint unsigned xlat_cycle;
+  bit xlat_pinned;
   int unsigned version_low;
   int unsigned version_high;
   bit version_open;

@@ -509,8 +509,10 @@ class arn_tb_xlat_tests;
     xlat_transfer_t seen[$];
     xlat_outcome_t first;
     xlat_outcome_t outcome;
+    int unsigned pinned;
     low = bank_at(req.header_cycle + TranslationStage + (req.ordinal >= 2));
     high = bank_at(req.response_cycle);
+    pinned = bank_at(req.xlat_cycle);
     observed(req, seen);
     matched.delete();
     differ = 1'b0;
@@ -518,7 +520,14 @@ class arn_tb_xlat_tests;
       outcome = judge(req.port, req.hdr, banks[b]);
       if (b == low) first = outcome;
       else if (!same_outcome(first, outcome)) differ = 1'b1;
+
+      // The credit pulse of the header flit gives the one table of the translation cycle
+      if (req.xlat_pinned && b != pinned) continue;
       if (outcome_fits(req, outcome, seen)) matched.push_back(b);
+    end
+    if (req.xlat_pinned) begin
+      low = pinned;
+      high = pinned;
     end
   endfunction
 
