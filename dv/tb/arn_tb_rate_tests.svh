@@ -868,6 +868,23 @@ class arn_tb_rate_tests;
     $display("[%0d] %s: %0d regulator registers walked through every strobe pattern", env.now(),
              name, walked);
 
+    // BURST values around the PSLVERR bound on every port
+    accesses.delete();
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int burst = 0; burst <= MIN_BURST; burst++) begin
+        accesses.push_back(test.write_access(regulator_address(p, 1, REGULATOR_BURST), 32'(burst)));
+        accesses.push_back(test.read_access(regulator_address(p, 1, REGULATOR_BURST)));
+      end
+    test.bus_run(accesses);
+    for (int i = 0; i < accesses.size(); i += 2) begin
+      check(accesses[i].slverr == (accesses[i].wdata < MIN_BURST), $sformatf(
+            "%s: BURST write of %0d to 0x%04h answered with PSLVERR %0d", name, accesses[i].wdata,
+            accesses[i].addr, accesses[i].slverr));
+      check(accesses[i+1].rdata == MIN_BURST, $sformatf(
+            "%s: BURST reads %0d after a write of %0d", name, accesses[i+1].rdata,
+            accesses[i].wdata));
+    end
+
     // Writes to the RO and reserved words are ignored
     accesses.delete();
     for (int p = 0; p < NUM_PORTS; p++)
