@@ -34,7 +34,10 @@ against the reference model totals.
 The regulator model predicts the outcome of every permitted request from the
 credit pulse of its header flit, and the scoreboard compares each response
 and AXI transfer with it in every test (verification guide, section Regulator
-model).
+model). The same pulse gives each request's translation cycle. From then on
+the scoreboard, the log model and the table checks of the translation tests
+judge the request's response, AXI bursts and log record by the one table in
+force in that cycle, in loaded runs as well as at zero load.
 
 .. list-table::
    :header-rows: 1
@@ -439,8 +442,9 @@ model).
    * - ``reg_corners`` (920)
      - Port 0 with one region per partition. Two three-line reads on one
        regulator with the level for one, lane A refused for its level beside
-       an accepted lane B, and a pair that takes both counts of LIMIT 2
-       before a third header. LIMIT 0 on each of the six opcodes, RATE 0,
+       an accepted lane B, a pair that takes both counts of LIMIT 2 before a
+       third header, and a pair at LIMIT 1 whose lane B is refused for the
+       count that lane A took. LIMIT 0 on each of the six opcodes, RATE 0,
        and BURST writes below 3, also through strobes. ENABLE set and
        cleared, PARTITION moved to and from the request's partition, RATE,
        BURST and LIMIT, each written 3 cycles before to 5 cycles after a
@@ -483,7 +487,8 @@ model).
        BURST and LIMIT of every regulator through all sixteen strobe
        patterns, writes to LEVEL, OUTSTANDING, REFUSALS and the reserved
        word, reads of the words after port 3, a write and read at byte
-       offsets, and LEVEL after an enable, a BURST write and a disable
+       offsets, BURST 0 to 3 on every port, and LEVEL after an enable, a
+       BURST write and a disable
      - PARAMS is not 0xF4040080, a read differs from the reset value or the
        merged write, PSLVERR does not follow the BURST rule, a write to an RO
        word changes it, or LEVEL is not BURST after the enable or the new
@@ -573,8 +578,9 @@ model, and they also compare their figure with the specification's number.
      - A twin sees the old table after one that saw the new table, or the read
        and write of one flit see different tables. The COMMIT does not split
        the train, the AR, AW and W counts differ from the permitted twins, or
-       no AXI ID had to move between twins. Every response and W beat is
-       checked against the twin that owns it.
+       no AXI ID had to move between twins while a twin was judged without
+       the table of its credit pulse. Every response and W beat is checked
+       against the twin that owns it.
    * - ``reset_first_cycle`` (42)
      - A reset while idle, then a reset with traffic on every port, AXI
        transactions open and a COMMIT draining. In the first cycle after each
@@ -668,11 +674,11 @@ only combinations that the specification allows.
        FABRIC_ERROR with SLVERR and DECERR, FAULT with each malformed reason,
        POISON and FAULT with each denial reason, and FAULT with RATE (72
        bins)
-     - ``random`` (seed 4)
+     - ``random`` (seed 4), ``reg_corners`` (seed 920) for RATE
    * - ``cg_opcode``
      - READ, WRITE and the four atomic opcodes, each permitted, denied,
        malformed and refused
-     - ``random`` (seed 4)
+     - ``random`` (seed 4), ``reg_corners`` (seed 920) for refused
    * - ``cg_reserved``
      - Each reserved opcode 7 to 15, answered as malformed
      - ``log_coalesce`` (seed 605)
@@ -735,7 +741,8 @@ only combinations that the specification allows.
    * - ``cg_reason``
      - Every reason code of a checked response, TRANSLATE (12) and RATE (13)
        included
-     - ``random`` (seed 4), ``xlat_commit`` (seed 902)
+     - ``random`` (seed 4), ``xlat_commit`` (seed 902), ``reg_corners`` (seed
+       920)
    * - ``cg_window``
      - The translating window's index (0, 1 to 62, 63), its size (one page,
        2 to 2\ :sup:`39` pages, the whole space) and whether other windows
@@ -932,8 +939,11 @@ on their channels. The ID then ties the R beats, W burst and B responses to
 that request.
 
 Two requests are twins when their transfers cannot be told apart: same port,
-opcode, ``amo``, address, length, cache and QoS. Under load, a header accepted
-before the access cycle of a COMMIT can see either table. Compare cycles
+opcode, ``amo``, address, length, cache and QoS. Until the credit pulse of its
+header flit gives its translation cycle, a header accepted before the access
+cycle of a COMMIT can see either table. From its decision cycle on, a twin
+that the table of that cycle denies is no longer a candidate for any AR or
+AW, so the shift below is needed only for twins judged before that. Compare cycles
 follow request order, so the permitted twins are the older ones when the new
 table denies and the younger ones when it permits.
 In the second case the first AR can belong to a younger twin while an older

@@ -117,7 +117,11 @@ framing (the ``dcount`` fields of the non-NOP slots), and every
 ``rx_credit_return`` pulse takes the oldest one. The pulse of a header flit is
 cycle *K*, and the model then fixes the cycles of its headers as in the table.
 The translation cycle also gives the table that decides the request, so the
-model knows exactly whether the access decision permits it.
+model knows exactly whether the access decision permits it. The model writes
+that cycle into the request at the credit pulse. The scoreboard, the log model
+and the table checks of the translation tests then judge the response, the
+AXI bursts and the log record of the request by that one table, and a request
+that its table denies leaves the list of requests that may reach AXI.
 
 .. list-table::
    :header-rows: 1
@@ -193,6 +197,67 @@ match is exact unless two unordered requests with the same fields are
 outstanding under different regulators, which no test sends. The REFUSED
 events at the statistics boundary are checked only in total and in each
 cycle's sum, not by their cycle.
+
+Deliberate test bugs of the regulator model
+-------------------------------------------
+
+Each check of the regulator model, and the judgement of every request by the
+table of its translation cycle, was shown to fail on a fault of one line. The
+fault was applied to a copy of the RTL outside the repository, and the copy was
+built without the bound checkers (an empty ``rtl/arn_checkers.f``), so that
+the checks of the testbench meet the fault rather than an assertion. These are
+deliberate test bugs, and the faulty copies are not kept. With the checkers in
+the build, ``arn_rate_regulator_checker`` stops the ``reg_corners`` run of
+the first row at cycle 215. The rows were run on the RTL of commit 0bbde60.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Fault
+     - Test (seed)
+     - Checks that failed
+   * - Lane A accepted only when LEVEL exceeds its cost (``>=`` made ``>``
+       in ``arn_rate_regulator``)
+     - ``reg_corners`` (920)
+     - A lane B read reached AXI that the model refused, a response with
+       reason RATE for a request the model accepted, refusal response,
+       PSLVERR and register read checks (377 failed)
+   * - Lane B accepted when OUTSTANDING + 1 equals LIMIT (``<`` made ``<=``)
+     - ``reg_corners`` (920)
+     - The refused lane B of the LIMIT 1 pair reached AXI and was answered
+       OK, REFUSALS read one low, and REFUSED and PERMITTED at idle differ
+       from the model (11 failed)
+   * - BURST writes refused only below 2
+     - ``reg_corners`` (920)
+     - PSLVERR check of the model, the BURST read-back after the refused
+       writes and the test's own checks of the write of 2 (16 failed).
+       ``reg_registers`` passed on this copy, because its strobe walk never
+       wrote a BURST of 0 to 2, and the explicit BURST writes around the
+       bound were added to it afterwards.
+   * - Retirements never lower OUTSTANDING
+     - ``reg_corners`` (920)
+     - Responses with reason RATE for requests the model accepted, PSLVERR
+       on writes that move PARTITION, and register reads (94 failed)
+   * - REFUSED statistics counter held at 0 (``arn_stats``)
+     - ``reg_corners`` (920)
+     - REFUSED read and boundary totals at idle against the model (3 failed)
+   * - Link credit returned in the cycle the flit leaves the receive buffer
+       head, one cycle early (``arn_flit_rx``)
+     - ``reg_latency`` (921), ``xlat_commit`` (902)
+     - Credit pulse check, a header flit's pulse one cycle after its
+       handshake (26 and 6,925 failed)
+   * - Refusals decided with reason PERMISSION (``arn_range_matcher``)
+     - ``reg_corners`` (920)
+     - Refusal response check, answered POISON or FAULT with PERMISSION and
+       data flits instead of FAULT, RATE and none (7,415 failed)
+   * - Windows loaded one edge after the COMMIT, with the regions
+       (``arn_region_table``)
+     - ``xlat_flood`` (905), ``xlat_commit`` (902)
+     - An AR or AW that passes a request its translation cycle's table
+       permits, or that no request of that table may issue, in the loaded
+       traffic (325 and 520 failed). In ``xlat_commit`` the zero-load probes
+       fail as well.
 
 Coverage
 ========

@@ -111,14 +111,12 @@ Each line is a limit of the block or of its verification as built, or work still
 - A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds. For the same reason AR or AW of the third or fourth header is valid at cycle 10, which leaves no cycle of the 10-cycle target for a further stage (`make test`, `latency` and `xlat_stage_timing`).
 - The mutant step takes about half of the test command's time on two cores (26 min 52 s of 51 min 37 s in the run of commit 17c5884). In the two-core run of commit 745b807 it spent 4,606 CPU seconds building its 52 copies and 1,690 CPU seconds in the four eqy proofs, so each further mutant row on the check pipeline or the tracker adds minutes there.
 - Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
-- Around a commit, when a request's timing is not pinned, the scoreboard matches the response and the log record of a denied request each against every table that the request may have read, from its zero-load translation cycle up to its response. It picks that table for each request on its own, so two requests of one port could be judged by the new table and then the old one, and the response and log record of one request by two tables, without a failure. `check_tables` in `xlat_commit`, `xlat_flood` and `xlat_reset` checks that the requests of each port read the tables in request order and that the response and AXI bursts of each request fit one table, but it accepts the same open window, so under the churn of `xlat_commit` a request translated one commit late could pass. The exact translation cycle is checked only by `commit_sweep`, `commit_latency` and `xlat_commit_edge`, whose lone requests have pinned timing, and only `xlat_commit_edge` also checks the log entry against that table.
 - Some checks of the translation tests compare the testbench with itself or the design with itself, and count among the passed checks. In `xlat_ports` the per-port outcome counts and the checks that each borrowed identity or enable would change an answer are reference model against reference model, and show only that the stimulus reaches each case, so the design is checked there by the scoreboard alone. In `xlat_stage_timing` the fault latencies with translation on are compared with those with it off. Its fixed budgets and its exact AXI cycles and addresses are the checks against the specification.
 - In `xlat_flood` the log fills about 1,100 cycles after the flood starts and the first commit comes 5,000 cycles later, so every popped entry was read under one table, and its check against the entries of several candidate tables is never met with two that differ (`make top-run TEST=xlat_flood SEED=905`). `xlat_reset` drops no violation before its reset, so it cannot show that DROP_COUNT_TRANSLATE is cleared by reset from a nonzero count.
 - No row of the mutant table is a translation fault caught by a top-level translation test. M61 and M62 are caught by the `range_matcher` unit testbench, and M56 is proved equivalent. Planted faults in scratch copies have been caught by `xlat_corners`, `xlat_ports` and `xlat_commit`, outside the mutant table.
 - Two outstanding requests of one source with the same `rtag`, which the specification allows and answers separately, are never sent, because the scoreboard identifies a response by source and `rtag` and treats a repeated pair as a testbench error.
 - `make test` and `make formal` set no wall-clock limit on a run. A hung simulation is stopped by its cycle watchdog, but a proof that never finishes (the `.sby` files set no timeout) is stopped only by the time limit of CI.
 - A build with `COVERAGE=0` draws other stimulus on the same seed, so a failing seed of `make test` may not repeat in such a build. The cause has not been found.
-- The cover bin `commit_in_translation` (`cg_translation`) takes a request's translation cycle as its zero-load cycle, 2 or 3 cycles after its header flit. A hit in a loaded run therefore does not show that the COMMIT met the request's real translation cycle. Only a hit from a request at zero load does, as in `xlat_commit_edge` and in the lone reads of `xlat_commit`.
 - Verilator gives continuous assignments and package functions no coverage counter, so `arn_firewall.sv`, `arn_src_check.sv` and `arn_pkg.sv` add nothing to the line and branch figures of `make coverage`.
 - Verilator 5.052 ignores the scope argument of `$assertoff`, so the `viol_logger` unit testbench turns every assertion off for the two clock edges that sample its SLVERR, DECERR and NONE records on the full log. Its drop-counter checks and its model comparison still run on those cycles.
 - The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the three handshakes that cross a unit boundary without a register are timed only in two parts, because the block is laid out unit by unit.
@@ -137,10 +135,11 @@ Each line is a limit of the block or of its verification as built, or work still
 - A failing `port.response`, `port.order` or `port.owner` run shows as ERROR and writes no trace, because SymbiYosys stops in `yosys-witness` while it converts the counterexample of ABC `bmc3`. `make formal` still fails, and the failing frame must be read from the ABC log.
 - The pipeline model checks the commit rules for one port, and writes COMMIT only while exactly one header is in flight, so at cycle level at most one request of an older epoch is checked. It leaves out table contents, translation, the decision, PENDING and the AND of COMMIT_DONE over the four ports (verification guide, section Protocol models).
 - Window sizes 41 to 62, which the specification treats as the whole address space like 40, are not sent by any top-level test. Only 40 and 63 are, in `xlat_windows`.
-- The top-level reference model matches AR and AW transfers to requests in decision order by address, length, cache, QoS and AWATOP. Identical requests around a commit are told apart only when one of them is answered, because the specification does not say which tag a request takes. Every W beat is checked on arrival against each request that may still own it. A beat that fits none of them is reported at the beat, and a beat that carries the data of another of those requests only at the answer (`commit_twins`).
+- The top-level reference model matches AR and AW transfers to requests in decision order by address, length, cache, QoS and AWATOP. Identical requests around a commit are told apart by the table of each one's translation cycle, which the credit pulse of its header flit gives, so a twin that its table denies leaves the lists of requests that may reach AXI at its decision. The move of an AXI ID between twins at an answer, which `commit_twins` was written to reach, is then no longer needed and no test reaches it (none in `make top-run TEST=commit_twins SEED=41`), and that test accepts no move when every twin was judged by the table of its credit pulse. Two permitted twins are still told apart only when one of them is answered, because the specification does not say which tag a request takes. Every W beat is checked on arrival against each request that may still own it. A beat that fits none of them is reported at the beat, and a beat that carries the data of another of those requests only at the answer (`commit_twins`).
 - The top-level test `tracker_collisions` times the RLAST and B pair from the stage budget and cannot see that the two headers were being decided in exactly that cycle. The `req_tracker` unit testbench forces the case.
 - `throughput_key_space` reaches at most 251 requests in flight and 7 active keys in one set at the 400-cycle latency (`make top-run TEST=throughput_key_space SEED=813` on the RTL with translation). The overflow table at the port's sized load is exercised only by `key_space_scale`, over 30,000 cycles instead of 100,000 to save test time.
 - A decision that waits for an order-list entry cannot be seen at the ports. `key_space_scale` only reports, from the testbench's own count of tags and read lines per the specification, that every cycle without link credit fell where tags or read lines were close to running out, and it does not check this.
+- The regulator model lowers OUTSTANDING for a retiring OK or FABRIC_ERROR header by matching it to the oldest unretired permitted request with the same source, `rtag`, stream and opcode. Two unordered requests with the same fields outstanding under different regulators would be told apart wrongly half the time, because the response does not carry the partition. No test sends such a pair.
 - The statistics model predicts the RESPONSES and FABRIC_ERROR events at each port's boundary from the response flits and the R and B handshakes that the testbench sees. The decision events (ACCEPTED to MALFORMED) are taken from that boundary inside the block, because decisions cannot be seen at the ports, so their timing is checked only from the boundary to the registers and their totals against the model once the port is idle.
 - The testbench's register model treats an access at a byte offset as unmapped. Only the byte offset walk of `register_map`, which applies each write at its word address in the model, checks that PADDR[1:0] are ignored.
 - The drop counters saturate at 2^32 - 1 and the statistics counters wrap at 32 bits, which no top-level test reaches. The `viol_logger` unit testbench saturates 5-bit drop counters and the `stats` unit testbench wraps 6-bit counters instead.
