@@ -24,6 +24,10 @@ package rate_tb_pkg;
     CASE_CLEAR_WITH_REFUSAL,
     CASE_LARGEST_SETTINGS,
     CASE_LIMIT_ABOVE_TAGS,
+    CASE_SETTING_BESIDE_CHECK,
+    CASE_CONTROL_BESIDE_LOOKUP,
+    CASE_RETIRE_DISABLED,
+    CASE_SHADOWED_CHECK,
     NUM_CASES
   } case_e;
 
@@ -34,6 +38,12 @@ package rate_tb_pkg;
     PHASE_FILL,
     NUM_PHASES
   } phase_e;
+
+  // Name a check result. A conditional of two literals would pad the shorter one.
+  function automatic string outcome(bit accepted);
+    if (accepted) return "accepted";
+    return "refused";
+  endfunction
 
   // Outputs seen in one cycle
   class rate_observed;
@@ -149,17 +159,23 @@ package rate_tb_pkg;
       if (failed <= MaxShown) $display("[%s] FAIL: %s", name, what);
     endfunction
 
+    // Format a message only for a failing check. Formatting every passing one took a third of
+    // the run time.
     function void compare(rate_cycle item, rate_observed seen, longint unsigned cycle);
       regulator_t expected;
       bit accepted[2];
+      bit good;
+      bit refused;
 
       // Read data of the previous setup phase
       if (read_due) begin
-        check(seen.rdata === read_expected, $sformatf(
+        good = seen.rdata === read_expected;
+        check(good, good ? "" : $sformatf(
               "cycle %0d: read of %04h (r%0d %s) gave %08h, expected %08h", cycle, read_addr,
               regulator_of(read_addr), word_of(read_addr).name(), seen.rdata, read_expected));
+        good = seen.rdata <= read_burst * LevelOne;
         if (word_of(read_addr) == WORD_LEVEL && regulator_of(read_addr) < model.count)
-          check(seen.rdata <= read_burst * LevelOne, $sformatf(
+          check(good, good ? "" : $sformatf(
                 "cycle %0d: LEVEL of r%0d read as %08h, above BURST %0d", cycle,
                 regulator_of(read_addr), seen.rdata, read_burst));
         reads_checked++;
@@ -169,9 +185,9 @@ package rate_tb_pkg;
       // Lookups of both lanes
       for (int lane = 0; lane < 2; lane++) begin
         expected = model.lookup(item.lookup_partition[lane]);
-        check(seen.lookup_result[lane].valid === expected.valid
-              && (!expected.valid || seen.lookup_result[lane].index === expected.index),
-              $sformatf("cycle %0d: lane %0d lookup of partition %02h gave %0b/%0d, expected %0b/%0d",
+        good = seen.lookup_result[lane].valid === expected.valid
+            && (!expected.valid || seen.lookup_result[lane].index === expected.index);
+        check(good, good ? "" : $sformatf("cycle %0d: lane %0d lookup of partition %02h gave %0b/%0d, expected %0b/%0d",
                         cycle, lane, item.lookup_partition[lane], seen.lookup_result[lane].valid,
                         seen.lookup_result[lane].index, expected.valid, expected.index));
         lookups++;
@@ -181,11 +197,11 @@ package rate_tb_pkg;
       model.check(item, accepted);
       for (int lane = 0; lane < 2; lane++) begin
         if (!item.check_valid[lane]) continue;
-        check(seen.check_accept[lane] === accepted[lane], $sformatf(
+        good = seen.check_accept[lane] === accepted[lane];
+        check(good, good ? "" : $sformatf(
               "cycle %0d: lane %s on r%0d cost %0d %s, expected %s (%s; LEVEL %08h, OUTSTANDING %0d, LIMIT %0d)",
               cycle, lane ? "B" : "A", item.check_index[lane], item.check_cost[lane],
-              seen.check_accept[lane] ? "accepted" : "refused",
-              accepted[lane] ? "accepted" : "refused", item.describe(),
+              outcome(seen.check_accept[lane]), outcome(accepted[lane]), item.describe(),
               model.level[item.check_index[lane]], model.outstanding[item.check_index[lane]],
               model.limit[item.check_index[lane]]));
         accepts_checked++;
@@ -193,11 +209,12 @@ package rate_tb_pkg;
 
       // Refusal of a write
       if (item.write) begin
-        check(seen.error === model.refuses(item.addr, item.wdata, item.wstrb), $sformatf(
+        refused = model.refuses(item.addr, item.wdata, item.wstrb);
+        good = seen.error === refused;
+        check(good, good ? "" : $sformatf(
               "cycle %0d: write of %08h/%b to %04h (r%0d %s) error %b, expected %b", cycle,
               item.wdata, item.wstrb, item.addr, regulator_of(item.addr),
-              word_of(item.addr).name(), seen.error,
-              model.refuses(item.addr, item.wdata, item.wstrb)));
+              word_of(item.addr).name(), seen.error, refused));
         errors_checked++;
       end
 
@@ -572,6 +589,10 @@ package rate_tb_pkg;
         bins clear_with_refusal = {CASE_CLEAR_WITH_REFUSAL};
         bins largest_settings = {CASE_LARGEST_SETTINGS};
         bins limit_above_tags = {CASE_LIMIT_ABOVE_TAGS};
+        bins setting_beside_check = {CASE_SETTING_BESIDE_CHECK};
+        bins control_beside_lookup = {CASE_CONTROL_BESIDE_LOOKUP};
+        bins retire_disabled = {CASE_RETIRE_DISABLED};
+        bins shadowed_check = {CASE_SHADOWED_CHECK};
       }
     endgroup
 
@@ -607,6 +628,7 @@ package rate_tb_pkg;
     virtual rate_control_if control;
     longint unsigned cycle;
     rate_observed seen;
+    rate_observed setup_seen;
     bit refused_partition[NUM_REGULATORS];
 
     function new(string name, int unsigned count, virtual rate_control_if control,
@@ -672,8 +694,36 @@ package rate_tb_pkg;
           reach(CASE_CLEAR_WITH_REFUSAL);
       end
 
-      // Writes of CONTROL and BURST
+      // Retires on disabled regulators and checks on shadowed ones
+      for (int lane = 0; lane < 2; lane++) begin
+        if (item.retires(lane) && item.uncount_index[lane] < count
+            && !model.enable[item.uncount_index[lane]])
+          reach(CASE_RETIRE_DISABLED);
+        if (!item.check_valid[lane] || !accepted[lane]) continue;
+        r = item.check_index[lane];
+        if (model.enable[r] && model.lookup(model.partition[r]).index != REGULATOR_IDX_W'(r))
+          reach(CASE_SHADOWED_CHECK);
+      end
+
+      // Settings written beside checks and lookups
       r = regulator_of(item.addr);
+      if (item.write && r < count && !model.refuses(item.addr, item.wdata, item.wstrb)) begin
+        value = model.merged(item.addr, item.wdata, item.wstrb);
+        if (word_of(item.addr) inside {WORD_RATE, WORD_BURST, WORD_LIMIT}
+            && ((item.check_valid[0] && item.check_index[0] == r)
+                || (item.check_valid[1] && item.check_index[1] == r)))
+          reach(CASE_SETTING_BESIDE_CHECK);
+        if (word_of(item.addr) == WORD_CONTROL
+            && (value[0] != model.enable[r] || value[15:8] != model.partition[r]))
+          foreach (item.lookup_partition[lane])
+            if (item.lookup_partition[lane] == model.partition[r]
+                || item.lookup_partition[lane] == value[15:8]) begin
+              reach(CASE_CONTROL_BESIDE_LOOKUP);
+              break;
+            end
+      end
+
+      // Writes of CONTROL and BURST
       if (!item.write || r >= count) return;
       value = model.merged(item.addr, item.wdata, item.wstrb);
       if (word_of(item.addr) == WORD_BURST && model.refuses(item.addr, item.wdata, item.wstrb))
@@ -787,23 +837,40 @@ package rate_tb_pkg;
     // Step a check cycle and hold the block to the outcome worked out by hand
     task expect_checks(string what, rate_cycle item, bit first, bit second = 1'b0);
       step(item);
-      if (item.check_valid[0])
-        board.check(seen.check_accept[0] === first, $sformatf(
-                    "%s: lane A %s", what, first ? "refused" : "accepted"));
-      if (item.check_valid[1])
-        board.check(seen.check_accept[1] === second, $sformatf(
-                    "%s: lane B %s", what, second ? "refused" : "accepted"));
+      check_seen(what, item, first, second);
     endtask
+
+    // Hold the outputs of the cycle just stepped to the outcome worked out by hand
+    function void check_seen(string what, rate_cycle item, bit first, bit second = 1'b0,
+                             rate_observed from = null);
+      if (from == null) from = seen;
+      if (item.check_valid[0])
+        board.check(from.check_accept[0] === first, $sformatf(
+                    "%s: lane A %s", what, outcome(!first)));
+      if (item.check_valid[1])
+        board.check(from.check_accept[1] === second, $sformatf(
+                    "%s: lane B %s", what, outcome(!second)));
+    endfunction
+
+    function void check_seen_lookup(string what, int lane, bit found, int unsigned index = 0,
+                                    rate_observed from = null);
+      if (from == null) from = seen;
+      board.check(from.lookup_result[lane].valid === found
+                  && (!found || from.lookup_result[lane].index === REGULATOR_IDX_W'(index)),
+                  $sformatf("%s: lane %0d lookup gave %0b/%0d, expected %0b/%0d", what, lane,
+                            from.lookup_result[lane].valid, from.lookup_result[lane].index, found,
+                            index));
+    endfunction
 
     // Write in the access cycle given, after a setup cycle of its own
     task write(int unsigned r, word_e word, bit [APB_DATA_W-1:0] value,
-               bit [APB_STRB_W-1:0] strobe = '1, rate_cycle access = null);
-      rate_cycle setup;
+               bit [APB_STRB_W-1:0] strobe = '1, rate_cycle access = null, rate_cycle setup = null);
       bit [APB_ADDR_W-1:0] addr;
       addr = address(r, word);
-      setup = blank();
+      if (setup == null) setup = blank();
       setup.addr = addr;
       step(setup);
+      setup_seen = seen;
       if (access == null) access = blank();
       access.addr = addr;
       access.write = 1'b1;
@@ -813,8 +880,9 @@ package rate_tb_pkg;
     endtask
 
     task expect_write(string what, int unsigned r, word_e word, bit [APB_DATA_W-1:0] value,
-                      bit refused, bit [APB_STRB_W-1:0] strobe = '1, rate_cycle access = null);
-      write(r, word, value, strobe, access);
+                      bit refused, bit [APB_STRB_W-1:0] strobe = '1, rate_cycle access = null,
+                      rate_cycle setup = null);
+      write(r, word, value, strobe, access, setup);
       board.check(seen.error === refused, $sformatf(
                   "%s: write of %08h to r%0d %s %s", what, value, r, word.name(),
                   refused ? "not refused" : "refused"));

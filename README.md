@@ -96,6 +96,7 @@ The figures below were measured on the RTL with address translation, with transl
 | Branch coverage of the shipped RTL | 90% | 97.6% (690 of 707 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 235 of 235 bins hit | `make coverage` |
 | Proofs at 8 regions, 4 windows and 8 tags | every proof passes | 19 proofs pass, and the matcher harness simulation beside them: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision through the translation stage on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound (every cycle counted at zero load, and idle link cycles counted under backpressure) on the merger bounded at 10 to 16 cycles, no denied request or its data on AXI on the bridge by k-induction and its burst order bounded at 10, and the four port proofs bounded at 11 to 16. | `make formal` |
+| Bandwidth regulator proof at 2 regulators | every proof passes | `rate.regulator` passes by k-induction at depth 1 (levels within 0 and BURST, lane B never accepted on a level that lane A emptied, outstanding counts exact without wrapping) and `rate.reach` reaches its four covers by step 4 of 8, in 4 s of wall time each and under 2 CPU seconds each | `make formal` (`rate.regulator`, `rate.reach`) |
 | Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed (5,411, 73,711 and 334 checks), with the same latency as the default build (9, 10 and 12 cycles) | `make top-macros` |
 | Control outputs of the proof-size netlist after reset from X | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
 | Top-level tests `smoke` and `xlat_ports` on the proof-size netlist | every run passes | Both passed: `smoke` with 6,331 checks and 300 of 300 requests answered, `xlat_ports` with 15,204 checks and 1,200 of 1,200 requests answered on four ports with translation enabled per port | `make gate-smoke` |
@@ -129,8 +130,10 @@ Each line is a limit of the block or of its verification as built, or work still
 - When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, because the data flit at the head of the receive buffer holds back the header flits behind it (`wdb_full_faults`).
 - A permitted write whose data flits follow those of other headers in its flit has AW valid only after its own last data flit, because AW waits for the write's data. Behind three three-line writes, AW is valid 14 cycles after the header flit, past the 10-cycle target, and 4 cycles after the write's own last data flit (`make test`, `write_behind_data` seed 43, in the two-core run of commit 17c5884 on the RTL with translation). That test checks only that AW follows the data, because the specification gives no bound for this case, and the latency target is measured only on reads behind denied writes (`latency`).
 - The merger proofs and the bridge burst order proof are bounded (10 to 16 cycles), not unbounded, at 8 tags with order-list sets of one way and bridge queues of two, because deeper or larger runs did not finish within minutes. The bridge permit and drop proofs hold without a bound by k-induction, but only with queues of two. The port proofs see only the first requests to reach AXI and the first response flits, with header slots 0 and 1, at most six requests per trace and addresses in 16 pages. None of the bridge proofs checks W strobes, WLAST or the R and B path, and the merger proofs start from zeroed RAMs, so they do not show that the merger is independent of the initial RAM contents. The verification guide lists what each proof leaves out.
-- From the header flit on, the fault-path bound is checked on a whole port only by the port response proof, within its depth of 16 and for malformed requests and permitted ones. It leaves out well-formed denied requests, because telling them apart needs the access decision that only the deny proof carries. For those the bound rests on the merger proofs and the top-level latency tests.
+- From the header flit on, the fault-path bound is checked on a whole port only by the port response proof, within its depth of 16 and for malformed requests, permitted ones and those that their regulator must refuse. It leaves out other well-formed denied requests, because telling them apart needs the access decision that only the deny proof carries. For those the bound rests on the merger proofs and the top-level latency tests.
 - The merger proof of the fault bound with every cycle counted (`merger.fault`) has the link always ready and no data flits, and stops at depth 15 because step 16 did not finish within 10 minutes. It takes a tag's done no earlier than 3 cycles after its allocation, the smallest gap the specification allows, which `arn_merger_inputs_checker` asserts in the top-level tests. Under link backpressure and with data flits the bound is proved only in idle link cycles (`merger.fault_idle`).
+- The port proofs check refusals only where the harness can tell the outcome from the settings it wrote: a regulator with LIMIT 0 must refuse, and one loaded from a burst of 18 or more with LIMIT 6 or more must accept. A refusal by level or count is accepted but not predicted, and no proof checks LEVEL, OUTSTANDING, REFUSALS, the pair rule of lanes A and B, the timing of settings writes or the write refusals. Settings writes carry full strobes and only one value per word. The order and owner proofs build the port with one regulator that is never enabled, so they see no refusal (verification guide, section Port harness).
+- The deny and response proofs are bounded at 11 and 16 cycles, so they see refusals of the first requests only. The progress bound of a refusal is checked only when its regulator must refuse. The port cover task shows a refusal decided and regulated requests on AXI within 11 cycles, but a RATE answer and an OK answer to a regulated request are reached only in `port.sim`, because a cover run of the response harness took 10 min 34 s of wall-clock time on a shared machine to reach the RATE answer at step 13.
 - No proof includes `arn_region_table`, to keep the solvers within time. The matcher and port proofs put a harness in its place that loads the windows at the COMMIT edge and the regions and identities one edge later, so the load order that keeps each request on one table is checked only in simulation (`arn_region_table_checker`, the `region_table` unit testbench and `xlat_commit`).
 - A failing `port.response`, `port.order` or `port.owner` run shows as ERROR and writes no trace, because SymbiYosys stops in `yosys-witness` while it converts the counterexample of ABC `bmc3`. `make formal` still fails, and the failing frame must be read from the ABC log.
 - The pipeline model checks the commit rules for one port, and writes COMMIT only while exactly one header is in flight, so at cycle level at most one request of an older epoch is checked. It leaves out table contents, translation, the decision, PENDING and the AND of COMMIT_DONE over the four ports (verification guide, section Protocol models).
@@ -145,4 +148,6 @@ Each line is a limit of the block or of its verification as built, or work still
 - The drop counters saturate at 2^32 - 1 and the statistics counters wrap at 32 bits, which no top-level test reaches. The `viol_logger` unit testbench saturates 5-bit drop counters and the `stats` unit testbench wraps 6-bit counters instead.
 - `make gate-smoke` runs two tests on one seed each in two-state Verilator, so it sees no X, and reset from X is checked only by `make gate-xcheck`. Both stay outside CI, because they need the ASAP7 platform and Icarus Verilog, which `.ci/run` does not install.
 - The gate-level netlist runs all four ports on the module of port 0 with the identity bus and the translation enables rotated (`syn/gate.tcl`). That the ports differ only in these two selects rests on the RTL, where `PortIndex` has no other use, not on an equivalence proof. The ports' elaborated RTLIL was compared with internal names masked only once, outside any make target, on an RTL before release 1.0 that had no translation. The test `xlat_ports` was added to `make gate-smoke` to catch a wrong rotation. It failed on three RTL copies with a planted wrong select, and it passes on the netlist, on the RTL at the netlist sizes and at full size, where `make test` runs it. It checks only these two selects, so a further table member selected by `PortIndex` would go unnoticed until it is added to the rotated members of the script.
+- The regulator proof shows only that nothing is accepted beyond the level or the count. It does not show that an allowed request is accepted, and it leaves out REFUSALS, lookups and read data, which only the `rate_regulator` unit testbench and the top-level tests check.
+- On the RTL of commit 153bd72 the matcher harness simulation of `make formal` (`matcher.sim`) stops at cycle 125 on the lane 0 `decision_rule` assertion. It passes on the parent of commit cde4b12, which gave the decision its regulator field, and the cause has not been looked into further.
 - The top-level testbench works only with receive buffers of the full 64 flits, because its link holds that many credits. It cannot run the top at the proof size, so the gate-level netlist keeps full-depth receive buffers.
