@@ -376,10 +376,21 @@ the first row at cycle 215. The rows were run on the RTL of commit 0bbde60.
        ``reg_registers`` passed on this copy, because its strobe walk never
        wrote a BURST of 0 to 2, and the explicit BURST writes around the
        bound were added to it afterwards.
+   * - An enable never fills LEVEL to BURST (``!enable[r]`` made
+       ``enable[r]``)
+     - ``reg_registers`` (924), ``reg_corners`` (920)
+     - The model's read check and the test's own check of LEVEL after the
+       enable (2 failed), and responses with reason RATE for requests the
+       model accepted (238 failed)
    * - Retirements never lower OUTSTANDING
      - ``reg_corners`` (920)
      - Responses with reason RATE for requests the model accepted, PSLVERR
        on writes that move PARTITION, and register reads (94 failed)
+   * - STATS_CLEAR leaves REFUSALS as they are (``|| clear_refusals``
+       removed)
+     - ``reg_corners`` (920)
+     - The model's read check and the test's own check of REFUSALS after
+       STATS_CLEAR (4 failed)
    * - REFUSED statistics counter held at 0 (``arn_stats``)
      - ``reg_corners`` (920)
      - REFUSED read and boundary totals at idle against the model (3 failed)
