@@ -357,8 +357,8 @@
   function void check_every_kind(string label);
     stat_table_t totals = env.stats_model.model_totals(env.sb);
 
-    // Leave out REFUSED, because these tests enable no regulator. The boundary comparison
-    // with the model still checks that the design counts no refusal.
+    // Leave out REFUSED, because of these tests only stats_traffic enables a regulator. The
+    // boundary comparison with the model still checks every REFUSED count.
     foreach (totals[p, kind])
       if (kind != STAT_REFUSED)
         check(totals[p][kind] != 0, $sformatf("%s: port %0d saw no %s event", label, p,
