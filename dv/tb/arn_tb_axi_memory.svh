@@ -129,9 +129,16 @@ class arn_tb_axi_memory;
   endfunction
 
   function void choose_error(arn_tb_axi_txn txn, int unsigned beats);
+    bit error = 1'b0;
+    bit exokay = 1'b0;
     txn.resp = AXI_OKAY;
-    if (error_percent != 0 && chance(error_percent)) txn.resp = chance(50) ? AXI_SLVERR : AXI_DECERR;
-    else if (exokay_percent != 0 && chance(exokay_percent)) txn.resp = AXI_EXOKAY;
+    if (error_percent != 0) error = chance(error_percent);
+    if (error) begin
+      txn.resp = chance(50) ? AXI_SLVERR : AXI_DECERR;
+    end else begin
+      if (exokay_percent != 0) exokay = chance(exokay_percent);
+      if (exokay) txn.resp = AXI_EXOKAY;
+    end
     txn.error_beat = $urandom % beats;
   endfunction
 
@@ -427,20 +434,24 @@ class arn_tb_axi_memory;
       // Next R beat, any due ID, so bursts interleave
       if (r_current != null && collision_driven) begin
         drive_r();
-      end else if (r_current == null && chance(r_valid_percent)) begin
-        r_current = pick(reads, now, 1'b1);
-        if (r_current != null) drive_r();
+      end else if (r_current == null) begin
+        if (chance(r_valid_percent)) begin
+          r_current = pick(reads, now, 1'b1);
+          if (r_current != null) drive_r();
+        end
       end
       vif.cb.rvalid <= (r_current != null);
 
       if (b_current != null && collision_driven) begin
         vif.cb.bid <= b_current.addr.id;
         vif.cb.bresp <= b_current.resp;
-      end else if (b_current == null && (chance(b_valid_percent) || collide)) begin
-        b_current = pick(writes_done, now, 1'b0);
-        if (b_current != null) begin
-          vif.cb.bid <= b_current.addr.id;
-          vif.cb.bresp <= b_current.resp;
+      end else if (b_current == null) begin
+        if (chance(b_valid_percent) || collide) begin
+          b_current = pick(writes_done, now, 1'b0);
+          if (b_current != null) begin
+            vif.cb.bid <= b_current.addr.id;
+            vif.cb.bresp <= b_current.resp;
+          end
         end
       end
       vif.cb.bvalid <= (b_current != null);
@@ -453,7 +464,8 @@ class arn_tb_axi_memory;
         coverage.cg_stall.sample(COV_B);
 
       arready_driven = chance(ar_ready_percent);
-      awready_driven = !hold_aw && chance(aw_ready_percent);
+      awready_driven = 1'b0;
+      if (!hold_aw) awready_driven = chance(aw_ready_percent);
       wready_driven = (w_ready_pattern.size() != 0) ? w_ready_pattern[now % w_ready_pattern.size()] :
           chance(w_ready_percent);
 

@@ -68,6 +68,9 @@ function automatic int unsigned random_range(int unsigned low, int unsigned high
   return low + ($urandom % (high - low + 1));
 endfunction
 
+// Call a drawing function such as this one in a statement of its own or in a branch of an if,
+// never on the right of && or ||. Verilator 5.052 evaluates it there unconditionally in a build
+// without coverage, so that build would draw other stimulus than the one with coverage.
 function automatic bit chance(int unsigned percent);
   return ($urandom % 100) < percent;
 endfunction

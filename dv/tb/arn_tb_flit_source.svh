@@ -44,6 +44,9 @@ class arn_tb_flit_source;
   int unsigned num_streams = 4;
   int unsigned straddle_percent = 0;
 
+  // Random requests that take the requester tag of the last request of their source
+  int unsigned repeat_rtag_percent = 0;
+
   // Headers in every header flit, with no NOP slot, or 0 for a random count
   int unsigned fixed_slots = 0;
 
@@ -85,6 +88,7 @@ class arn_tb_flit_source;
   arn_tb_flit_group current_group;
   int unsigned requests_sent;
   bit [RTAG_W-1:0] next_rtag;
+  bit [RTAG_W-1:0] last_rtag[bit [SRC_W-1:0]];
   int unsigned in_flight;
   bit stop_traffic;
   longint unsigned pair_cycle;
@@ -201,6 +205,7 @@ class arn_tb_flit_source;
   // Requests go to memory only when well formed, so only those hold lines
   function void track(arn_tb_request req);
     in_flight++;
+    last_rtag[req.hdr.source] = req.hdr.rtag;
     if (req.hdr.opcode inside {[OP_READ : OP_ATOMIC_COMPARE]} && req.hdr.length != 0 &&
         req.hdr.length <= MAX_LEN)
       mark_lines(req, 1'b1);
@@ -235,8 +240,9 @@ class arn_tb_flit_source;
   endfunction
 
   function longint unsigned line_address(longint unsigned addr, int unsigned length);
-    if (straddle_percent != 0 && length > 1 && page_high > page_low && chance(straddle_percent))
-      return straddle_address(length);
+    if (straddle_percent != 0 && length > 1 && page_high > page_low) begin
+      if (chance(straddle_percent)) return straddle_address(length);
+    end
     return addr;
   endfunction
 
@@ -294,7 +300,12 @@ class arn_tb_flit_source;
       end else begin
         req = malformed_request(source, stream, unordered, partition);
       end
-      if (lines_free(req)) return req;
+      if (lines_free(req)) begin
+        if (repeat_rtag_percent != 0 && last_rtag.exists(source)) begin
+          if (chance(repeat_rtag_percent)) req.hdr.rtag = last_rtag[source];
+        end
+        return req;
+      end
       next_rtag--;
     end
     return null;
@@ -482,6 +493,7 @@ class arn_tb_flit_source;
   task run();
     flit_entry_t entry;
     longint unsigned cycle;
+    bit idle;
     forever begin
       @(vif.cb);
       cycle = vif.cb.cycle;
@@ -550,17 +562,20 @@ class arn_tb_flit_source;
         current_group = queue.pop_front();
         expand(current_group);
       end
-      if (pending.size() != 0 && pending[0].delay != 0) pending[0].delay--;
-      else if (cycle + 1 < hold_until) driving = 1'b0;
-      else if (idle_percent != 0 && chance(idle_percent)) driving = 1'b0;
-      else if (pending.size() != 0 && (rate_hundredths == 0 || tokens >= 100)) begin
-        if (measure) wanted_cycles++;
-        if (credits > 0) begin
-          driving = 1'b1;
-          if (measure) measured_flits++;
-          if (rate_hundredths != 0) tokens -= 100;
-        end else if (measure) begin
-          held_off_cycles++;
+      if (pending.size() != 0 && pending[0].delay != 0) begin
+        pending[0].delay--;
+      end else if (cycle + 1 >= hold_until) begin
+        idle = 1'b0;
+        if (idle_percent != 0) idle = chance(idle_percent);
+        if (!idle && pending.size() != 0 && (rate_hundredths == 0 || tokens >= 100)) begin
+          if (measure) wanted_cycles++;
+          if (credits > 0) begin
+            driving = 1'b1;
+            if (measure) measured_flits++;
+            if (rate_hundredths != 0) tokens -= 100;
+          end else if (measure) begin
+            held_off_cycles++;
+          end
         end
       end
       vif.cb.rx_valid <= driving;

@@ -803,6 +803,7 @@
     longint unsigned drops_before;
     longint unsigned drops_after;
     bit [31:0] count;
+    bit pop;
     bit [31:0] value;
     log_entry_t entry;
     int unsigned popped = 0;
@@ -825,7 +826,9 @@
     join_none
     for (int i = 0; i < 600; i++) begin
       log_read(REG_LOG_COUNT, count);
-      if (count != 0 || chance(20)) begin
+      pop = count != 0;
+      if (!pop) pop = chance(20);
+      if (pop) begin
         if (count != 0) read_oldest(entry);
         if (chance(10)) log_write(REG_LOG_POP, 32'hFFFF_FFFE);
         log_write(REG_LOG_POP, 32'h1, chance(20) ? 4'h0 : 4'hF);

@@ -34,6 +34,7 @@
       "order_tail_race": order_tail_race();
       "order_full_churn": order_full_churn();
       "unordered_bypass": unordered_bypass();
+      "repeated_rtags": repeated_rtags();
       default: found = 1'b0;
     endcase
   endtask
@@ -769,7 +770,7 @@
         record = probe_vif.cb.viol_record[port][lane];
         tag_key = {record.source, record.rtag};
         if (env.sb.by_tag[port].exists(tag_key))
-          intake_cycle[env.sb.by_tag[port][tag_key].seq] = env.now();
+          intake_cycle[env.sb.by_tag[port][tag_key][0].seq] = env.now();
       end
     end
   endtask
@@ -896,6 +897,8 @@
     int unsigned stalls = 0;
     int unsigned full_faults = 0;
     int unsigned queued;
+    bit live_key_found;
+    bit write_live;
     int unsigned bound;
     int unsigned lone_checked = 0;
     int unsigned pick;
@@ -993,6 +996,14 @@
       slots = random_range(1, SLOTS_PER_FLIT);
       for (int s = 0; s < slots; s++) begin
         pick = $urandom % 100;
+
+        // Draw for a live key ahead of the branches, see chance()
+        live_key_found = 1'b0;
+        write_live = 1'b0;
+        if (pick >= 70 && pick < 85)
+          live_key_found = pick_live_key(live_keys, target > ChurnFill, key);
+        if (live_key_found && target > ChurnFill) write_live = chance(50);
+
         if (live < target && pick < 50) begin
           req = churn_hold(source, idle_churn_key(next_key), next_line++, 60, 900);
           holds.push_back(req);
@@ -1005,8 +1016,8 @@
           faults.push_back(req);
           fault_clean.push_back(target <= ChurnFill);
           live++;
-        end else if (pick < 85 && pick_live_key(live_keys, target > ChurnFill, key)) begin
-          if (target > ChurnFill && chance(50)) begin
+        end else if (live_key_found) begin
+          if (write_live) begin
             req = source.build(OP_WRITE, 64'h300000 + (f % 64) * 64'h100, 64,
                                key[SRC_W+STREAM_W-1:STREAM_W], key[STREAM_W-1:0]);
             req.expected_reason = RSN_NO_MATCH;
@@ -1255,4 +1266,146 @@
     $display("[%0d] %0d of %0d unordered requests answered ahead of the held read of their key",
              env.now(), answered_early, passing.size());
     env.drain();
+  endtask
+
+  // Requests of one source that share requester tags, on two streams, ordered and unordered
+  localparam int unsigned RepeatRounds = 48;
+  localparam int unsigned RepeatPerRound = 8;
+  localparam int unsigned RepeatTags = 3;
+  localparam bit [SRC_W-1:0] RepeatSource = 12'h030;
+
+  // One request of a random kind in its own line. Region 0 grants every access on pages 0x500
+  // to 0x50F, region 1 reads only on 0x510 to 0x51F, and no region holds 0x520 to 0x52F.
+  function arn_tb_request repeat_request(arn_tb_flit_source source, int unsigned line,
+                                         bit [RTAG_W-1:0] rtag);
+    arn_tb_request req;
+    bit [STREAM_W-1:0] stream = 6'(1 + $urandom % 2);
+    bit unordered = chance(35);
+    longint unsigned offset = longint'(line % 512) * LINE_BYTES;
+    int unsigned length = chance(50) ? 64 : 128;
+    int unsigned kind = $urandom % 6;
+
+    // Draw the kind first, because Verilator draws a case expression again for every item
+    case (kind)
+      0: begin
+        req = source.build(OP_READ, 64'h500000 + offset, length, RepeatSource, stream, unordered);
+        req.expected_reason = RSN_NONE;
+      end
+      1: begin
+        req = source.build(OP_WRITE, 64'h500000 + offset, length, RepeatSource, stream, unordered);
+        req.expected_reason = RSN_NONE;
+      end
+      2: begin
+        req = source.build(OP_ATOMIC_LOAD, 64'h500000 + offset + 8, 8, RepeatSource, stream,
+                           unordered);
+        req.expected_reason = RSN_NONE;
+      end
+      3: begin
+        req = source.build(OP_WRITE, 64'h510000 + offset, length, RepeatSource, stream, unordered);
+        req.expected_reason = RSN_PERMISSION;
+      end
+      4: begin
+        req = source.build(OP_READ, 64'h520000 + offset, length, RepeatSource, stream, unordered);
+        req.expected_reason = RSN_NO_MATCH;
+      end
+      default: begin
+        req = source.build(OP_ATOMIC_SWAP, 64'h510000 + offset + 8, 8, RepeatSource, stream,
+                           unordered);
+        req.expected_reason = RSN_PERMISSION;
+      end
+    endcase
+    req.hdr.rtag = rtag;
+    return req;
+  endfunction
+
+  task repeated_rtags();
+    region_t regions[$];
+    arn_tb_flit_source source = env.sources[0];
+    arn_tb_request round[$];
+    arn_tb_request flit[$];
+    arn_tb_request req;
+    arn_tb_request first;
+    arn_tb_request second;
+    int unsigned line = 0;
+    int unsigned size;
+    int unsigned same_key = 0;
+    int unsigned overtaken = 0;
+    int unsigned two_streams = 0;
+    int unsigned reads = 0;
+    int unsigned writes = 0;
+    int unsigned denied = 0;
+    bit overlap[int unsigned];
+
+    regions.push_back(env.make_region(64'h500, 64'h50F, 1, 1, 1));
+    regions.push_back(env.make_region(64'h510, 64'h51F, 1, 0, 0));
+    env.program_regions(regions);
+    env.commit();
+    env.memories[0].latency_mean = 40;
+    env.sinks[0].ready_percent = 70;
+
+    // Send each round under one of a few tags, so rounds overlap on a tag
+    for (int r = 0; r < RepeatRounds; r++) begin
+      round.delete();
+      for (int i = 0; i < RepeatPerRound; i++) round.push_back(repeat_request(source, line++,
+                                                                            12'(r % RepeatTags)));
+
+      // Hold the round's first permitted read, so later requests of its key must wait
+      foreach (round[i])
+        if (round[i].is_read() && round[i].expected_reason == RSN_NONE) begin
+          env.memories[0].extra_latency[round[i].hdr.addr] = random_range(100, 400);
+          break;
+        end
+
+      // Two unordered writes alike, whose responses cannot be told apart
+      if (r % 4 == 0) begin
+        req = source.build(OP_WRITE, 64'h500000 + (line++ % 512) * LINE_BYTES, 128, RepeatSource,
+                           1, 1'b1);
+        req.hdr.rtag = 12'(r % RepeatTags);
+        req.expected_reason = RSN_NONE;
+        round.push_back(req);
+        req = source.build(OP_WRITE, 64'h500000 + (line++ % 512) * LINE_BYTES, 128, RepeatSource,
+                           1, 1'b1);
+        req.hdr.rtag = 12'(r % RepeatTags);
+        req.expected_reason = RSN_NONE;
+        round.push_back(req);
+      end
+
+      while (round.size() != 0) begin
+        size = random_range(1, 4);
+        flit.delete();
+        while (flit.size() < size && round.size() != 0) flit.push_back(round.pop_front());
+        source.send(flit);
+      end
+      env.wait_cycles(random_range(0, 40));
+    end
+    env.drain();
+
+    // Count the repeats that overlapped, by case
+    foreach (env.sb.history[a]) begin
+      first = env.sb.history[a];
+      if (first.port != 0 || first.hdr.source != RepeatSource) continue;
+      for (int b = a + 1; b < env.sb.history.size(); b++) begin
+        second = env.sb.history[b];
+        if (second.port != 0 || second.hdr.rtag != first.hdr.rtag) continue;
+        if (second.header_cycle >= first.response_cycle) continue;
+        overlap[a] = 1'b1;
+        overlap[b] = 1'b1;
+        if (first.hdr.stream != second.hdr.stream) two_streams++;
+        else if (!first.hdr.unordered && !second.hdr.unordered) same_key++;
+        if (second.response_cycle < first.response_cycle) overtaken++;
+      end
+    end
+    foreach (overlap[i]) begin
+      req = env.sb.history[i];
+      if (req.response.status inside {ST_POISON, ST_FAULT}) denied++;
+      else if (req.is_read()) reads++;
+      else if (req.hdr.opcode == OP_WRITE) writes++;
+    end
+    $display("repeated tags: %0d requests overlapped another of their tag (%0d permitted reads, %0d permitted writes, %0d denied), %0d pairs on one ordered key, %0d on two streams, %0d answered ahead of an older one, %0d AXI IDs traded",
+             overlap.num(), reads, writes, denied, same_key, two_streams, overtaken,
+             env.sb.ids_traded);
+    check(same_key != 0 && two_streams != 0 && overtaken != 0,
+          "repeated tags never met on one ordered key, on two streams or out of request order");
+    check(reads != 0 && writes != 0 && denied != 0,
+          "repeated tags never included a permitted read, a permitted write and a denied request");
   endtask

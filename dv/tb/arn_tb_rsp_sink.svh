@@ -72,7 +72,7 @@ class arn_tb_rsp_sink;
       check(slot.reserved == '0, $sformatf("port %0d: reserved response bits set in slot %0d",
                                            port, s));
       headers.push_back(slot);
-      sb.on_response_header(port, slot);
+      sb.on_response_header(port, slot, cycle);
       data_expected += slot.dcount;
     end
     check(headers.size() != 0, $sformatf("port %0d: response header flit without a response",

@@ -28,8 +28,8 @@ class arn_tb_scoreboard;
   arn_tb_model model;
   int unsigned num_tags;
 
-  // Outstanding requests of each port
-  arn_tb_request by_tag[NUM_PORTS][bit [23:0]];
+  // Outstanding requests of each port by source and requester tag, oldest first
+  arn_tb_request by_tag[NUM_PORTS][bit [23:0]][$];
 
   // The same requests grouped by a hash of their transfers, so that a search for twins looks
   // at one small group instead of every outstanding request
@@ -64,7 +64,17 @@ class arn_tb_scoreboard;
   // W beats of the burst in progress on each port
   w_beat_t w_open[NUM_PORTS][$];
 
+  // Requests picked for the response headers of a flit whose data flits have not all arrived
+  arn_tb_request header_picks[NUM_PORTS][$];
+
+  // Answered requests whose response another outstanding one would have given as well, with
+  // that one beside it. Its AXI ID stays in use until the design shows which was answered.
+  arn_tb_request alike_answered[NUM_PORTS][$];
+  arn_tb_request alike_waiting[NUM_PORTS][$];
+
   int unsigned twins_moved;
+  int unsigned ids_traded;
+  int unsigned tags_repeated;
   int unsigned responses_checked;
   int unsigned status_count[4];
   int unsigned axi_checked;
@@ -86,6 +96,9 @@ class arn_tb_scoreboard;
       outstanding[p] = 0;
       lines_held[p] = 0;
       w_open[p].delete();
+      header_picks[p].delete();
+      alike_answered[p].delete();
+      alike_waiting[p].delete();
     end
     history.delete();
     done_seen.delete();
@@ -151,16 +164,17 @@ class arn_tb_scoreboard;
 
   // Enter or remove a request under its tag, keeping the transfer groups in step
   function void list_request(int unsigned port, bit [23:0] tag_key, arn_tb_request req);
-    if (by_tag[port].exists(tag_key)) unlist_request(port, tag_key);
-    by_tag[port][tag_key] = req;
+    if (is_listed(req)) unlist_request(port, tag_key, req);
+    by_tag[port][tag_key].push_back(req);
     req.transfer_hash = hash_transfers(req);
     by_transfer[port][req.transfer_hash].push_back(req);
   endfunction
 
-  function void unlist_request(int unsigned port, bit [23:0] tag_key);
-    arn_tb_request req = by_tag[port][tag_key];
+  function void unlist_request(int unsigned port, bit [23:0] tag_key, arn_tb_request req);
     longint unsigned hash = req.transfer_hash;
-    by_tag[port].delete(tag_key);
+    for (int i = by_tag[port][tag_key].size() - 1; i >= 0; i--)
+      if (by_tag[port][tag_key][i] == req) by_tag[port][tag_key].delete(i);
+    if (by_tag[port][tag_key].size() == 0) by_tag[port].delete(tag_key);
     for (int i = by_transfer[port][hash].size() - 1; i >= 0; i--)
       if (by_transfer[port][hash][i] == req) by_transfer[port][hash].delete(i);
     if (by_transfer[port][hash].size() == 0) by_transfer[port].delete(hash);
@@ -220,9 +234,7 @@ class arn_tb_scoreboard;
     req.version_open = req.timing_slack < 0;
     history.push_back(req);
 
-    if (by_tag[req.port].exists(tag_key))
-      report_error($sformatf("testbench sent two outstanding requests with one tag: %s",
-                             req.describe()));
+    if (by_tag[req.port].exists(tag_key)) tags_repeated++;
     list_request(req.port, tag_key, req);
     outstanding[req.port]++;
     if (!req.hdr.unordered) begin
@@ -255,7 +267,8 @@ class arn_tb_scoreboard;
 
   // A new table can permit requests that were denied by every earlier candidate
   function void on_commit();
-    foreach (by_tag[p]) foreach (by_tag[p][k]) if (by_tag[p][k].bursts_issued == 0) add_waiting(by_tag[p][k]);
+    foreach (by_tag[p]) foreach (by_tag[p][k]) foreach (by_tag[p][k][i])
+      if (by_tag[p][k][i].bursts_issued == 0) add_waiting(by_tag[p][k][i]);
   endfunction
 
   function void on_data_flit(arn_tb_request req, longint unsigned cycle);
@@ -324,9 +337,13 @@ class arn_tb_scoreboard;
     if (addr.id >= num_tags)
       report_error($sformatf("port %0d: %s ID %0d outside the tag range", port, channel, addr.id));
     if (req.bursts_issued == 0) begin
-      if (tag_map[port].exists(addr.id))
-        report_error($sformatf("port %0d: %s ID %0d reused while %s is outstanding", port,
-                               channel, addr.id, tag_map[port][addr.id].describe()));
+      // Trade in a statement of its own, see chance()
+      if (tag_map[port].exists(addr.id)) begin
+        if (!trade_id(port, addr.id))
+          report_error($sformatf("port %0d: %s ID %0d reused while %s is outstanding", port,
+                                 channel, addr.id, tag_map[port][addr.id].describe()));
+      end
+      forget_spare_id(port, addr.id);
       tag_map[port][addr.id] = req;
       lines_held[port] += req.r_expected;
       req.axi_id = addr.id;
@@ -685,11 +702,13 @@ class arn_tb_scoreboard;
   endfunction
 
   // The tag is free once the header flit has left, before its data flits follow
-  function void on_response_header(int unsigned port, rsp_hdr_t rsp);
-    bit [23:0] tag_key = {rsp.source, rsp.rtag};
+  function void on_response_header(int unsigned port, rsp_hdr_t rsp, longint unsigned cycle);
     arn_tb_request req;
-    if (!by_tag[port].exists(tag_key)) return;
-    req = by_tag[port][tag_key];
+    arn_tb_request fitting[$];
+    line_t no_data[$];
+    req = pick_answered(port, rsp, 1'b0, no_data, cycle, fitting);
+    header_picks[port].push_back(req);
+    if (req == null) return;
 
     // Settle twins before the data flits, because R beats of a moved ID may still arrive
     settle_twins(req, rsp);
@@ -703,7 +722,7 @@ class arn_tb_scoreboard;
     arn_tb_request twins[$];
     arn_tb_request first;
     bit later = 1'b0;
-    bit listed = by_tag[req.port].exists({req.hdr.source, req.hdr.rtag});
+    bit listed = is_listed(req);
     bit denied = rsp.status inside {ST_POISON, ST_FAULT};
     if (req.malformed != RSN_NONE || (req.bursts_issued != 0) != denied) return;
     twins_of(req, twins);
@@ -726,7 +745,7 @@ class arn_tb_scoreboard;
       if (first == null) return;
       if (!listed) list_request(req.port, {req.hdr.source, req.hdr.rtag}, req);
       shift_binding(first);
-      if (!listed) unlist_request(req.port, {req.hdr.source, req.hdr.rtag});
+      if (!listed) unlist_request(req.port, {req.hdr.source, req.hdr.rtag}, req);
     end
   endfunction
 
@@ -745,14 +764,14 @@ class arn_tb_scoreboard;
     bit have_first;
     line_t expected_data;
 
-    if (!by_tag[port].exists(tag_key)) begin
+    req = answered_request(port, rsp, data, cycle);
+    if (req == null) begin
       report_error($sformatf(
                    "port %0d: response (op %0d status %0d reason %0d src 0x%0h rtag 0x%0h) for no outstanding request",
                    port, rsp.opcode, rsp.status, rsp.reason, rsp.source, rsp.rtag));
       return;
     end
-    req = by_tag[port][tag_key];
-    unlist_request(port, tag_key);
+    unlist_request(port, tag_key, req);
     outstanding[port]--;
     req.responded = 1'b1;
     req.response = rsp;
@@ -861,6 +880,172 @@ class arn_tb_scoreboard;
     completed[port].push_back(req);
   endfunction
 
+  // Repeated requester tags
+
+  function bit is_listed(arn_tb_request req);
+    bit [23:0] tag_key = {req.hdr.source, req.hdr.rtag};
+    if (!by_tag[req.port].exists(tag_key)) return 1'b0;
+    foreach (by_tag[req.port][tag_key][i]) if (by_tag[req.port][tag_key][i] == req) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit is_picked(int unsigned port, arn_tb_request req);
+    foreach (header_picks[port][i]) if (header_picks[port][i] == req) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Oldest unanswered ordered request of a key, passing over those picked by response headers
+  // when asked to
+  function arn_tb_request stream_head(int unsigned port, bit [17:0] stream_key, bit skip_picked);
+    if (!order_queue[port].exists(stream_key)) return null;
+    foreach (order_queue[port][stream_key][i])
+      if (!skip_picked || !is_picked(port, order_queue[port][stream_key][i]))
+        return order_queue[port][stream_key][i];
+    return null;
+  endfunction
+
+  // Whether the model would answer req in this cycle with this header, and with these data
+  // flits when they are given
+  function bit response_fits(arn_tb_request req, rsp_hdr_t rsp, bit with_data, line_t data[$],
+                             longint unsigned cycle);
+    int unsigned versions[$];
+    int unsigned observed = model.version_at(cycle);
+    decision_t candidate;
+    line_t expected_data;
+    bit header_fits = 1'b0;
+    if (req.bursts_issued != 0 && !(req.fabric_done() && req.bursts_written == req.b_expected))
+      return 1'b0;
+    candidate_versions(req, versions);
+    foreach (versions[i]) begin
+      if (versions[i] > observed) continue;
+      candidate = decision(req, versions[i]);
+      if (candidate.permit != (req.bursts_issued != 0)) continue;
+      if (candidate.permit && candidate.page != req.fabric_page) continue;
+      if (rsp == model.expected_header(req, candidate)) header_fits = 1'b1;
+    end
+    if (!header_fits || !with_data) return header_fits;
+    foreach (data[k]) begin
+      expected_data = (rsp.status == ST_OK && k < req.read_lines.size()) ? req.read_lines[k] : '0;
+      if (data[k] != expected_data) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Request that a response answers. The ordering rules let it answer the oldest ordered
+  // request of its key and any unordered one of its stream. The first of these whose response
+  // fits is taken, the ordered one first. When none fits, another request under the tag whose
+  // response fits is taken, so that the order check names it, and otherwise the first allowed
+  // or the oldest request, whose header check then fails. Every fitting request is returned in
+  // fitting.
+  //
+  // A header passes over the requests picked by the earlier headers of its flit. With its data
+  // flits it picks again among all unanswered requests, because the header picks of two
+  // responses that differ only in their data can be crossed.
+  function arn_tb_request pick_answered(int unsigned port, rsp_hdr_t rsp, bit with_data,
+                                        line_t data[$], longint unsigned cycle,
+                                        ref arn_tb_request fitting[$]);
+    bit [23:0] tag_key = {rsp.source, rsp.rtag};
+    arn_tb_request head = stream_head(port, {rsp.source, rsp.stream}, !with_data);
+    arn_tb_request allowed[$];
+    arn_tb_request others[$];
+    arn_tb_request req;
+    fitting.delete();
+    if (!by_tag[port].exists(tag_key)) return null;
+
+    // Split the requests under the tag by the ordering rules
+    if (head != null && head.hdr.rtag == rsp.rtag && head.hdr.opcode == rsp.opcode)
+      allowed.push_back(head);
+    foreach (by_tag[port][tag_key][i]) begin
+      req = by_tag[port][tag_key][i];
+      if (req == head || (!with_data && is_picked(port, req))) continue;
+      if (req.hdr.unordered && req.hdr.stream == rsp.stream && req.hdr.opcode == rsp.opcode)
+        allowed.push_back(req);
+      else others.push_back(req);
+    end
+
+    // Take the first allowed request that fits, then any other that fits
+    foreach (allowed[i])
+      if (response_fits(allowed[i], rsp, with_data, data, cycle)) fitting.push_back(allowed[i]);
+    if (fitting.size() != 0) return fitting[0];
+    foreach (others[i])
+      if (response_fits(others[i], rsp, with_data, data, cycle)) fitting.push_back(others[i]);
+    if (fitting.size() != 0) return fitting[0];
+    if (allowed.size() != 0) return allowed[0];
+    if (others.size() != 0) return others[0];
+    return null;
+  endfunction
+
+  // Pick the request that a response answers, again with its data flits, and note the others
+  // that would have given the same response
+  function arn_tb_request answered_request(int unsigned port, rsp_hdr_t rsp, line_t data[$],
+                                           longint unsigned cycle);
+    arn_tb_request header_pick = null;
+    arn_tb_request req;
+    arn_tb_request fitting[$];
+    if (header_picks[port].size() != 0) header_pick = header_picks[port].pop_front();
+    req = pick_answered(port, rsp, 1'b1, data, cycle, fitting);
+    if (req == null) return null;
+
+    // Give the header's pick its AXI ID back when the data flits name another request
+    if (header_pick != null && header_pick != req && header_pick.bursts_issued != 0 &&
+        !header_pick.responded)
+      keep_id(port, header_pick);
+
+    drop_alike(port, req);
+    foreach (fitting[i])
+      if (fitting[i] != req && fitting[i].bursts_issued != 0 && req.bursts_issued != 0) begin
+        alike_answered[port].push_back(req);
+        alike_waiting[port].push_back(fitting[i]);
+      end
+    return req;
+  endfunction
+
+  function void keep_id(int unsigned port, arn_tb_request req);
+    if (!tag_map[port].exists(req.axi_id)) tag_map[port][req.axi_id] = req;
+    else if (tag_map[port][req.axi_id] != req)
+      report_error($sformatf("port %0d: AXI ID %0d taken by %s while %s still held it", port,
+                             req.axi_id, tag_map[port][req.axi_id].describe(), req.describe()));
+  endfunction
+
+  function void drop_alike(int unsigned port, arn_tb_request req);
+    for (int i = alike_waiting[port].size() - 1; i >= 0; i--)
+      if (alike_waiting[port][i] == req || alike_answered[port][i] == req) begin
+        alike_waiting[port].delete(i);
+        alike_answered[port].delete(i);
+      end
+  endfunction
+
+  // An answered request's ID taken again ends its pairs
+  function void forget_spare_id(int unsigned port, bit [15:0] id);
+    for (int i = alike_answered[port].size() - 1; i >= 0; i--)
+      if (alike_answered[port][i].axi_id == id) begin
+        alike_waiting[port].delete(i);
+        alike_answered[port].delete(i);
+      end
+  endfunction
+
+  // An ID taken again while a waiting request holds it is legal when that request gave the same
+  // response as an answered one whose ID is still free. The design answered the waiting
+  // request, so the two trade IDs.
+  function bit trade_id(int unsigned port, bit [15:0] id);
+    arn_tb_request holder = tag_map[port][id];
+    arn_tb_request answered;
+    foreach (alike_waiting[port][i]) begin
+      answered = alike_answered[port][i];
+      if (alike_waiting[port][i] != holder || tag_map[port].exists(answered.axi_id)) continue;
+      $display("[%0d] port %0d: AXI ID %0d taken again, so the response of %s was that of %s",
+               (cfg_vif != null) ? cfg_vif.cycle : 0, port, id, answered.describe(),
+               holder.describe());
+      tag_map[port][answered.axi_id] = holder;
+      holder.axi_id = answered.axi_id;
+      drop_alike(port, holder);
+      drop_alike(port, answered);
+      ids_traded++;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Translation cover points of a checked response, from the table that decided it
   function void sample_translation(arn_tb_request req, rsp_hdr_t rsp);
     decision_t chosen = decision(req, req.chosen_version);
@@ -889,19 +1074,21 @@ class arn_tb_scoreboard;
     int unsigned versions[$];
     done_seen.push_back('{cycle: cycle, version: model.latest_version()});
     foreach (by_tag[p])
-      foreach (by_tag[p][k]) begin
-        candidate_versions(by_tag[p][k], versions);
-        if (!by_tag[p][k].version_open && versions[$] < model.latest_version())
-          report_error($sformatf("COMMIT_DONE set at cycle %0d while %s of an older table is outstanding",
-                                 cycle, by_tag[p][k].describe()));
-      end
+      foreach (by_tag[p][k])
+        foreach (by_tag[p][k][i]) begin
+          candidate_versions(by_tag[p][k][i], versions);
+          if (!by_tag[p][k][i].version_open && versions[$] < model.latest_version())
+            report_error($sformatf("COMMIT_DONE set at cycle %0d while %s of an older table is outstanding",
+                                   cycle, by_tag[p][k][i].describe()));
+        end
   endfunction
 
   // Report anything left at the end of the test
   function void final_check();
     foreach (by_tag[p]) begin
       foreach (by_tag[p][k])
-        report_error($sformatf("no response for %s", by_tag[p][k].describe()));
+        foreach (by_tag[p][k][i])
+          report_error($sformatf("no response for %s", by_tag[p][k][i].describe()));
       foreach (tag_map[p][id])
         if (!tag_map[p][id].responded)
           report_error($sformatf("port %0d: ID %0d still outstanding at the end", p, id));

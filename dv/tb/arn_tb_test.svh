@@ -323,6 +323,7 @@ class arn_tb_test;
       env.sources[p].num_streams = 8;
       env.sources[p].unordered_percent = 15;
       env.sources[p].malformed_weight = 8;
+      env.sources[p].repeat_rtag_percent = 5;
       env.sources[p].idle_percent = 10;
       env.memories[p].error_percent = 4;
       env.memories[p].latency_mean = 60;
@@ -346,7 +347,15 @@ class arn_tb_test;
     run_traffic(1500, all_ports);
     for (int waited = 0; waited < 2000 && churned < 3; waited++) env.wait_cycles(1);
     check(churned == 3, $sformatf("%0d of 3 table changes committed during the traffic", churned));
+    check_repeated_tags();
   endtask
+
+  // Report the requests sent under the tag of an outstanding one of their source
+  function void check_repeated_tags();
+    $display("[%0d] %0d requests repeated the tag of an outstanding request", env.now(),
+             env.sb.tags_repeated);
+    check(env.sb.tags_repeated != 0, "no request repeated the tag of an outstanding request");
+  endfunction
 
   int unsigned churned;
 
@@ -372,6 +381,7 @@ class arn_tb_test;
       env.sources[p].num_streams = 64;
       env.sources[p].unordered_percent = 10;
       env.sources[p].malformed_weight = 10;
+      env.sources[p].repeat_rtag_percent = 5;
       env.sources[p].max_outstanding = 3000;
       env.memories[p].latency_mean = 300;
       env.memories[p].error_percent = 2;
@@ -379,6 +389,7 @@ class arn_tb_test;
       env.sinks[p].ready_percent = 40;
     end
     run_traffic(2500, all_ports);
+    check_repeated_tags();
   endtask
 
   // Equal priorities, the lower index wins
