@@ -10,14 +10,45 @@ failed=0
 expected_fail=0
 failures=()
 
-# Run one test and leave its verdict beside its log
+# Look up a run's wall-clock limit in seconds, from the first line of the limit list that
+# matches its name
+limits=dv/time_limits.txt
+limit_of() {
+  local pattern seconds
+  while read -r pattern seconds; do
+    [[ -z "$pattern" || "$pattern" == \#* ]] && continue
+    # shellcheck disable=SC2053
+    if [[ "$1" == $pattern ]]; then
+      echo "$seconds"
+      return 0
+    fi
+  done < "$limits"
+  return 1
+}
+
+# Run one test under its limit and leave its verdict beside its log
 run_one() {
   local name=$1
   shift
   local log="$build/logs/$name.log"
-  local TIMEFORMAT='%0R s, cpu %0U+%0S s' verdict=pass
+  local TIMEFORMAT='%0R s, cpu %0U+%0S s' verdict=pass status limit note=""
   echo "   started $name"
-  { time "$@" > "$log" 2>&1; } 2> "$log.seconds" || verdict=fail
+  if ! limit=$(limit_of "$name"); then
+    echo "no wall-clock limit for $name in $limits" > "$log"
+    echo "fail" > "$log.verdict"
+    echo "0 s" > "$log.seconds"
+    echo "   finished $name: fail (no wall-clock limit)"
+    return
+  fi
+  { time timeout -k 10 "$limit" "$@" > "$log" 2>&1; } 2> "$log.seconds"
+  status=$?
+  [ "$status" -eq 0 ] || verdict=fail
+
+  # Name the limit in the log, where the report shows the tail of a failed run
+  if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+    echo "TIMEOUT: stopped at its wall-clock limit of $limit s" >> "$log"
+    note=", timed out at $limit s"
+  fi
 
   # Pass a test only on its summary line with at least one check and none failed
   if [ "$verdict" = pass ] && [ "$name" != top-build ] \
@@ -26,7 +57,7 @@ run_one() {
     verdict=fail
   fi
   echo "$verdict" > "$log.verdict"
-  echo "   finished $name: $verdict ($(cat "$log.seconds"))"
+  echo "   finished $name: $verdict ($(cat "$log.seconds")$note)"
 }
 
 # Report one test against its expectation
@@ -97,6 +128,16 @@ if [ ! -f dv/tb/tests.txt ]; then
 fi
 if awk '/^[^#]/ && NF != 2 { print "tests.txt line " NR ": " $0; bad = 1 } END { exit !bad }' \
   dv/tb/tests.txt; then
+  exit 1
+fi
+
+# Fail on a missing or malformed limit list rather than run without limits
+if [ ! -f "$limits" ]; then
+  echo "no wall-clock limit list $limits"
+  exit 1
+fi
+if awk '/^[^#]/ && NF && (NF != 2 || $2 !~ /^[1-9][0-9]*$/) { print FILENAME " line " NR ": " $0; bad = 1 }
+  END { exit !bad }' "$limits"; then
   exit 1
 fi
 

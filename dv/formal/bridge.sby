@@ -11,6 +11,10 @@ drop
 reach
 
 [options]
+permit: timeout 60
+bursts: timeout 540
+drop: timeout 60
+reach: timeout 180
 permit: mode prove
 bursts: mode bmc
 drop: mode prove

@@ -5,6 +5,7 @@
 decision
 
 [options]
+timeout 540
 mode prove
 depth 1
 

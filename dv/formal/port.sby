@@ -11,6 +11,10 @@ order
 owner
 
 [options]
+deny: timeout 780
+response: timeout 1500
+order: timeout 900
+owner: timeout 780
 mode bmc
 vcd_sim on
 deny: depth 11

@@ -6,6 +6,10 @@ build=${BUILD:-build}/formal
 jobs=${JOBS:-2}
 mkdir -p "$build"
 
+# Wall-clock limit in seconds of the harness simulation with its build. Each proof task has
+# its own in the timeout option of its file.
+sim_limit=240
+
 # Simulate the matcher harness with its checks as concurrent assertions. It runs beside the
 # proofs and leaves its verdict and time in files.
 sim_files="rtl/arn_pkg.sv rtl/arn_table_if.sv rtl/arn_req_if.sv rtl/arn_xlat_if.sv rtl/arn_epoch_if.sv
@@ -13,19 +17,31 @@ sim_files="rtl/arn_pkg.sv rtl/arn_table_if.sv rtl/arn_req_if.sv rtl/arn_xlat_if.
   dv/formal/arn_formal_pkg.sv dv/formal/arn_formal_matcher_pkg.sv dv/formal/arn_formal_matcher.sv
   dv/formal/arn_formal_matcher_sim.sv"
 run_sim() {
-  local started=$SECONDS result=FAIL
+  local started=$SECONDS result=FAIL status left
   echo "-- matcher harness simulation started"
-  if verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style -j 1 +define+ARN_FORMAL_SIM \
-      -Mdir "$build/matcher_sim" -o sim --top-module arn_formal_matcher_sim $sim_files \
-      > "$build/matcher_sim.log" 2>&1 \
-      && "$build/matcher_sim/sim" +verilator+seed+1 +verilator+rand+reset+2 >> "$build/matcher_sim.log" 2>&1; then
+  status=0
+  timeout -k 10 "$sim_limit" verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style -j 1 \
+    +define+ARN_FORMAL_SIM -Mdir "$build/matcher_sim" -o sim --top-module arn_formal_matcher_sim \
+    $sim_files > "$build/matcher_sim.log" 2>&1 || status=$?
+
+  # Run it in what is left of the limit
+  if [ "$status" -eq 0 ]; then
+    left=$((started + sim_limit - SECONDS))
+    [ "$left" -ge 1 ] || left=1
+    timeout -k 10 "$left" "$build/matcher_sim/sim" +verilator+seed+1 +verilator+rand+reset+2 \
+      >> "$build/matcher_sim.log" 2>&1 || status=$?
+  fi
+  if [ "$status" -eq 0 ]; then
     result=PASS
+  elif [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+    result=TIMEOUT
+    echo "TIMEOUT: stopped at its wall-clock limit of $sim_limit s" >> "$build/matcher_sim.log"
   fi
   echo "$((SECONDS - started))" > "$build/matcher_sim.seconds"
   echo "$result" > "$build/matcher_sim.result"
   echo "-- matcher harness simulation finished: $result"
 }
-rm -f "$build/matcher_sim.seconds" "$build/matcher_sim.result"
+rm -f "$build"/*.seconds "$build"/*.result
 
 # Collect the tasks of every proof file, named file.task
 proofs=()
@@ -65,11 +81,30 @@ done
 run_one() {
   local proof=$1
   local file=${proof%%.*} task=${proof#*.}
-  local started=$SECONDS
+  local started=$SECONDS limit result
   echo "-- $proof started"
-  sby -f -d "$build/$proof" "dv/formal/$file.sby" "$task" > "$build/$proof.log" 2>&1
+  rm -f "$build/$proof.result"
+  limit=$(sby --dumpcfg "dv/formal/$file.sby" "$task" | awk '$1 == "timeout" {print $2}')
+  if [ -z "$limit" ]; then
+    echo "no timeout option for $proof" > "$build/$proof.log"
+    echo "ERROR" > "$build/$proof.result"
+    echo "0" > "$build/$proof.seconds"
+    echo "-- $proof finished: ERROR (no wall-clock limit)"
+    return
+  fi
+
+  # Stop SymbiYosys a minute after its own limit in case it hangs while it stops
+  timeout -k 10 $((limit + 60)) sby -f -d "$build/$proof" "dv/formal/$file.sby" "$task" \
+    > "$build/$proof.log" 2>&1
   echo "$((SECONDS - started))" > "$build/$proof.seconds"
-  echo "-- $proof finished: $(awk '{print $1}' "$build/$proof/status" 2>/dev/null || echo ERROR)"
+  result=$(awk '{print $1}' "$build/$proof/status" 2>/dev/null)
+
+  # A limit that falls before the design is read leaves no status, so judge it by the time
+  if [ -z "$result" ] && [ $((SECONDS - started)) -ge "$limit" ]; then
+    result=TIMEOUT
+  fi
+  echo "${result:-ERROR}" > "$build/$proof.result"
+  echo "-- $proof finished: ${result:-ERROR}"
 }
 
 running=0
@@ -105,7 +140,7 @@ for proof in "${proofs[@]}"; do
     *) kind=bounded ;;
   esac
   property=$(sed -n "s/^# $task: //p" "$sby_file" | head -n 1)
-  result=$(awk '{print $1}' "$build/$proof/status" 2>/dev/null)
+  result=$(cat "$build/$proof.result" 2>/dev/null)
   result=${result:-ERROR}
   seconds=$(cat "$build/$proof.seconds" 2>/dev/null || echo "?")
   printf "%-22s %-8s %-18s %-12s %-6s %-8s %s\n" "$proof" "$result" "$engine" "$kind" "${depth:--}" \
@@ -114,6 +149,9 @@ for proof in "${proofs[@]}"; do
     failed=$((failed + 1))
     grep -E "Assert failed|summary: .*failed assertion|ERROR|timeout|UNKNOWN" "$build/$proof.log" | head -n 3 \
       | sed 's/^/   /'
+    if [ "$result" = TIMEOUT ]; then
+      echo "   TIMEOUT: stopped at its wall-clock limit of $(echo "$config" | awk '$1 == "timeout" {print $2}') s"
+    fi
   fi
 done
 
@@ -122,7 +160,7 @@ sim_seconds=$(cat "$build/matcher_sim.seconds" 2>/dev/null || echo "?")
 printf "%-22s %-8s %-18s %-12s %-6s %-8s %s\n" matcher.sim "$sim_result" verilator simulation - \
   "$sim_seconds" "$(grep -h "^matcher sim: [0-9]* decisions" "$build/matcher_sim.log" | tail -n 1)"
 if [ "$sim_result" != PASS ]; then
-  grep -E "%Error|fatal" "$build/matcher_sim.log" | head -n 3 | sed 's/^/   /'
+  grep -E "%Error|fatal|wall-clock limit" "$build/matcher_sim.log" | head -n 3 | sed 's/^/   /'
 fi
 
 if [ "$failed" -ne 0 ] || [ "$sim_result" != PASS ]; then

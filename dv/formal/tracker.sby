@@ -11,6 +11,10 @@ line
 axi_id
 
 [options]
+tag: timeout 120
+fault: timeout 120
+line: timeout 1620
+axi_id: timeout 120
 mode prove
 depth 1
 
