@@ -56,13 +56,17 @@ against the reference model totals.
        port identities, four sources, three partitions, eight streams, 15%
        unordered, malformed headers, 4% fabric errors, response backpressure
        and three commits of a changed table at a quarter, half and three
-       quarters of the traffic, 1,500 requests per port
-     - Fewer than three changed tables are committed
+       quarters of the traffic, 1,500 requests per port. About 5% of the
+       requests take the requester tag of their source's previous request.
+     - Fewer than three changed tables are committed, or no request is sent
+       under the tag of an outstanding request of its source
    * - ``stress`` (21, 22)
      - Eight sources on 64 streams, 10% unordered and 10% malformed, a
        300-cycle mean fabric latency with EXOKAY and errors, responses taken
-       in 40% of cycles, 2,500 requests per port
-     -
+       in 40% of cycles, 2,500 requests per port, about 5% of them under the
+       requester tag of their source's previous request
+     - No request is sent under the tag of an outstanding request of its
+       source
    * - ``overlap_equal_priority`` (6)
      - Five overlapping regions, four of them at one priority and the lowest
        index of those disabled, with reads, writes and swaps in every overlap
@@ -313,6 +317,17 @@ against the reference model totals.
        read-only region) and by an ordered read with no region
      - An unordered request is not answered while the held read of its key
        is still outstanding
+   * - ``repeated_rtags`` (47)
+     - Port 0, one source on two streams, 48 rounds of eight requests, each
+       round under one of three requester tags, each request in a line of its
+       own and ordered or unordered at random: permitted reads, writes and
+       ATOMIC_LOADs, denied writes and swaps, and reads with no region. The
+       first permitted read of each round is held 100 to 400 cycles at the
+       fabric, and every fourth round adds two unordered writes on one stream
+       whose responses are identical.
+     - Requests under one tag never overlap on one ordered key, on two
+       streams or out of request order, or the overlapping requests hold no
+       permitted read, permitted write or denied request
    * - ``wide_fields`` (45)
      - Regions at indices 42, 85, 99 and 127 on pages at the top of the
        40-bit page space, across the carry from BASE_LO to BASE_HI and at
@@ -548,8 +563,9 @@ run writes its own data file, ``build/coverage/<run>.dat``. ``make coverage``
 then merges them and checks the figures below. Data from unit and top-level
 runs count alike. You can build with ``COVERAGE=0`` to leave coverage out, and
 ``make coverage`` then fails, because the runs leave no data. Note that the
-same seed draws other stimulus with and without coverage, so you must
-reproduce a failing run with the setting it ran with.
+same seed can draw other stimulus with and without coverage (see the known
+issues in the README), so you must reproduce a failing run with the setting it
+ran with.
 
 .. list-table::
    :header-rows: 1
@@ -688,6 +704,33 @@ up APB reads in the first cycle after reset, and ``reset_mid`` also offers a
 header flit on port 0 in that cycle. ``reset_first_cycle`` adds a reset while
 idle, a header flit on every port and an APB write in the first cycle after
 each of its two resets, and a reset while a COMMIT drains.
+
+Matching responses to requests
+==============================
+
+A response header echoes the source, ``rtag``, stream and opcode of its
+request, and the interface specification lets two outstanding requests of one
+source share a tag, each answered by the ordering rules. The scoreboard keeps
+the outstanding requests of each source and tag in request order. A response
+may answer the oldest unanswered ordered request of its key, when that request
+carries its tag and opcode, or any unordered request of its tag and opcode on
+its stream. The first of these whose expected header and data flits equal the
+response is taken, the ordered one first. When none of them fits, another
+request under the tag that fits is taken, so that the ordering check reports
+it as answered too early. Otherwise the response fails the header check
+against the first allowed request, or against the oldest under the tag.
+
+The tag is freed when the header flit leaves, before the data flits arrive, so
+each header is first matched on its header alone. Two responses of one flit
+that differ only in their data can then be matched crosswise, and the data
+flits of each response are matched again among every unanswered request.
+
+Two requests that the rules let the block answer in either order and whose
+responses are identical cannot be told apart, and the scoreboard takes the
+first. When both hold AXI IDs, the ID of the one taken is freed and the other
+is noted beside it. If the block then issues a new burst on an ID that the
+scoreboard still holds for that other request, the two requests trade IDs,
+because the block answered the other one.
 
 Matching AXI transfers to requests
 ==================================

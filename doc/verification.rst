@@ -154,6 +154,17 @@ depth, time and property. Beside the proofs it simulates the harness of the
 matcher proof in Verilator (``matcher.sim``, see below), started right after
 the longest proof. A proof that fails,
 errors or stays undecided fails the target, and so does a failing simulation.
+
+Every proof task has a wall-clock limit in the ``timeout`` option of its proof
+file, and the harness simulation has 240 s for its build and run. A task that
+reaches its limit is stopped and reported as TIMEOUT, with a line that names
+the limit, and fails the target. So does a task without a ``timeout`` option.
+Each limit is about three times the task's time in a two-job ``make formal``
+on the 8-core machine while other jobs kept its load average at about 16, and
+rounded up to a whole minute. In that run the proofs took 3 to 8 times as long
+as in the pinned two-core run of the table below (``tracker.line`` 535 s,
+``port.response`` 494 s and ``port.order`` 281 s, with limits of 1,620 s,
+1,500 s and 900 s), and the harness simulation took 78 s.
 The four units that carry the requirements' invariants and the ownership of
 tags are proved alone, where a trace reaches far enough, and the port proofs
 check the units together at the depth they reach.

@@ -58,7 +58,7 @@ make lint test elab coverage formal mutants
 | `make gate-smoke` | The top-level tests `smoke` and `xlat_ports` on that netlist in Verilator (not in CI). |
 | `make clean` | Removes the build folder. |
 
-`BUILD` sets the build folder (`build` by default) and `JOBS` the number of parallel jobs (every core by default). `COVERAGE=0` builds the simulators without coverage, and `MUTANT_JOBS` sets the number of mutant copies that run at a time. Lint waivers and their reasons are in `rtl/lint_waivers.vlt`, coverage exclusions in `dv/coverage/exclusions.txt`, and runs that are expected to fail in `dv/known_failures.txt`.
+`BUILD` sets the build folder (`build` by default) and `JOBS` the number of parallel jobs (every core by default). `COVERAGE=0` builds the simulators without coverage, and `MUTANT_JOBS` sets the number of mutant copies that run at a time. Lint waivers and their reasons are in `rtl/lint_waivers.vlt`, coverage exclusions in `dv/coverage/exclusions.txt`, runs that are expected to fail in `dv/known_failures.txt`, and the wall-clock limit of each run of `make test` in `dv/time_limits.txt`.
 
 The block is laid out unit by unit, from one flow configuration (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). The logger, the receive path and the AXI5 bridge of one port are placed at full size, and the response merger (8 tags, 2 order-list sets of 2 ways), the registers with the region table and statistics (8 regions and 4 windows), the range matcher (16 regions), the translation stage (16 windows) and the request tracker (32 tags) at reduced sizes. The Arnsberg-FW implementation guide gives every unit with its sizes.
 
@@ -115,9 +115,8 @@ Each line is a limit of the block or of its verification as built, or work still
 - Some checks of the translation tests compare the testbench with itself or the design with itself, and count among the passed checks. In `xlat_ports` the per-port outcome counts and the checks that each borrowed identity or enable would change an answer are reference model against reference model, and show only that the stimulus reaches each case, so the design is checked there by the scoreboard alone. In `xlat_stage_timing` the fault latencies with translation on are compared with those with it off. Its fixed budgets and its exact AXI cycles and addresses are the checks against the specification.
 - In `xlat_flood` the log fills about 1,100 cycles after the flood starts and the first commit comes 5,000 cycles later, so every popped entry was read under one table, and its check against the entries of several candidate tables is never met with two that differ (`make top-run TEST=xlat_flood SEED=905`). `xlat_reset` drops no violation before its reset, so it cannot show that DROP_COUNT_TRANSLATE is cleared by reset from a nonzero count.
 - No row of the mutant table is a translation fault caught by a top-level translation test. M61 and M62 are caught by the `range_matcher` unit testbench, and M56 is proved equivalent. Planted faults in scratch copies have been caught by `xlat_corners`, `xlat_ports` and `xlat_commit`, outside the mutant table.
-- Two outstanding requests of one source with the same `rtag`, which the specification allows and answers separately, are never sent, because the scoreboard identifies a response by source and `rtag` and treats a repeated pair as a testbench error.
-- `make test` and `make formal` set no wall-clock limit on a run. A hung simulation is stopped by its cycle watchdog, but a proof that never finishes (the `.sby` files set no timeout) is stopped only by the time limit of CI.
-- A build with `COVERAGE=0` draws other stimulus on the same seed, so a failing seed of `make test` may not repeat in such a build. The cause has not been found.
+- A build with `COVERAGE=0` still draws other stimulus on the same seed, so a failing seed of `make test` may not repeat in such a build (`smoke` seed 1 gives 5,411 passed checks with coverage and 5,249 without, `random` seed 4 gives 74,028 and 74,410). Verilator 5.052 lowers an inlined function that draws a random number differently when no coverage counter is placed in it. On the right of `&&` or `||` such a call is made even when the left side decides the result, and in `random_request` of the flit source the build without coverage makes two draws more before the address, for a reason not yet found. The testbench no longer draws on the right of `&&` or `||`, which leaves the stimulus of the coverage build unchanged and makes `repeated_rtags` seed 47 give 5,379 passed checks in both builds, but the other cases remain.
+- When two outstanding requests of one source and tag would get identical responses and both hold AXI IDs, the scoreboard cannot tell which one the block answered, and it trades their IDs when the block reuses the ID it still holds. No test reaches the trade at 1,024 tags (`repeated_rtags` seed 47 traded none), so this path of the scoreboard is unexercised.
 - The cover bin `commit_in_translation` (`cg_translation`) takes a request's translation cycle as its zero-load cycle, 2 or 3 cycles after its header flit. A hit in a loaded run therefore does not show that the COMMIT met the request's real translation cycle. Only a hit from a request at zero load does, as in `xlat_commit_edge` and in the lone reads of `xlat_commit`.
 - Verilator gives continuous assignments and package functions no coverage counter, so `arn_firewall.sv`, `arn_src_check.sv` and `arn_pkg.sv` add nothing to the line and branch figures of `make coverage`.
 - Verilator 5.052 ignores the scope argument of `$assertoff`, so the `viol_logger` unit testbench turns every assertion off for the two clock edges that sample its SLVERR, DECERR and NONE records on the full log. Its drop-counter checks and its model comparison still run on those cycles.
