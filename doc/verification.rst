@@ -28,6 +28,45 @@ passes only when it exits without error and its log holds a summary line
 with at least one passed check and none failed. A missing test list or a line
 of it without a seed fails the target.
 
+Every run of the target has a wall-clock limit, from the first line of
+``dv/time_limits.txt`` whose pattern matches the run's name (``top-build``,
+``unit-<name>`` or ``top-<test>-<seed>``). A run that reaches its limit is
+stopped, its log ends with a line that starts with TIMEOUT and names the limit,
+and it fails the target. A run without a matching line fails as well, and a
+missing list or a line of it without a whole number of seconds fails the
+target before anything runs. The limits were set from runs on the shared
+8-core machine, one or two at a time, at a load average of 9 to 20:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Measured wall time
+     - Limit
+   * - ``top-build``
+     - 282 s with two jobs at a load of about 8, 1,823 s at about 20
+     - 2,400 s
+   * - Unit testbench with its build
+     - 87 to 155 s for ``axi_bridge``, ``flit_rx``, ``hdr_unpack`` and
+       ``ram_macro``
+     - 900 s
+   * - ``log_flood`` and ``intake_one_line``
+     - 393 s and 420 s
+     - 1,200 s and 1,260 s
+   * - ``log_drain``
+     - 39 s
+     - 180 s
+   * - The other tests of the long list in ``dv/run_tests.sh``
+     - not measured one by one
+     - 1,200 s
+   * - Every other top-level test
+     - at most 24 s (``order_full_churn``) in the 13 runs measured
+     - 120 s
+
+The other tests of the long list run shorter than ``log_flood`` in the order
+that ``make test`` prints, so they take its limit. Give a new test that runs
+longer than about 30 s a line of its own.
+
 You can run one unit testbench with ``make unit-<name>`` and one top-level test
 with ``make top-run TEST=<name> SEED=<seed>``. Pass ``BUILD=<folder>`` to keep
 your builds apart from others.
@@ -154,6 +193,9 @@ depth, time and property. Beside the proofs it simulates the harness of the
 matcher proof in Verilator (``matcher.sim``, see below), started right after
 the longest proof. A proof that fails,
 errors or stays undecided fails the target, and so does a failing simulation.
+The four units that carry the requirements' invariants and the ownership of
+tags are proved alone, where a trace reaches far enough, and the port proofs
+check the units together at the depth they reach.
 
 Every proof task has a wall-clock limit in the ``timeout`` option of its proof
 file, and the harness simulation has 240 s for its build and run. A task that
@@ -165,9 +207,6 @@ rounded up to a whole minute. In that run the proofs took 3 to 8 times as long
 as in the pinned two-core run of the table below (``tracker.line`` 535 s,
 ``port.response`` 494 s and ``port.order`` 281 s, with limits of 1,620 s,
 1,500 s and 900 s), and the harness simulation took 78 s.
-The four units that carry the requirements' invariants and the ownership of
-tags are proved alone, where a trace reaches far enough, and the port proofs
-check the units together at the depth they reach.
 
 Unit proofs
 -----------
