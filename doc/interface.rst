@@ -574,7 +574,7 @@ APB4 slave
    * - ``pslverr``
      - output
      - 1
-     - High only for a refused COMMIT
+     - High only for a refused COMMIT or a refused regulator write
 
 Request flits
 =============
@@ -1112,6 +1112,10 @@ access cycle *w* therefore governs:
   or later,
 * through RATE, BURST and LIMIT, every decision in cycle *w* + 1 or later.
 
+RATE acts through the update at the end of each cycle, so the old RATE still
+refills LEVEL at the end of cycle *w*, and a decision sees the new RATE in
+LEVEL from cycle *w* + 2 on.
+
 A request looked up before the write keeps the regulator it found, even when
 the write disables that regulator or moves it to another partition, and is
 checked in its decision cycle against that regulator's state and settings of
@@ -1133,7 +1137,10 @@ fault slot, no tag and no read line, never reaches AXI, and its data flits are
 dropped. It is not a violation, so it is not logged and has no drop counter.
 It is counted in the port's REFUSED statistics counter and in REFUSALS of the
 regulator that governs it. The requester can tell a refusal from a denial and
-from a link fault by its reason and send the request again.
+from a link fault by its reason and send the request again. A refusal holds
+its fault slot until the responses ahead of it on its key have left, and the
+limit that this sets on one ordered stream is given in `Flow control and
+freedom from deadlock`_.
 
 Sizing the settings
 -------------------
@@ -1144,8 +1151,7 @@ more than 341 where tenants send three-line reads, one tenant can still take
 every tag or read line and stop the port's intake for all tenants (see `Flow
 control and freedom from deadlock`_). A burst below the largest cost of a
 tenant's requests refuses those requests for good, which the PSLVERR rule on
-BURST prevents for 3 beats. Over any interval of *T* cycles a regulator
-accepts at most RATE x *T* / 2\ :sup:`16` + BURST beats.
+BURST prevents for 3 beats.
 
 Responses
 =========
@@ -2023,10 +2029,11 @@ Regulators
 ----------
 
 Regulator *r* of port *p* has its registers at 0x2000 + 0x200 * *p* + 0x20 *
-*r*, for *r* below ``NumRegulators``. The fields are those of `Settings and
-state`_, and the rules for writes are in `When settings take effect`_. A read
-with its setup phase in cycle *k* returns the value held in cycle *k*, so it
-sees every update made at the end of cycle *k* - 1.
+*r*, for *r* below ``NumRegulators``. The words of higher indices are
+unmapped. The fields are those of `Settings and state`_, and the rules for
+writes are in `When settings take effect`_. A read with its setup phase in
+cycle *k* returns the value held in cycle *k*, so it sees every update made at
+the end of cycle *k* - 1.
 
 .. list-table::
    :header-rows: 1
@@ -2255,6 +2262,27 @@ The block must meet these targets.
      - A committed table governs new requests within 8 cycles. Commit-done is
        raised only after every request checked under the old epoch has
        retired.
+   * - Regulator conformance
+     - Over every interval of *T* cycles, the beats that one regulator
+       accepts never exceed RATE x *T* / 2\ :sup:`16` + BURST, counted by
+       decision cycle.
+   * - No over-policing
+     - A tenant offered the throughput mix at several times its rate, under a
+       regulator with a BURST of at least 6 beats, is accepted at least 97% of
+       RATE x *T* / 2\ :sup:`16` beats over 100,000 cycles.
+   * - Isolation
+     - On a port where one tenant offers up to 1.5 requests per cycle, at most
+       one per cycle on each of its ordered streams, far above its rate or its
+       limit of outstanding reads, the other tenants of that port keep at
+       least 97% of their offered load over 100,000 cycles under the AXI
+       model of the throughput target, and their faults still meet 14 cycles.
+
+The other targets hold unchanged with regulators enabled, also at the
+largest RATE. Under the isolation load a header flit can wait in the receive
+buffer behind those of the flooding tenant, so there the fault latency is
+counted from the credit pulse of the header flit less its zero-load lag of 2
+cycles (see `Decision cycle`_), and the cycles in which other response flits
+leave are not counted.
 
 For throughput, request flits are offered and response flits taken at 0.81
 flits per cycle per port (50 GB/s at 480 MHz). The AXI subordinate raises
@@ -2326,6 +2354,11 @@ stage. A fault with nothing earlier pending on its key is eligible at cycle 9
 and its response header flit is valid by cycle 12 when it is one of the first
 two headers of its flit. As the third or fourth header it is eligible at
 cycle 10 and valid by cycle 13.
+
+The regulator lookup and check share cycles 3 and 5 with the region check, so
+the regulators add no cycle. A refused request is answered like any other
+fault, by cycle 12 or 13, and an accepted one reaches AR or AW at cycle 9 or
+10.
 
 In cycle 4 a region wins its group when every other hit of the group is
 behind it in a pairwise order, in which the higher ``priority_level`` is
