@@ -514,13 +514,19 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        tenants' denials empties 1,024 fault slots. Intake stops and the other
        tenants get about half their load.
      - High (isolation)
-     - 2,048 fault slots, shared by denials and refusals. The specification
-       states that one key drains one response per cycle, so more than one
-       refused or denied request per cycle on one ordered stream backs up
-       into the fault slots without bound.
-     - Top-level tests ``reg_isolation`` (1.5 requests per cycle over several
-       ordered streams) and ``reg_corners`` (one ordered stream refused at
-       more than one per cycle)
+     - 2,048 fault slots, shared by denials and refusals and sized for two
+       per cycle over the order wait. The specification states that one key
+       drains one response per cycle, so more than one refused or denied
+       request per cycle on one ordered stream backs up into the fault slots
+       without bound.
+     - Top-level test ``reg_isolation`` (one tenant offering 1.2 to 1.5
+       reads per cycle over eight ordered streams, first one-line reads far
+       above its rate, then three-line reads above a limit of 32, and the
+       other two tenants of the port keeping 97% of their offered load) and
+       ``reg_corners`` (2,400 refusals of one ordered stream at two per cycle
+       behind a 4,000-cycle read, which fill the 2,048 fault slots, so that
+       the link takes no flit in the last 1,000 cycles before that read is
+       answered, with every response in stream order)
    * - 43
      - BURST is written from 64 down to 2 while LEVEL is 64, and a pair of
        three-line reads is accepted in that cycle. min(64.5, 2) - 6 wraps the
@@ -534,8 +540,12 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - ``rate_regulator`` unit testbench (BURST written below the level in
        the cycle of an accepted pair, every level kept within 0 and BURST),
        the proof ``rate.regulator`` of ``make formal`` (every level within 0
-       and BURST in every cycle), top-level test ``reg_corners`` and ``make
-       synth-port``
+       and BURST in every cycle) and top-level test ``reg_corners`` (BURST
+       lowered from 64 to 3 beside a pair of three-line reads, in each cycle
+       from 3 before to 5 after their lookup). The timing part is not met.
+       ``make synth-regulator`` gives +222.6 ps after buffering, below the
+       300 ps allowance, and ``make synth-port`` has not been run on the RTL
+       with regulators (implementation guide, section Regulators).
    * - 44
      - A burst of 2 never accepts a three-line request, and a burst of 3
        accepts 78% of the rate at random sizes. A 16-bit rate tops out just
@@ -558,16 +568,21 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - Medium (verifiability)
      - A header flit's link credit returns in the cycle after the unpacker
        takes it, and the specification gives every header's lookup and
-       decision cycle relative to that pulse.
-     - The top-level reference model predicts every acceptance and refusal
-       exactly in ``reg_corners``, ``reg_conformance``, ``reg_isolation`` and
-       the random tests
+       decision cycle relative to that pulse. This replaces the credit rule
+       of case 33.
+     - The regulator model of the top-level testbench fixes every decision
+       cycle from the credit pulse, and the scoreboard fails any response
+       whose RATE refusal differs from its prediction. Regulators are enabled
+       under load in ``reg_reset``, ``reg_conformance``,
+       ``reg_no_overpolicing``, ``reg_isolation``, ``reg_throughput``,
+       ``stats_traffic``, ``stats_clear`` and ``reset_stats``. The
+       ``random`` tests enable no regulator.
    * - 46
      - Software moves regulator 0 from partition 5 to 9 with 64 requests
        outstanding. A partition-5 read looked up before the write and decided
        after it is charged to partition 9, which is then refused for hundreds
        of cycles because of partition 5's outstanding requests.
-     - Medium (legal requests refused)
+     - Medium (legal requests refused, one tenant affects another)
      - ENABLE and PARTITION are read in the lookup cycle, RATE, BURST and
        LIMIT in the decision cycle, each from a cycle the specification
        gives. A PARTITION change while OUTSTANDING is not zero is answered
@@ -575,3 +590,5 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
      - Top-level test ``reg_corners`` (every setting written in each cycle
        around a request's lookup and decision, the refused PARTITION write
        with requests outstanding) and the ``rate_regulator`` unit testbench
+       (settings written beside lookups and checks, PARTITION writes refused
+       with requests outstanding and beside the last retire)
