@@ -658,9 +658,11 @@ model, and they also compare their figure with the specification's number.
    * - ``reg_isolation`` (933)
      - Port 0 carries partitions 1 (under a loose regulator) and 2 (not
        regulated) on the throughput mix, and partition 3 floods it with
-       one-line reads over eight ordered streams in every other slot, half
-       the header flits holding four of them. After 50,000 cycles partition 3
-       switches to three-line reads and its limit drops from 1,024 to 32.
+       one-line reads over eight ordered streams. Half the header flits hold
+       four of these reads, and the others one request of the other tenants
+       and three of these reads. After 50,000 cycles partition 3
+       switches to three-line reads, its RATE rises from 0.1 to 0.6 beats
+       per cycle and its LIMIT drops from 1,024 to 32.
        Responses are taken in every cycle, the rest is the AXI model of the
        throughput target with a commit every 5,000 cycles.
      - Partition 1 or 2 keeps less than 97% of its offered load (the link's
@@ -690,9 +692,9 @@ the worst window ending at cycle *j* is *G*\ (*j* + 1) less the lowest *G*
 before it, so one pass over the decision cycles finds the worst window of
 the run. The fault latency of ``reg_isolation`` is counted from the credit
 pulse plus the 2 cycles that the pulse lags the handshake at zero load, and
-the cycles in which other response flits leave are not counted, as in
-section Flow control and freedom from deadlock of the interface
-specification.
+the cycles in which other response flits leave are not counted, as section
+Latency and throughput of the interface specification gives it for the
+isolation target.
 
 Coverage
 ========
@@ -755,8 +757,8 @@ only combinations that the specification allows.
    * - ``cg_outcome``
      - Each of the four slots of a header flit by each response outcome: OK,
        FABRIC_ERROR with SLVERR and DECERR, FAULT with each malformed reason,
-       POISON and FAULT with each denial reason, and FAULT with RATE (72
-       bins)
+       POISON and FAULT with each denial reason other than TRANSLATE, and
+       FAULT with RATE (72 bins)
      - ``random`` (seed 4), ``reg_corners`` (seed 920) for RATE
    * - ``cg_opcode``
      - READ, WRITE and the four atomic opcodes, each permitted, denied,
