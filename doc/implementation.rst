@@ -150,13 +150,13 @@ with estimated wires.
      - +976.8 ps
      - +871.9 ps
      - +392.9 ps
-     - +369.6 ps
+     - +327.1 ps
      - +828.5 ps
    * - Worst setup slack as synthesized
      - +1,075.4 ps
      - +904.9 ps
      - -6,684.6 ps
-     - -6,676.5 ps
+     - -6,976.2 ps
      - +829.1 ps
    * - Failing endpoints after buffering
      - 0
@@ -168,25 +168,25 @@ with estimated wires.
      - 132,087
      - 259,337
      - 225,990
-     - 726,897
+     - 741,290
      - 26,104
    * - Flops
      - 2,334
      - 55,103
      - 21,153
-     - 70,247
+     - 66,068
      - 3,543
    * - Register files
      - 0
      - 48
      - 250
-     - 289
+     - 337
      - 48
    * - Area
      - 14,915 um2
      - 53,617 um2
      - 96,749 um2
-     - 167,032 um2
+     - 180,346 um2
      - 16,702 um2
    * - Worst endpoints
      - Compare-stage registers (``first_hit``, ``first_grant``), from a
@@ -195,32 +195,34 @@ with estimated wires.
        then the logger's write pointer
      - Write address pins of the context RAM's register files, from the
        registered context write through the fan-out to the macros
-     - Write enable pins of the merger's context RAM register files, from
-       the registered context write through the fan-out to the macros
+     - The regulators' registered BURST less RATE, from the write strobe
+       of the regulator window at the port's boundary through the staged
+       write values
      - The ``log_threshold_event`` output, from the ``log_threshold`` input
        through the threshold compare, then the write pointer from the valid
        inputs of the violation records
 
-The range matcher, shared, merger and port columns were measured on the RTL
-with address translation (commit 745b807). The merger column comes from
+The range matcher, shared and merger columns were measured on the RTL with
+address translation (commit 745b807). The merger column comes from
 ``make synth-merger`` on that RTL, in which the merger's code has changed only
-in comments since release 1.0. Of the port's 289 register files, 256 are
-128x64 and 33 are 64x64. The translation stage is 55,450 cells of each port
-(``addr_translate`` in the module table of ``make synth-port``). The logger
-column was measured on the RTL with translation after the two comment
-changes of commit 997ca91, with the 192-bit entries on 48 register files. The
-shared units hold the logger as well, so its paths are also timed within the
-shared column.
+in comments since release 1.0. The port column was measured on the RTL with
+the regulators and 2,048 fault slots (commit 66c3869), on a machine that ran
+unit builds and simulations beside it. Of the port's 337 register files, 304
+are 128x64 and 33 are 64x64. The translation stage is 55,450 cells of each
+port and the regulators 37,872 (``addr_translate`` and ``rate_regulator`` in
+the module table of ``make synth-port``). Within the port the regulators'
+check path, which starts at the matcher's registered lookup result, meets the
+allowance, and the worst path enters the regulators at the register window
+with the input delay of a unit boundary. The logger column was measured on the
+RTL with translation after the two comment changes of commit 997ca91, with the
+192-bit entries on 48 register files. The shared units hold the logger as well,
+so its paths are also timed within the shared column.
 
 The block is four ports and the shared units. Added from the unit runs above,
-it is 3,166,925 cells, 336,091 flops,
-1,204 register files and 721,746 um2
-(``make synth``).
-
-The synthesis figures above were measured before the regulators and the
-2,048 fault slots were added, and ``make synth`` has not been run on the RTL
-with regulators. Only the regulators themselves have been synthesized on it
-(``make synth-regulator``, section Regulators).
+it is 3,224,497 cells, 319,375 flops, 1,396 register files and 775,002 um2.
+The shared units gained the REFUSED counters and the regulator window with
+the regulators, and ``make synth-shared`` has not been run on that RTL, so
+their share of this sum is that of the RTL with translation.
 
 Regulators
 ==========
