@@ -71,9 +71,10 @@ function automatic int unsigned random_range(int unsigned low, int unsigned high
   return low + ($urandom % (high - low + 1));
 endfunction
 
-// Call a drawing function such as this one in a statement of its own or in a branch of an if,
-// never on the right of && or ||. Verilator 5.052 evaluates it there unconditionally in a build
-// without coverage, so that build would draw other stimulus than the one with coverage.
+// Draw, here or anywhere in the testbench, only in a statement of its own or in the condition
+// of an if, never inside ?:, on the right of && or ||, or in a case expression. Verilator 5.052
+// can move, repeat or always make such a draw, and differently with and without coverage,
+// which make draws (part of make lint) reports.
 function automatic bit chance(int unsigned percent);
   return ($urandom % 100) < percent;
 endfunction

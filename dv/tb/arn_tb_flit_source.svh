@@ -250,20 +250,27 @@ class arn_tb_flit_source;
   // was found
   function arn_tb_request random_request(int kind = -1);
     arn_tb_request req;
-    int unsigned pick = (kind < 0) ?
-        $urandom % (read_weight + write_weight + atomic_weight + malformed_weight) : 0;
-    bit [SRC_W-1:0] source = sources[$urandom%sources.size()];
-    bit [PART_W-1:0] partition = partitions[$urandom%partitions.size()];
-    bit [STREAM_W-1:0] stream = $urandom % num_streams;
-    bit unordered = chance(unordered_percent);
+    int unsigned pick;
+    bit [SRC_W-1:0] source;
+    bit [PART_W-1:0] partition;
+    bit [STREAM_W-1:0] stream;
+    bit unordered;
     int unsigned size;
     longint unsigned addr;
     int unsigned length;
     opcode_e opcode;
     bit [SRC_W+STREAM_W-1:0] key;
 
-    // Turn a weighted draw into a kind
+    // Draw the fields that every kind takes
+    source = sources[$urandom%sources.size()];
+    partition = partitions[$urandom%partitions.size()];
+    stream = $urandom % num_streams;
+    unordered = chance(unordered_percent);
+
+    // Turn a weighted draw into a kind. It is drawn after the fields, the order in which the
+    // build with coverage has always drawn them, so that the fixed seeds keep their stimulus.
     if (kind < 0) begin
+      pick = $urandom % (read_weight + write_weight + atomic_weight + malformed_weight);
       if (pick < read_weight) kind = KindRead;
       else if (pick < read_weight + write_weight) kind = KindWrite;
       else if (pick < read_weight + write_weight + atomic_weight) kind = KindAtomic;
