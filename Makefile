@@ -19,12 +19,12 @@ UNITS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 
 # Line and user (covergroup) coverage in every simulator, COVERAGE=0 to leave it out
 COVERAGE ?= 1
-COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COVERAGE_ON_FLAGS := --coverage-line --coverage-user
+COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),$(COVERAGE_ON_FLAGS))
 COVERAGE_DIR = $(BUILD)/coverage
 
-VERILATOR_SIM := verilator --binary --timing --assert -j $(JOBS) \
-	-Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique $(COVERAGE_FLAGS)
+SIM_FLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
+VERILATOR_SIM := verilator --binary -j $(JOBS) $(SIM_FLAGS) $(COVERAGE_FLAGS)
 SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # Compile the simulators through ccache when it is installed, so that builds of
@@ -34,7 +34,7 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all lint test elab unit top-run coverage formal mutants synth synth-matcher synth-merger top-macros model \
+.PHONY: all lint draws test elab unit top-run coverage formal mutants synth synth-matcher synth-merger top-macros model \
 	pnr gate-netlist gate-smoke gate-xcheck clean
 .PRECIOUS: $(BUILD)/unit-%/sim
 
@@ -53,7 +53,26 @@ lint:
 	slang -Werror -f $(RTL_LIST) --top $(TOP) $(SLANG_SMALL)
 	@echo "== lint: register header"
 	cc -std=c99 -Wall -Werror -fsyntax-only sw/arn_firewall_regs.h
+	@$(MAKE) --no-print-directory draws BUILD=$(BUILD)
 	@echo "lint passed"
+
+# Random draws of the top-level testbench classes as Verilator lowers them with and without
+# coverage, which must be the same, so that a seed gives the same stimulus in both builds
+DRAWS_DIR = $(BUILD)/draws
+DRAWS_FILES := rtl/arn_pkg.sv $(filter dv/tb/%_if.sv,$(wildcard dv/tb/*.sv)) dv/tb/arn_tb_pkg.sv
+
+draws:
+	@echo "== lint: testbench draws with and without coverage"
+	@rm -rf $(DRAWS_DIR)
+	@mkdir -p $(DRAWS_DIR)
+	@printf 'module arn_tb_draws;\n  import arn_tb_pkg::*;\nendmodule\n' > $(DRAWS_DIR)/arn_tb_draws.sv
+	verilator --cc $(SIM_FLAGS) $(TOP_SIM_FLAGS) +incdir+dv/tb --top-module arn_tb_draws \
+		-Mdir $(DRAWS_DIR)/plain $(DRAWS_FILES) $(DRAWS_DIR)/arn_tb_draws.sv > $(DRAWS_DIR)/plain.log 2>&1 \
+		|| (tail -40 $(DRAWS_DIR)/plain.log; exit 1)
+	verilator --cc $(SIM_FLAGS) $(TOP_SIM_FLAGS) $(COVERAGE_ON_FLAGS) +incdir+dv/tb --top-module arn_tb_draws \
+		-Mdir $(DRAWS_DIR)/coverage $(DRAWS_FILES) $(DRAWS_DIR)/arn_tb_draws.sv > $(DRAWS_DIR)/coverage.log 2>&1 \
+		|| (tail -40 $(DRAWS_DIR)/coverage.log; exit 1)
+	python3 dv/draws/compare_draws.py $(DRAWS_DIR)/plain $(DRAWS_DIR)/coverage
 
 # Elaborate in Yosys and reject latches, loops and bad drivers
 elab:
