@@ -702,10 +702,11 @@ Coverage
 run writes its own data file, ``build/coverage/<run>.dat``. ``make coverage``
 then merges them and checks the figures below. Data from unit and top-level
 runs count alike. You can build with ``COVERAGE=0`` to leave coverage out, and
-``make coverage`` then fails, because the runs leave no data. Note that the
-same seed can draw other stimulus with and without coverage (see the known
-issues in the README), so you must reproduce a failing run with the setting it
-ran with.
+``make coverage`` then fails, because the runs leave no data. A top-level test
+draws the same stimulus on the same seed in both builds, so you can repeat a
+failing top-level run without coverage. The unit testbenches do not yet draw
+alike in every case (see the known issues in the README), so you must repeat a
+failing unit run with the setting it ran with.
 
 .. list-table::
    :header-rows: 1

@@ -77,6 +77,92 @@ A run named in ``dv/known_failures.txt`` (``top-<test>-<seed>`` or
 is updated. Every listed run appears in the section Known issues of the
 README.
 
+A top-level test draws the same stimulus on the same seed whether the
+simulator was built with coverage or with ``COVERAGE=0``, so you can repeat a
+failing run of ``make test`` in a build without coverage, which runs faster.
+This holds only while every random draw of the testbench keeps
+its place in the C++ code that Verilator writes, and Verilator 5.052 does not
+ensure that. It treats a draw like any other value, and the coverage counters
+change which of its optimizations apply:
+
+- A call of a drawing function on the right of ``&&`` or ``||`` is made even
+  when the left side decides the result, in the build without coverage.
+- A draw in an arm of ``?:``, or in an if, can be moved past other draws when
+  Verilator merges it with a later ``?:`` or if of the same condition, in
+  either build. In ``random_request`` of the flit source the build with coverage drew the
+  request kind after the source, partition, stream and ordering, where the
+  build without coverage drew it first.
+- A case expression that draws is drawn again for every arm that is
+  compared, in both builds.
+
+The top-level testbench therefore draws only in a statement of its own or in
+the condition of an if, and keeps the result in a variable. It never draws
+inside ``?:``, on the right of ``&&`` or ``||``, or in a case expression. Three
+older case statements still draw in their case expression (two in
+``malformed_request`` of the flit source and one in the ``registers`` test).
+Both builds draw again for each arm they compare, so the last arm is chosen
+more often than the others, but alike in both builds. They were kept to leave
+the stimulus of the fixed seeds unchanged. Some older statements draw twice
+in one expression, for example in the arguments of a call. Their draws are
+made in the order that the C++ compiler picks, which is the same in both
+builds because the statement is the same.
+
+``make lint`` checks the rule with ``make draws``. It translates the
+top-level testbench classes to C++ with and without coverage, without
+compiling them, and compares every function's draws in order, each with its
+statement and the number of conditions and loops that guard it. A draw that
+is moved, added, left out or guarded differently in one of the two fails the
+target, which prints the first difference of each function. ``make draws``
+took 13 s of wall time on the shared machine. The unit testbenches are not
+part of this check.
+
+The table gives the passed checks of some fixed seeds, each run with the
+simulator arguments of ``make top-run TEST=<test> SEED=<seed>`` on the
+top-level build with coverage and on the one with ``COVERAGE=0``, before the kind was drawn after the fields (commit
+d2026f5) and after it (the testbench of commit 28c7e47). After the change
+every run of the table printed the same log in both builds, apart from its
+run times, and the build with coverage gave the same checks as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (seed)
+     - Before, with coverage
+     - Before, without coverage
+     - After, both builds
+   * - ``smoke`` (1)
+     - 6,679
+     - 6,517
+     - 6,679
+   * - ``random`` (4)
+     - 98,096
+     - 98,478
+     - 98,096
+   * - ``random`` (5)
+     - 98,040
+     - 98,351
+     - 98,040
+   * - ``stress`` (21)
+     - 164,513
+     - 164,145
+     - 164,513
+   * - ``xlat_ports`` (910)
+     - 19,342
+     - 19,445
+     - 19,342
+   * - ``reg_corners`` (920)
+     - 53,362
+     - 53,362
+     - 53,362
+   * - ``reg_isolation`` (933)
+     - 2,158,174
+     - 2,156,088
+     - 2,158,174
+   * - ``repeated_rtags`` (47)
+     - 7,079
+     - 7,079
+     - 7,079
+
 .. list-table:: Unit testbenches
    :header-rows: 1
    :widths: 20 80

@@ -42,12 +42,13 @@ make lint test elab coverage formal mutants
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the full-size and the proof-size build, and a C compile of the register header. |
+| `make lint` | Verilator `-Wall` and slang on the full-size and the proof-size build, a C compile of the register header, and `make draws`. |
 | `make test` | Every unit testbench and every top-level test of `dv/tb/tests.txt`, with assertions, random initial state and coverage. |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net. |
 | `make coverage` | Merges the coverage of `make test` and checks lines, branches and the cover points of the test plan. |
 | `make formal` | Every SymbiYosys proof under `dv/formal/`. |
 | `make mutants` | Every one-line fault of `dv/mutants/mutants.tsv` against its test. |
+| `make draws` | Compares the random draws of the top-level testbench as Verilator writes them with and without coverage. |
 | `make unit-<name>` | One unit testbench of `dv/unit/`. |
 | `make top-run TEST=<name> SEED=<n>` | One top-level test. |
 | `make model` | The Murphi models of `dv/model/` (not in CI). |
@@ -128,7 +129,8 @@ Each line is a limit of the block or of its verification as built, or work still
 - The regulator lines of the port, the matcher, the tracker and the merger have no mutant rows. Only `arn_rate_regulator.sv` was drawn from, and its rows run against the `rate_regulator` unit testbench.
 - No row of the mutant table is a translation fault caught by a top-level translation test. M61 and M62 are caught by the `range_matcher` unit testbench, and M56 is proved equivalent. Planted faults in scratch copies have been caught by `xlat_corners`, `xlat_ports`, `xlat_commit`, `xlat_stage_timing` and `xlat_flood`, outside the mutant table.
 - Under load `reg_isolation` judges the 14-cycle fault target of the other tenants from the credit pulse of the header flit plus 2 cycles, not from the handshake, and leaves out the cycles in which other response flits leave. The specification gives that target at zero load, and a header flit can wait in the receive buffer behind those of the flooding tenant. Counted from the credit pulse plus 2 with every cycle included, the slowest judged denial took 29 cycles (`make top-run TEST=reg_isolation SEED=933`).
-- A build with `COVERAGE=0` still draws other stimulus on the same seed, so a failing seed of `make test` may not repeat in such a build (`smoke` seed 1 gives 5,411 passed checks with coverage and 5,249 without, `random` seed 4 gives 74,028 and 74,410). Verilator 5.052 lowers an inlined function that draws a random number differently when no coverage counter is placed in it. On the right of `&&` or `||` such a call is made even when the left side decides the result, and in `random_request` of the flit source the build without coverage makes two draws more before the address, for a reason not yet found. The testbench no longer draws on the right of `&&` or `||`, which leaves the stimulus of the coverage build unchanged and makes `repeated_rtags` seed 47 give 5,379 passed checks in both builds, but the other cases remain.
+- The unit testbenches can still draw other stimulus on the same seed in a build with `COVERAGE=0`, so a failing unit run may not repeat in such a build. `make draws` checks only the top-level testbench, whose tests draw alike in both builds. The same comparison, run by hand on every unit testbench, reported differences in `axi_bridge`, `range_matcher`, `region_table`, `rsp_merger` and `viol_logger`. In `axi_bridge` the build without coverage merges the `?:` selections of the R channel on `r_pick` into one if, which moves the draws of RID, RDATA and RLAST across that of RRESP. The other four have not been examined, and the comparison can also report a draw that one build only writes differently.
+- Three case statements of the top-level testbench draw in their case expression (two in `malformed_request` of the flit source and one in `registers`). Verilator 5.052 draws again for every arm it compares, in both builds, so the arms are not equally likely. With four arms the shares are 25%, 19%, 14% and 42%, with three 33%, 22% and 44%. They were kept to leave the stimulus of the fixed seeds unchanged.
 - When two outstanding requests of one source and tag would get identical responses and both hold AXI IDs, the scoreboard cannot tell which one the block answered, and it trades their IDs when the block reuses the ID it still holds. No test reaches the trade at 1,024 tags (`repeated_rtags` seed 47 traded none), so this path of the scoreboard is unexercised.
 - The cover bin `commit_in_translation` (`cg_translation`) takes a request's translation cycle as its zero-load cycle, 2 or 3 cycles after its header flit. A hit in a loaded run therefore does not show that the COMMIT met the request's real translation cycle. Only a hit from a request at zero load does, as in `xlat_commit_edge` and in the lone reads of `xlat_commit`.
 - Verilator gives continuous assignments and package functions no coverage counter, so `arn_firewall.sv`, `arn_src_check.sv` and `arn_pkg.sv` add nothing to the line and branch figures of `make coverage`.
