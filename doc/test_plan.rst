@@ -521,6 +521,25 @@ force in that cycle, in loaded runs as well as at zero load.
        merged write, PSLVERR does not follow the BURST rule, a write to an RO
        word changes it, or LEVEL is not BURST after the enable or the new
        BURST after the clamp
+   * - ``reg_ports`` (925)
+     - One region for each of partitions 0 to 4, and regulators 0 and 1 of
+       every port set to their own partitions, rates, bursts and limits, so
+       that no two ports govern the same pair of partitions. Two phases of
+       200 random requests a port on partitions 0 to 4, with a fabric latency
+       of 40 cycles on average and every regulator changed between the
+       phases. Every word of regulators 0 and 1 of every port is read after
+       the settings, in sweeps 40 cycles apart while the traffic runs and at
+       idle. The test also runs on the gate-level netlist
+       (``make gate-smoke``).
+     - A response, a regulator read or a write's PSLVERR differs from the
+       regulator model, REFUSALS of a regulator or REFUSED of a port differs
+       from the refusals answered, or a statistics counter differs from the
+       model at idle. It also fails, without counting a passed check, when a
+       regulator did not both accept and refuse, when the replay of a port's
+       requests under the settings written to another port refuses no
+       different request, or when no read of a port's settings or of its
+       LEVEL, OUTSTANDING and REFUSALS differs from the same word of another
+       port
 
 Top-level measurements
 ======================

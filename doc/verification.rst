@@ -59,6 +59,9 @@ target before anything runs. The limits were set from runs on the shared
    * - The other tests of the long list in ``dv/run_tests.sh``
      - not measured one by one
      - 1,200 s
+   * - ``reg_ports``
+     - 2.1 s in ``make top-run`` at a load of about 15
+     - 60 s
    * - Every other top-level test
      - at most 24 s (``order_full_churn``) in the 13 runs measured
      - 120 s

@@ -108,6 +108,9 @@ class arn_tb_rate_model;
   longint unsigned retired_requests[NUM_PORTS];
   int unsigned writes_refused;
   int unsigned reads_checked;
+
+  // Reads of a port whose value differs from the same word of another port, settings and state
+  int unsigned reads_unlike[NUM_PORTS][NUM_PORTS][2];
   apb_seen_t accesses[$];
   bit keep_accesses;
 
@@ -138,6 +141,7 @@ class arn_tb_rate_model;
       ungoverned_requests[p] = 0;
       retired_requests[p] = 0;
     end
+    foreach (reads_unlike[p, q, kind]) reads_unlike[p][q][kind] = 0;
     history_index = (sb != null) ? sb.history.size() : 0;
   endfunction
 
@@ -266,6 +270,7 @@ class arn_tb_rate_model;
     if (!access.write) begin
       expected = expected_read(access.addr, cycle);
       reads_checked++;
+      count_unlike(access.addr, cycle, expected);
       check(access.rdata == expected && !access.slverr, $sformatf(
             "read of 0x%04h at cycle %0d returned 0x%08h (PSLVERR %0d), regulator model gives 0x%08h",
             access.addr, cycle, access.rdata, access.slverr, expected));
@@ -275,6 +280,18 @@ class arn_tb_rate_model;
     check(access.slverr == refuse, $sformatf(
           "write of 0x%08h strobe 0x%0h to 0x%04h at cycle %0d answered with PSLVERR %0d, regulator model gives %0d",
           access.wdata, access.strobe, access.addr, cycle, access.slverr, refuse));
+  endfunction
+
+  // Count the other ports whose same word holds another value, so a test can tell whether a
+  // read steered to another port would be seen
+  function void count_unlike(bit [15:0] addr, longint unsigned cycle, bit [31:0] expected);
+    int unsigned port = (addr - REG_REGULATOR_BASE) / 16'h200;
+    bit [15:0] position = (addr - REG_REGULATOR_BASE) % 16'h200;
+    int unsigned kind = (position % 16'h20 < REGULATOR_LEVEL) ? 0 : 1;
+    if (position / 16'h20 >= num_regulators || position % 16'h20 > REGULATOR_REFUSALS) return;
+    for (int q = 0; q < NUM_PORTS; q++)
+      if (q != port && expected_read(REG_REGULATOR_BASE + 16'(q * 16'h200) + position, cycle) != expected)
+        reads_unlike[port][q][kind]++;
   endfunction
 
   // Word after a write with byte strobes
@@ -532,6 +549,7 @@ class arn_tb_rate_model;
             req.hdr.stream != rsp.stream || req.hdr.opcode != rsp.opcode)
           continue;
         unretired[port].delete(i);
+        req.rate_retire_cycle = cycle;
         if (req.rate_outcome != RATE_ACCEPTED) break;
         retired[req.regulator]++;
         if (!regulators[port][req.regulator].enable) coverage.on_regulator(COV_RATE_RETIRE_DISABLED);

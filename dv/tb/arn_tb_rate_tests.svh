@@ -25,6 +25,25 @@ class arn_tb_rate_tests;
   localparam int unsigned FaultTarget = 14;
   localparam int unsigned FirstPairAxi = 9;
   localparam int unsigned AxiTarget = 10;
+  localparam int unsigned PortRequests = 200;
+  localparam int unsigned PortPartitions = 5;
+
+  // Regulators 0 and 1 of ports 0 to 3 in the two phases of reg_ports. No two ports share a
+  // pair of partitions, and the rates, bursts and limits of a regulator index differ by port.
+  bit [PART_W-1:0] port_partition[2][NUM_PORTS][2] = '{
+      '{'{8'd1, 8'd2}, '{8'd2, 8'd3}, '{8'd3, 8'd1}, '{8'd4, 8'd2}},
+      '{'{8'd3, 8'd4}, '{8'd1, 8'd2}, '{8'd2, 8'd4}, '{8'd1, 8'd3}}};
+  bit [RATE_W-1:0] port_rate[2][NUM_PORTS][2] = '{
+      '{'{17'h0C00, 17'h1800}, '{17'h0600, 17'h0000}, '{17'h2400, 17'h0300},
+        '{17'h0180, 17'h1200}},
+      '{'{17'h0900, 17'h1E00}, '{17'h0F00, 17'h00C0}, '{17'h0000, 17'h1500},
+        '{17'h1B00, 17'h0480}}};
+  int unsigned port_burst[2][NUM_PORTS][2] = '{
+      '{'{6, 3}, '{4, 10}, '{8, 5}, '{3, 12}},
+      '{'{5, 7}, '{9, 3}, '{12, 4}, '{6, 8}}};
+  int unsigned port_limit[2][NUM_PORTS][2] = '{
+      '{'{3, 1024}, '{2, 1024}, '{1, 6}, '{4, 2}},
+      '{'{2, 5}, '{1, 3}, '{1024, 2}, '{1024, 1}}};
 
   arn_tb_test test;
   arn_tb_env env;
@@ -51,6 +70,7 @@ class arn_tb_rate_tests;
         owner.expect_responses = 1'b0;
         tests.reg_registers();
       end
+      "reg_ports": tests.reg_ports();
       default: found = 1'b0;
     endcase
   endtask
@@ -982,4 +1002,269 @@ class arn_tb_rate_tests;
             info.name, accesses[i+1].rdata, accesses[i].wdata, accesses[i].strobe, value));
     end
   endtask
+
+  // Regulators of every port under settings of their own
+
+  // Every port with its own partitions, rates, bursts and limits on regulators 0 and 1, so that
+  // a port governed by or read through the regulators of another port is answered differently
+  task reg_ports();
+    region_t regions[$];
+    bit [31:0] value;
+    int unsigned refused[NUM_PORTS][2];
+    int unsigned accepted[NUM_PORTS][2];
+    int unsigned port_refused[NUM_PORTS];
+    int unsigned sweeps = 0;
+    arn_tb_request req;
+    bit refused_then;
+    string change;
+
+    // Keep the APB accesses for the replay, and permit every operation of partitions 0 to 4
+    env.rate_model.keep_accesses = 1'b1;
+    for (int part = 0; part < PortPartitions; part++)
+      regions.push_back(env.make_region(64'h100, 64'h13F, 1, 1, 1, 1, part));
+    env.program_regions(regions);
+    env.commit();
+
+    // Send a random mix on every partition, with a fabric slow enough for LIMIT to bind
+    foreach (env.sources[p]) begin
+      env.sources[p].sources = '{12'h010, 12'h011, 12'h012};
+      env.sources[p].partitions = '{8'd0, 8'd1, 8'd2, 8'd3, 8'd4};
+      env.sources[p].num_streams = 8;
+      env.sources[p].malformed_weight = 2;
+      env.memories[p].latency_min = 4;
+      env.memories[p].latency_mean = 40;
+    end
+
+    // Run each phase of settings on every port, reading every regulator word as it runs
+    for (int phase = 0; phase < 2; phase++) begin
+      foreach (env.sources[p])
+        for (int r = 0; r < 2; r++)
+          configure(p, r, 1'b1, port_partition[phase][p][r], port_rate[phase][p][r],
+                    port_burst[phase][p][r], port_limit[phase][p][r]);
+      $display("[%0d] %s phase %0d: regulators 0 and 1 of every port set", env.now(), name, phase);
+      read_every_port();
+      sweeps++;
+      foreach (test.target[p]) test.target[p] = env.sources[p].requests_sent + PortRequests;
+      env.traffic(PortRequests, test.all_ports);
+      while (test.traffic_running()) begin
+        read_every_port();
+        sweeps++;
+        env.wait_cycles(40);
+      end
+      env.drain();
+      read_every_port();
+      sweeps++;
+      env.report_progress(name);
+    end
+    $display("[%0d] %s: %0d sweeps of the regulator words of every port, each read checked by the regulator model",
+             env.now(), name, sweeps);
+
+    // Count every port's outcomes by regulator
+    foreach (refused[p, r]) begin
+      refused[p][r] = 0;
+      accepted[p][r] = 0;
+    end
+    foreach (port_refused[p]) port_refused[p] = 0;
+    foreach (env.sb.history[i]) begin
+      req = env.sb.history[i];
+      if (req.rate_outcome == RATE_REFUSED) begin
+        port_refused[req.port]++;
+        if (req.regulator >= 0 && req.regulator < 2) refused[req.port][req.regulator]++;
+      end
+      if (req.rate_outcome == RATE_ACCEPTED && req.regulator >= 0 && req.regulator < 2)
+        accepted[req.port][req.regulator]++;
+    end
+
+    // Read REFUSALS and REFUSED of every port against the refusals answered
+    test.check_stats_at_idle({name, " at idle"}, 1'b1);
+    foreach (env.sources[p]) begin
+      for (int r = 0; r < 2; r++)
+        expect_register(p, r, REGULATOR_REFUSALS, refused[p][r], "REFUSALS");
+      env.apb.read(stat_address(p, STAT_REFUSED), value);
+      check(value == port_refused[p], $sformatf("%s: port %0d REFUSED reads %0d, %0d refusals answered",
+                                                name, p, value, port_refused[p]));
+      $display("%s: port %0d, regulator 0 accepted %0d and refused %0d, regulator 1 accepted %0d and refused %0d",
+               name, p, accepted[p][0], refused[p][0], accepted[p][1], refused[p][1]);
+    end
+
+    // Require every regulator to accept and refuse, and every other port's settings to change an
+    // answer and its words to differ from a read. These counts only show that the cases occurred,
+    // so a zero fails the test but a count adds no passed check.
+    foreach (env.sources[p]) begin
+      for (int r = 0; r < 2; r++)
+        if (accepted[p][r] == 0 || refused[p][r] == 0)
+          report_error($sformatf("%s: port %0d regulator %0d accepted %0d and refused %0d", name,
+                                 p, r, accepted[p][r], refused[p][r]));
+      foreach (env.sources[q]) begin
+        if (q == p) continue;
+        req = first_changed(p, q, refused_then);
+        if (req == null)
+          report_error($sformatf("%s: no answer of port %0d would change under the regulator settings of port %0d",
+                                 name, p, q));
+        else begin
+          change = refused_then ? "refuse" : "not refuse";
+          $display("%s: port %0d under the settings of port %0d would first %s %s, decided in cycle %0d",
+                   name, p, q, change, req.describe(), req.decision_cycle);
+        end
+        $display("%s: reads of port %0d unlike port %0d: %0d of settings, %0d of LEVEL, OUTSTANDING and REFUSALS",
+                 name, p, q, env.rate_model.reads_unlike[p][q][0], env.rate_model.reads_unlike[p][q][1]);
+        for (int kind = 0; kind < 2; kind++)
+          if (env.rate_model.reads_unlike[p][q][kind] == 0)
+            report_error($sformatf("%s: no read of port %0d %s differs from port %0d", name, p,
+                                   kind == 0 ? "settings" : "state", q));
+      end
+    end
+  endtask
+
+  // Every word of regulators 0 and 1 of every port
+  task read_every_port();
+    bit [31:0] value;
+    foreach (env.sources[p])
+      for (int r = 0; r < 2; r++)
+        for (bit [15:0] offset = REGULATOR_CONTROL; offset <= REGULATOR_REFUSALS; offset += 4)
+          regulator_read(p, r, offset, value);
+  endtask
+
+  // Register word of a setting
+  function bit [31:0] setting_word(regulator_state_t state, bit [15:0] offset);
+    case (offset)
+      REGULATOR_CONTROL: return {16'b0, state.partition, 7'b0, state.enable};
+      REGULATOR_RATE: return 32'(state.rate);
+      REGULATOR_BURST: return 32'(state.burst);
+      REGULATOR_LIMIT: return 32'(state.limit);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Regulator after an accepted write that acts on the update of its access cycle
+  function regulator_state_t applied_setting(regulator_state_t state, apb_seen_t access);
+    bit [15:0] offset = access.addr % 16'h20;
+    bit [31:0] word = setting_word(state, offset);
+    for (int b = 0; b < 4; b++) if (access.strobe[b]) word[b*8+:8] = access.wdata[b*8+:8];
+    case (offset)
+      REGULATOR_CONTROL: begin
+        if (word[0] && !state.enable) state.level = LEVEL_W'(longint'(state.burst) * LEVEL_ONE);
+        state.enable = word[0];
+        state.partition = word[15:8];
+      end
+      REGULATOR_RATE: state.rate = word[RATE_W-1:0];
+      REGULATOR_BURST: begin
+        state.burst = word[BURST_W-1:0];
+        if (state.level > longint'(state.burst) * LEVEL_ONE)
+          state.level = LEVEL_W'(longint'(state.burst) * LEVEL_ONE);
+      end
+      REGULATOR_LIMIT: state.limit = word[LIMIT_W-1:0];
+      default: ;
+    endcase
+    return state;
+  endfunction
+
+  // Replay the lookups, decisions and retires of a port with the accepted regulator writes of
+  // another port, and return the first request whose refusal would differ, or null. Until that
+  // request every answer and retire is the one seen, so the replay is exact up to it.
+  function arn_tb_request first_changed(int unsigned port, int unsigned other,
+                                        output bit refused_then);
+    regulator_state_t bank[NUM_REGULATORS];
+    arn_tb_request reqs[$];
+    int unsigned lookups[longint unsigned][$];
+    int unsigned decisions[longint unsigned][$];
+    int unsigned retires[longint unsigned][$];
+    apb_seen_t writes[longint unsigned][$];
+    int governed[$];
+    bit taken_here[$];
+    arn_tb_request req;
+    longint unsigned start = 64'hFFFF_FFFF_FFFF_FFFF;
+    longint unsigned stop = 0;
+    int unsigned cost[NUM_REGULATORS];
+    int unsigned taken[NUM_REGULATORS];
+    int unsigned retired[NUM_REGULATORS];
+    longint level;
+    longint cap;
+    bit refuse;
+    int found;
+    int unsigned index;
+    int unsigned position;
+
+    // Index the port's requests and the other port's writes by cycle
+    refused_then = 1'b0;
+    foreach (env.sb.history[i]) begin
+      req = env.sb.history[i];
+      if (req.port != port || req.rate_outcome == RATE_PENDING) continue;
+      index = reqs.size();
+      reqs.push_back(req);
+      governed.push_back(-1);
+      taken_here.push_back(1'b0);
+      lookups[req.lookup_cycle].push_back(index);
+      decisions[req.decision_cycle].push_back(index);
+      if (req.rate_retire_cycle != 0) retires[req.rate_retire_cycle].push_back(index);
+      if (req.lookup_cycle < start) start = req.lookup_cycle;
+      if (req.rate_retire_cycle > stop) stop = req.rate_retire_cycle;
+      if (req.decision_cycle > stop) stop = req.decision_cycle;
+    end
+    foreach (env.rate_model.accesses[i]) begin
+      apb_seen_t access = env.rate_model.accesses[i];
+      if (!access.write || access.slverr || !is_regulator_address(access.addr)) continue;
+      position = (access.addr - REG_REGULATOR_BASE) % 16'h200;
+      if ((access.addr - REG_REGULATOR_BASE) / 16'h200 != other ||
+          position / 16'h20 >= env.model.num_regulators)
+        continue;
+      writes[access.cycle].push_back(access);
+      if (access.cycle < start) start = access.cycle;
+    end
+    foreach (bank[r]) bank[r] = regulator_reset_value();
+
+    // Step the cycles in the order of the regulator model
+    for (longint unsigned cycle = start; cycle <= stop; cycle++) begin
+      foreach (cost[r]) begin
+        cost[r] = 0;
+        taken[r] = 0;
+        retired[r] = 0;
+      end
+      if (lookups.exists(cycle))
+        foreach (lookups[cycle][i]) begin
+          found = -1;
+          for (int r = 0; r < env.model.num_regulators && found < 0; r++)
+            if (bank[r].enable && bank[r].partition == reqs[lookups[cycle][i]].hdr.partition)
+              found = r;
+          governed[lookups[cycle][i]] = found;
+        end
+      if (decisions.exists(cycle))
+        foreach (decisions[cycle][i]) begin
+          index = decisions[cycle][i];
+          req = reqs[index];
+          refuse = 1'b0;
+          found = governed[index];
+          if (req.rate_permit && found >= 0) begin
+            level = longint'(bank[found].level) - longint'(cost[found]) * LEVEL_ONE;
+            if (level >= longint'(request_cost(req)) * LEVEL_ONE &&
+                longint'(bank[found].outstanding) + taken[found] < bank[found].limit) begin
+              cost[found] += request_cost(req);
+              taken[found]++;
+              taken_here[index] = 1'b1;
+            end else begin
+              refuse = 1'b1;
+            end
+          end
+          if (refuse != (req.rate_outcome == RATE_REFUSED)) begin
+            refused_then = refuse;
+            return req;
+          end
+        end
+      if (retires.exists(cycle))
+        foreach (retires[cycle][i])
+          if (taken_here[retires[cycle][i]]) retired[governed[retires[cycle][i]]]++;
+      foreach (bank[r]) begin
+        level = longint'(bank[r].level) - longint'(cost[r]) * LEVEL_ONE + longint'(bank[r].rate);
+        cap = longint'(bank[r].burst) * LEVEL_ONE;
+        bank[r].level = LEVEL_W'((level > cap) ? cap : level);
+        bank[r].outstanding = OUTSTANDING_W'(longint'(bank[r].outstanding) + taken[r] - retired[r]);
+      end
+      if (writes.exists(cycle))
+        foreach (writes[cycle][i]) begin
+          position = (writes[cycle][i].addr - REG_REGULATOR_BASE) % 16'h200;
+          bank[position/16'h20] = applied_setting(bank[position/16'h20], writes[cycle][i]);
+        end
+    end
+    return null;
+  endfunction
 endclass

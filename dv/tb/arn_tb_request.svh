@@ -69,6 +69,7 @@ class arn_tb_request;
   longint unsigned credit_cycle;
   longint unsigned lookup_cycle;
   longint unsigned decision_cycle;
+  longint unsigned rate_retire_cycle;
 
   // Fabric side, with the start page the first AR or AW carried
   burst_t bursts[$];
