@@ -156,15 +156,19 @@ Deliberate test bugs in the top-level tests
 The checks that compare the answers of ``xlat_ports`` with the reference
 model, the comparison of fault latencies with translation on and off in
 ``xlat_stage_timing``, the two-table check of the popped entries in
-``xlat_flood`` and the cases of window sizes 41 to 62 in ``xlat_windows`` were
-each shown to fail on a deliberate test bug. The fault was
+``xlat_flood``, the cases of window sizes 41 to 62 in ``xlat_windows`` and
+the regulator checks of ``reg_ports`` were each shown to fail on a
+deliberate test bug. The fault was
 applied to a copy of the RTL outside the repository, the top-level testbench
 was built on that copy, and the test was run on its own seed. These are
 deliberate test bugs, and the faulty copies are not kept. In each copy the
 testbench printed every failure instead of the first 40
 (``MAX_PRINTED_ERRORS``). A run that a failing assertion of a bound checker
 would otherwise end before the test's own checks was given
-``+verilator+error+limit+1000000``, so that it ran to its end.
+``+verilator+error+limit+1000000``, so that it ran to its end. The copies for
+``reg_ports`` were built like the testbench of ``make gate-smoke``, with the
+sizes of ``GATE_TB_PARAMS`` and without the bound checker modules, on the RTL
+of commit d2026f5.
 
 .. list-table::
    :header-rows: 1
@@ -224,10 +228,42 @@ would otherwise end before the test's own checks was given
        of ``arn_region_table_checker`` and ``arn_addr_translate_checker``
        failed as well.
      - 6,763, 708
+   * - ``reg_ports`` (925)
+     - ``arn_firewall``: each port is connected to the regulator window of
+       the next port (``.rate_cfg(port_rate_cfg[port])`` changed to
+       ``port_rate_cfg[(port + 1) % NumPorts]``), so the traffic of a port is
+       governed by the settings written to the next port
+     - From cycle 405 on, 590 answers on the four ports differ from the
+       regulator model (313 of its refusals not answered RATE, 277 other
+       requests answered RATE), with the AR, AW, R and B transfers that
+       follow. 358 reads of LEVEL, OUTSTANDING, REFUSALS and, after the
+       second phase's writes, CONTROL differ from the model, and so do 6
+       PSLVERR answers of those writes. REFUSALS of all 8 regulators and
+       REFUSED, PERMITTED and DENIED of all four ports fail.
+     - 35,968, 8,882
+   * - ``reg_ports`` (925)
+     - ``arn_firewall``: every access to the regulator window of port 2 is
+       steered to port 3 (``rate_port`` ORed with its own bit 1)
+     - From cycle 309 on, 308 of the 310 reads of port 2's regulator words
+       differ from the model, and 98 refusals of port 2 are answered OK,
+       with the AR, AW, R and B transfers that follow. REFUSALS of both
+       regulators of port 2 and REFUSED and PERMITTED of port 2 fail. No
+       check of ports 0, 1 and 3 fails, because the writes of port 3 come
+       after those of port 2 in each phase.
+     - 40,938, 2,709
+   * - ``reg_ports`` (925)
+     - ``arn_firewall``: the read data of the regulator window is taken
+       from the other port of the pair (``rate_rdata[rate_read_port]``
+       changed to ``rate_rdata[rate_read_port ^ PortSelW'(1)]``)
+     - From cycle 225 on, 1,216 of the 1,240 regulator reads differ from the
+       model on all four ports, and REFUSALS of all 8 regulators fail. Every
+       answer matches the model, because settings and traffic are not
+       touched.
+     - 39,613, 1,224
 
 On the unchanged RTL the same runs pass with 14,474 (``xlat_ports``), 6,233
-(``xlat_stage_timing``), 901,649 (``xlat_flood``) and 8,131
-(``xlat_windows``) checks.
+(``xlat_stage_timing``), 901,649 (``xlat_flood``), 8,131
+(``xlat_windows``) and 40,837 (``reg_ports``) checks.
 
 Regulator testbench faults
 --------------------------
