@@ -230,8 +230,10 @@ $(GATE_DIR)/smoke/sim: $(GATE_DIR)/arn_firewall.v dv/gate/arn_gate.vlt $(MACRO_M
 
 # Tests on the netlist as test:seed. xlat_ports gives every port its own identity and
 # translation enables, so it fails when the rotation in syn/gate.tcl hands a port the select
-# of another port.
-GATE_TESTS := smoke:1 xlat_ports:910
+# of another port. reg_ports gives regulators 0 and 1 of every port their own settings and
+# reads their words while traffic runs, so it fails when a port's traffic or a register
+# access reaches the regulators of another port.
+GATE_TESTS := smoke:1 xlat_ports:910 reg_ports:925
 
 gate-smoke: $(GATE_DIR)/smoke/sim
 	@for entry in $(GATE_TESTS); do \

@@ -768,6 +768,12 @@ The test ``xlat_ports`` of ``make gate-smoke`` fails on such a netlist for
 the identity and the translation enables, but it would not notice a new
 member.
 
+The regulator window is steered by address bits [10:9] in ``arn_firewall``,
+outside the port, and each port instance is connected to a window of its
+own. The test ``reg_ports`` of ``make gate-smoke`` fails when the traffic of
+a port is governed by the regulators written for another port, or when a
+register access reaches the regulators of another port.
+
 .. list-table:: Netlist (``make gate-netlist``)
    :header-rows: 1
    :widths: 46 18 18 18
@@ -820,6 +826,11 @@ state. The target fails when any of them fails.
      - 910
      - 150 requests on every port in each of two phases, with every port
        given its own identity range and its own pair of translation enables
+   * - ``reg_ports``
+     - 925
+     - 200 requests on every port in each of two phases, with regulators 0
+       and 1 of every port given their own partitions, rates, bursts and
+       limits
 
 ``xlat_ports`` checks the rotation of the identity bus and the translation
 enables. Its four windows cover part of the traffic pages, and its regions
@@ -842,6 +853,28 @@ some phase showed an untranslated permit. These reach conditions add no
 passed check. The check counts below were measured with an earlier version
 of the test, which counted the model's substitutions as passed checks, and
 have not been measured again.
+
+``reg_ports`` checks the regulator window of each port and the traffic that
+each port's regulators govern. At the netlist size a port has two
+regulators, and the test sets both on every port. Ports 0 to 3 govern
+partitions 1 and 2, 2 and 3, 3 and 1, and 4 and 2 in the first phase, and 3
+and 4, 1 and 2, 2 and 4, and 1 and 3 in the second. The rates, bursts and
+limits of a regulator index differ from port to port, and every port sends
+random requests on partitions 0 to 4. The regulator model checks the answer
+of every request, the PSLVERR of every regulator write and every read of a
+regulator word, which the test reads on every port after the settings,
+while the traffic runs and at idle. At the end the test compares REFUSALS
+of each regulator and REFUSED of each port with the refusals answered.
+
+For every port and every other port, the test then replays the port's
+requests with the regulator writes of the other port, up to the first
+request whose refusal would differ. Until that request every answer and
+every retire is the one seen, so the replay is exact up to it. The test
+fails unless each of the 12 substitutions changes an answer. The regulator
+model also counts, for every read, the other ports whose same word holds
+another value in that cycle, and the test fails unless, for every pair of
+ports, some read of the settings and some read of LEVEL, OUTSTANDING or
+REFUSALS differs. These reach conditions add no passed check.
 
 The build differs from the RTL build in these points:
 
@@ -881,6 +914,9 @@ The testbench's own checks are unchanged.
    * - ``make gate-smoke``, ``xlat_ports``
      - 3 s
      - Passed, 15,204 checks, 1,200 of 1,200 requests answered
+   * - ``make gate-smoke``, ``reg_ports``
+     - Not run
+     - Not run on a netlist yet
 
 No step took more than 4.3 GB of memory.
 
@@ -916,3 +952,12 @@ without the bound checker modules, made it fail from cycle 296 on.
    * - Both read port (4 - ``PortIndex``) mod 4, so ports 1 and 3 swap
      - 13,354
      - 1,058
+
+``reg_ports`` was added after the gate-level runs above and has not been run
+on a netlist. On the RTL top-level testbench built with the sizes of
+``GATE_TB_PARAMS`` and without the bound checker modules, it passed with
+40,837 checks in 4,891 cycles, in 0.9 and 1.3 CPU seconds in two runs.
+Scaled by the ratio of the netlist run of ``xlat_ports`` to its RTL run, its
+netlist run is estimated at about 7 to 10 s. Three copies of the RTL with a wrong regulator window
+select, built the same way, made it fail (Arnsberg-FW verification guide,
+section Deliberate test bugs in the top-level tests).

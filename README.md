@@ -56,7 +56,7 @@ make lint test elab coverage formal mutants
 | `make top-macros` | Top-level tests on the register file models that the ASAP7 build maps to (not in CI). |
 | `make gate-netlist` | A proof-size ASAP7 netlist of the top (not in CI). |
 | `make gate-xcheck` | Reset from X on that netlist in Icarus Verilog (not in CI). |
-| `make gate-smoke` | The top-level tests `smoke` and `xlat_ports` on that netlist in Verilator (not in CI). |
+| `make gate-smoke` | The top-level tests `smoke`, `xlat_ports` and `reg_ports` on that netlist in Verilator (not in CI). |
 | `make clean` | Removes the build folder. |
 
 `BUILD` sets the build folder (`build` by default) and `JOBS` the number of parallel jobs (every core by default). `COVERAGE=0` builds the simulators without coverage, and `MUTANT_JOBS` sets the number of mutant copies that run at a time. Lint waivers and their reasons are in `rtl/lint_waivers.vlt`, coverage exclusions in `dv/coverage/exclusions.txt`, runs that are expected to fail in `dv/known_failures.txt`, and the wall-clock limit of each run of `make test` in `dv/time_limits.txt`.
@@ -101,7 +101,7 @@ The figures below were measured on the RTL with address translation, with transl
 | Bandwidth regulator proof at 2 regulators | every proof passes | `rate.regulator` passes by k-induction at depth 1 (levels within 0 and BURST, lane B never accepted on a level that lane A emptied, outstanding counts exact without wrapping) and `rate.reach` reaches its four covers by step 4 of 8, in 4 s of wall time each and under 2 CPU seconds each | `make formal` (`rate.regulator`, `rate.reach`) |
 | Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed (5,411, 73,711 and 334 checks), with the same latency as the default build (9, 10 and 12 cycles) | `make top-macros` |
 | Control outputs of the proof-size netlist after reset from X | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
-| Top-level tests `smoke` and `xlat_ports` on the proof-size netlist | every run passes | Both passed: `smoke` with 6,331 checks and 300 of 300 requests answered, `xlat_ports` with 15,204 checks and 1,200 of 1,200 requests answered on four ports with translation enabled per port | `make gate-smoke` |
+| Top-level tests `smoke`, `xlat_ports` and `reg_ports` on the proof-size netlist | every run passes | `smoke` passed with 6,331 checks and 300 of 300 requests answered, `xlat_ports` with 15,204 checks and 1,200 of 1,200 requests answered on four ports with translation enabled per port. `reg_ports` was added after that run and has not been run on a netlist. | `make gate-smoke` |
 | Run time of the test command | 30 minutes on eight cores, within 75 minutes on two | 16 min 9 s on eight cores (commit ebd00cd) and 51 min 37 s pinned to two cores (`taskset -c 0,1`, commit 17c5884), each on a fresh clone with an empty HOME and no other run on the machine. Commit ebd00cd differs from this one in documents, and in test code that later commits restructured without removing a check, where `xlat_flood` now reads DROP_COUNT_TRANSLATE once more (`make test` on eight cores then passed 87 of 87 in 4 min 3 s with a warm compiler cache). Every step passed at ebd00cd: 87 tests, 19 proofs and the matcher harness simulation, coverage as above, 50 of 52 mutants killed or proved equivalent and 2 waived. Commit 17c5884, which passed every step as well, holds the RTL before the two comment changes and the testbench before the `xlat_flood` and `xlat_reset` checks, the log model's drop count by the matched table, the two unit testbench checks and the stricter pass rules of the test and mutant scripts. Measured one run at a time beside a layout, these changes took `xlat_flood` from 33.1 to 32.6 CPU seconds and `xlat_reset` from 2.8 to 3.7 | `.ci/run` |
 
 The two-core run of the test command took 31 s for lint, 18 min 1 s for test, 49 s for elab, 5 s for coverage, 5 min 16 s for formal and 26 min 52 s for mutants. The eight-core run of commit ebd00cd took 24 s for lint, 5 min 29 s for test, 47 s for elab, 4 s for coverage, 1 min 38 s for formal and 7 min 45 s for mutants. In the two-core run of commit 745b807, on the same RTL with two fewer top-level tests, the top-level build took 409 CPU seconds, the ten unit testbenches 701 s (the check pipeline 177 s of them) and the 75 top-level runs 1,044 s, of which the ten longest took 794 s, and the mutant step spent 4,606 CPU seconds building its 52 copies through the compiler cache, 128 s running them and 1,690 s in the four eqy proofs. The two tests added since (`xlat_corners` and `xlat_ports`) take about 6 CPU seconds together. Before the testbench and build changes of this RTL, lint, test and elab alone took about 7,200 CPU seconds and 28 minutes on eight cores. The AXI memory model and the scoreboard then spent 40 to 65% of a long top-level test searching lists that grow with the requests in flight, and the check-pipeline unit testbench took 484 CPU seconds to build. A long top-level test now simulates about 1,250 cycles per CPU second (`throughput`, seed 30), about half of it in the RTL model. Line and covergroup coverage add about 40% to a run, and the translation stage with its checker is about 4% of the generated evaluation code, so it is estimated at about 2% of a run whether translation is enabled or not. These last figures were measured test by test on a shared machine.
@@ -159,8 +159,8 @@ Each line is a limit of the block or of its verification as built, or work still
 - The statistics model predicts the RESPONSES and FABRIC_ERROR events at each port's boundary from the response flits and the R and B handshakes that the testbench sees. The decision events (ACCEPTED to MALFORMED) are taken from that boundary inside the block, because decisions cannot be seen at the ports, so their timing is checked only from the boundary to the registers and their totals against the model once the port is idle.
 - The testbench's register model treats an access at a byte offset as unmapped. Only the byte offset walk of `register_map`, which applies each write at its word address in the model, checks that PADDR[1:0] are ignored.
 - The drop counters saturate at 2^32 - 1 and the statistics counters wrap at 32 bits, which no top-level test reaches. The `viol_logger` unit testbench saturates 5-bit drop counters and the `stats` unit testbench wraps 6-bit counters instead.
-- `make gate-smoke` runs two tests on one seed each in two-state Verilator, so it sees no X, and reset from X is checked only by `make gate-xcheck`. Both stay outside CI, because they need the ASAP7 platform and Icarus Verilog, which `.ci/run` does not install.
-- The gate-level netlist runs all four ports on the module of port 0 with the identity bus and the translation enables rotated (`syn/gate.tcl`). That the ports differ only in these two selects rests on the RTL, where `PortIndex` has no other use, not on an equivalence proof. The ports' elaborated RTLIL was compared with internal names masked only once, outside any make target, on an RTL before release 1.0 that had no translation. The test `xlat_ports` was added to `make gate-smoke` to catch a wrong rotation. It failed on three RTL copies with a planted wrong select, and it passes on the netlist, on the RTL at the netlist sizes and at full size, where `make test` runs it. It checks only these two selects, so a further table member selected by `PortIndex` would go unnoticed until it is added to the rotated members of the script.
+- `make gate-smoke` runs three tests on one seed each in two-state Verilator, so it sees no X, and reset from X is checked only by `make gate-xcheck`. Both stay outside CI, because they need the ASAP7 platform and Icarus Verilog, which `.ci/run` does not install.
+- The gate-level netlist runs all four ports on the module of port 0 with the identity bus and the translation enables rotated (`syn/gate.tcl`). That the ports differ only in these two selects rests on the RTL, where `PortIndex` has no other use, not on an equivalence proof. The ports' elaborated RTLIL was compared with internal names masked only once, outside any make target, on an RTL before release 1.0 that had no translation. The test `xlat_ports` was added to `make gate-smoke` to catch a wrong rotation. It failed on three RTL copies with a planted wrong select, and it passes on the netlist, on the RTL at the netlist sizes and at full size, where `make test` runs it. It checks only these two selects, so a further table member selected by `PortIndex` would go unnoticed until it is added to the rotated members of the script. The regulator window is steered to the ports in `arn_firewall`, outside the port, and `reg_ports` was added to `make gate-smoke` to catch a port whose traffic or register accesses reach the regulators of another port. It failed on three RTL copies with a wrong regulator window select and passes on the RTL at the netlist sizes and at full size. It has not been run on a netlist yet.
 - The regulator proof shows only that nothing is accepted beyond the level or the count. It does not show that an allowed request is accepted, and it leaves out REFUSALS, lookups and read data, which only the `rate_regulator` unit testbench and the top-level tests check.
 - The tracker and matcher proof harnesses hold their own copies of the tracker's output record and the matcher's carry, and read the design's registers through them. A field added to either record must be added to the copy in the same place. A copy out of step is not caught at elaboration, because the cast between unequal widths is accepted, and shows only as a failing check or an induction that does not close.
 - The top-level testbench works only with receive buffers of the full 64 flits, because its link holds that many credits. It cannot run the top at the proof size, so the gate-level netlist keeps full-depth receive buffers.
