@@ -176,6 +176,40 @@ module arn_formal_matcher
     accept_q <= free.accept;
   end
 
+  // Compare the carry and group winner copies with the matcher's own fields. The check holds in
+  // every state when the layouts agree, so it is asserted from the first step, where a copy out
+  // of step fails at once instead of leaving the induction undecided.
+  logic layout_same;
+
+  always_comb begin
+    carry_expect_t carry;
+    group_expect_t group;
+    layout_same = 1'b1;
+    for (int lane = 0; lane < 2; lane++) begin
+      carry = carry_expect_t'(matcher.first_carry[lane]);
+      layout_same &= carry.req == matcher.first_carry[lane].req
+          && carry.xlat == matcher.first_carry[lane].xlat
+          && carry.early_reason == matcher.first_carry[lane].early_reason
+          && carry.epoch == matcher.first_carry[lane].epoch
+          && carry.regulator == matcher.first_carry[lane].regulator;
+      for (int g = 0; g < MatcherGroups; g++) begin
+        group = group_expect_t'(matcher.group_best[lane][g]);
+        layout_same &= group.valid == matcher.group_best[lane][g].valid
+            && group.level == matcher.group_best[lane][g].level
+            && group.index == matcher.group_best[lane][g].index
+            && group.covered == matcher.group_best[lane][g].covered
+            && group.grant == matcher.group_best[lane][g].grant;
+      end
+    end
+  end
+
+`ifdef ARN_FORMAL_SIM
+  record_layout: assert property (@(posedge clk) layout_same)
+    else $error("matcher harness: carry or group copy differs from the matcher's layout");
+`else
+  always_comb record_layout: assert (layout_same);
+`endif
+
   // Count every header in its translation cycle under the table's epoch
   `ARN_MATCHER_CHECK(counted_requests, 1'b1, epoch.count_valid == request.valid,
                      ("matcher harness: count_valid differs from the requests"))

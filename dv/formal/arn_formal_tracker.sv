@@ -393,6 +393,36 @@ module arn_formal_tracker
   assign stage_record[1] = out_record_t'(tracker.out_stage.skid_data);
   assign stage_valid = {tracker.out_stage.skid_valid, tracker.out_stage.out_valid};
 
+  // Compare the copy with the tracker's record field by field. The check holds in every state
+  // when the layouts agree, so it is asserted from the first step, where a copy out of step
+  // fails at once instead of leaving the induction undecided.
+  logic layout_same;
+
+  always_comb begin
+    layout_same = stage_record[0].alloc_valid == tracker.record_out.alloc_valid
+        && stage_record[0].issue_valid == tracker.record_out.issue_valid;
+    for (int lane = 0; lane < 2; lane++) begin
+      layout_same &= stage_record[0].alloc[lane].fault == tracker.record_out.alloc[lane].fault
+          && stage_record[0].alloc[lane].index == tracker.record_out.alloc[lane].index
+          && stage_record[0].alloc[lane].ordered == tracker.record_out.alloc[lane].ordered
+          && stage_record[0].alloc[lane].source_id == tracker.record_out.alloc[lane].source_id
+          && stage_record[0].alloc[lane].stream == tracker.record_out.alloc[lane].stream
+          && stage_record[0].alloc[lane].rtag == tracker.record_out.alloc[lane].rtag
+          && stage_record[0].alloc[lane].opcode == tracker.record_out.alloc[lane].opcode
+          && stage_record[0].alloc[lane].status == tracker.record_out.alloc[lane].status
+          && stage_record[0].alloc[lane].reason == tracker.record_out.alloc[lane].reason
+          && stage_record[0].alloc[lane].dcount == tracker.record_out.alloc[lane].dcount
+          && stage_record[0].alloc[lane].epoch == tracker.record_out.alloc[lane].epoch
+          && stage_record[0].alloc[lane].regulator == tracker.record_out.alloc[lane].regulator
+          && stage_record[0].alloc[lane].line == tracker.record_out.alloc[lane].line
+          && stage_record[0].issue[lane].permit == tracker.record_out.issue[lane].permit
+          && stage_record[0].issue[lane].tag == tracker.record_out.issue[lane].tag
+          && stage_record[0].issue[lane].req == tracker.record_out.issue[lane].req;
+    end
+  end
+
+  always_comb record_layout: assert (layout_same);
+
   // Gather the slots of the staged records
   always_comb begin
     stage_paired = 1'b1;
