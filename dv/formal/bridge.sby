@@ -12,9 +12,9 @@ reach
 
 [options]
 permit: timeout 60
-bursts: timeout 540
+bursts: timeout 240
 drop: timeout 60
-reach: timeout 180
+reach: timeout 120
 permit: mode prove
 bursts: mode bmc
 drop: mode prove

@@ -5,7 +5,7 @@
 decision
 
 [options]
-timeout 540
+timeout 180
 mode prove
 depth 1
 

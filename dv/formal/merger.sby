@@ -19,12 +19,12 @@ fault_idle
 cover
 
 [options]
-order: timeout 480
-once: timeout 660
-answer: timeout 540
-fault: timeout 300
-fault_idle: timeout 780
-cover: timeout 180
+order: timeout 240
+once: timeout 240
+answer: timeout 180
+fault: timeout 180
+fault_idle: timeout 180
+cover: timeout 120
 cover: mode cover
 ~cover: mode bmc
 cover: depth 12

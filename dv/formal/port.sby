@@ -15,11 +15,11 @@ reach
 [options]
 ~reach: mode bmc
 reach: mode cover
-deny: timeout 780
-response: timeout 1500
-order: timeout 900
-owner: timeout 780
-reach: timeout 600
+deny: timeout 2100
+response: timeout 360
+order: timeout 240
+owner: timeout 2040
+reach: timeout 120
 vcd_sim on
 deny: depth 11
 reach: depth 11

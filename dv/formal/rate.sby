@@ -11,6 +11,8 @@ regulator: mode prove
 regulator: depth 1
 reach: mode cover
 reach: depth 8
+regulator: timeout 60
+reach: timeout 60
 
 [engines]
 smtbmc bitwuzla

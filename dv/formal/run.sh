@@ -8,7 +8,7 @@ mkdir -p "$build"
 
 # Wall-clock limit in seconds of the harness simulation with its build. Each proof task has
 # its own in the timeout option of its file.
-sim_limit=240
+sim_limit=360
 
 # Simulate the matcher harness with its checks as concurrent assertions. It runs beside the
 # proofs and leaves its verdict and time in files.
@@ -90,8 +90,8 @@ fi
 # Start the longest proofs first, so that none of them starts near the end, and the harness
 # simulation right after the longest. Keep this list in the order of the times that the
 # summary prints.
-long_proofs="port.response port.sim port.reach matcher.sim tracker.line merger.once bridge.bursts port.order
-  merger.fault_idle merger.fault merger.order merger.answer port.deny port.owner matcher.decision"
+long_proofs="port.deny port.owner port.sim port.response tracker.line matcher.sim bridge.bursts merger.once
+  port.order merger.order matcher.decision merger.answer merger.fault_idle merger.fault"
 declare -A known=([matcher.sim]=1 [port.sim]=1)
 for proof in "${proofs[@]}"; do
   known[$proof]=1

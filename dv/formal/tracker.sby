@@ -11,10 +11,10 @@ line
 axi_id
 
 [options]
-tag: timeout 120
-fault: timeout 120
-line: timeout 1620
-axi_id: timeout 120
+tag: timeout 60
+fault: timeout 60
+line: timeout 300
+axi_id: timeout 60
 mode prove
 depth 1
 
