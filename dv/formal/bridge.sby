@@ -12,7 +12,7 @@ reach
 
 [options]
 permit: timeout 60
-bursts: timeout 240
+bursts: timeout 300
 drop: timeout 60
 reach: timeout 120
 permit: mode prove

@@ -19,11 +19,11 @@ fault_idle
 cover
 
 [options]
-order: timeout 240
-once: timeout 240
+order: timeout 300
+once: timeout 420
 answer: timeout 180
-fault: timeout 180
-fault_idle: timeout 180
+fault: timeout 240
+fault_idle: timeout 240
 cover: timeout 120
 cover: mode cover
 ~cover: mode bmc

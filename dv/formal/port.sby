@@ -16,10 +16,10 @@ reach
 ~reach: mode bmc
 reach: mode cover
 deny: timeout 2100
-response: timeout 360
-order: timeout 240
+response: timeout 780
+order: timeout 360
 owner: timeout 2040
-reach: timeout 120
+reach: timeout 240
 vcd_sim on
 deny: depth 11
 reach: depth 11

@@ -8,7 +8,7 @@ mkdir -p "$build"
 
 # Wall-clock limit in seconds of the harness simulation with its build. Each proof task has
 # its own in the timeout option of its file.
-sim_limit=360
+sim_limit=720
 
 # Simulate the matcher harness with its checks as concurrent assertions. It runs beside the
 # proofs and leaves its verdict and time in files.

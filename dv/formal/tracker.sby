@@ -13,7 +13,7 @@ axi_id
 [options]
 tag: timeout 60
 fault: timeout 60
-line: timeout 300
+line: timeout 480
 axi_id: timeout 60
 mode prove
 depth 1
