@@ -755,15 +755,18 @@ far enough, and the port proofs check the units together at the depth they
 reach.
 
 Every proof task has a wall-clock limit in the ``timeout`` option of its proof
-file, and the harness simulation has 240 s for its build and run. A task that
+file, and each harness simulation has 720 s for its build and run. A task that
 reaches its limit is stopped and reported as TIMEOUT, with a line that names
 the limit, and fails the target. So does a task without a ``timeout`` option.
-Each limit is about three times the task's time in a two-job ``make formal``
-on the 8-core machine while other jobs kept its load average at about 16, and
-rounded up to a whole minute. In that run the proofs took 3 to 8 times as long
-as in the pinned two-core run of the table below (``tracker.line`` 535 s,
-``port.response`` 494 s and ``port.order`` 281 s, with limits of 1,620 s,
-1,500 s and 900 s), and the harness simulation took 78 s.
+Each limit is about three times the slower of the task's times in two two-job
+runs of ``make formal`` on the 8-core machine while other jobs kept its load
+average between 3 and 17, at commits d2026f5 and d16a2ae, rounded up to a
+whole minute and never below 60 s. The regulator tasks had no limit at commit
+d2026f5 and took 4 s and 3 s at d16a2ae. The times depend strongly on the
+load. The deny and owner port proofs took 683 s and 667 s in the first run,
+which set their limits of 2,100 s and 2,040 s, although SymbiYosys counted
+only 220 s and 214 s of process time for them, and 97 s and 94 s in the
+second.
 
 Unit proofs
 -----------
@@ -825,8 +828,12 @@ one tag that the solver picks through its response counts. All four close by
 k-induction at depth 1, because the place invariants are themselves asserted
 and proved. The harness reads the tracker's output stage through its own copy
 of the stage record, which must keep the tracker's field order, regulator
-included. The proofs leave out every decision field other than permit, reason
-(RATE or PERMISSION on a denial), opcode, lines, straddle, data count,
+included. Every task therefore asserts from the first step that each field of
+the copy equals the same field of the tracker's record (``record_layout``).
+This holds in every state when the two agree, so a copy with a field missing,
+doubled or moved fails the base case at step 0 rather than leaving the
+induction undecided. The proofs leave out every decision field other than
+permit, reason (RATE or PERMISSION on a denial), opcode, lines, straddle, data count,
 unordered and malformed, the R data and the epoch counters, which are tied
 off. They prove no liveness, do not bound the R beats of a burst (only RLAST
 is counted), and do not check response status or reason.
@@ -873,7 +880,10 @@ touches is not checked here.
 
 The proof closes by k-induction at depth 1 with invariants on the valid flags,
 carried fields (the regulator included) and group winners of each stage, and
-the invariant that a translated request stays inside the address space. It
+the invariant that a translated request stays inside the address space. The
+harness holds its own copies of the matcher's carry and group winner records,
+and ``record_layout`` asserts from the first step that each of their fields
+equals the matcher's own, as in the tracker proofs. It
 leaves out the malformed reason (taken from the unpacker), requests past the
 top of the address space as received, the region compare of headers that are
 denied before the match, and ``arn_region_table`` itself, whose load timing
@@ -890,9 +900,9 @@ random requests and tables with pages mostly in the lowest 16, a COMMIT in one
 cycle of four, about half the lookups finding a regulator, about one check in
 four refused, and a reset every 40,000 cycles
 (``dv/formal/arn_formal_matcher_sim.sv``). It fails on any assertion and when
-some reason, RATE included, never occurs. In the two-core ``.ci/run`` of
-commit 17c5884 (RTL with translation) it gave 199,778 decisions with every
-reason, 3,130 of them permitted through a window.
+some reason, RATE included, never occurs. In ``make formal`` at commit
+d16a2ae it gave 199,363 decisions with every reason, 1,490 of them refused with
+RATE and 2,636 permitted through a window.
 
 The bridge proofs (``dv/formal/bridge.sby``) run ``arn_axi_bridge`` with 8
 tags and its AR, AW and disposition queues and write data buffer cut to two
@@ -1148,11 +1158,14 @@ and a regulator write in one of two. The run fails on any assertion and when
 a cover is never hit. Beyond those of the deny harness it requires a RATE
 answer, one from a regulator that need not refuse (a refusal by level or
 count), a RATE answer checked against the progress bound, and an OK answer to
-a governed request.
+a governed request. In ``make formal`` at commit d16a2ae it ran 3,125 traces
+and gave 79 RATE answers, 59 of them from a regulator that need not refuse and
+11 checked against the progress bound, and 330 OK answers to governed
+requests.
 
-.. list-table:: Proofs in the two-core ``.ci/run`` of commit 17c5884 (RTL with translation), regulator rows in ``make formal`` on the RTL with regulators
+.. list-table:: Proofs in ``make formal BUILD=<folder> JOBS=2`` at commit 789c224
    :header-rows: 1
-   :widths: 40 8 16 7 8 8
+   :widths: 40 8 16 7 8 8 8
 
    * - Property
      - Unit
@@ -1160,33 +1173,38 @@ a governed request.
      - Depth
      - Result
      - Time
+     - Limit
    * - ``tracker.tag``: a tag is taken only while free, never by both lanes,
        and every tag is in exactly one place
      - tracker
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 6 s
+     - 8 s
+     - 60 s
    * - ``tracker.fault``: the same for fault slots
      - tracker
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 6 s
+     - 9 s
+     - 60 s
    * - ``tracker.line``: a read line is taken only while free, never twice in a
        cycle, and every line is in exactly one place
      - tracker
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 89 s
+     - 128 s
+     - 480 s
    * - ``tracker.axi_id``: an AXI ID is reused only after every response of its
        previous request has arrived and left
      - tracker
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 6 s
+     - 11 s
+     - 60 s
    * - ``matcher.decision``: every decision of both lanes follows the access
        rule, translation included, under the windows of its translation cycle
        and the regions of the same commit, and carries the translated address
@@ -1194,27 +1212,31 @@ a governed request.
      - k-induction (smtbmc, bitwuzla)
      - 1
      - pass
-     - 31 s
+     - 51 s
+     - 180 s
    * - ``bridge.permit``: no AR, AW or W beat for a request not issued as
        permitted
      - bridge
      - k-induction (smtbmc, bitwuzla)
      - 5
      - pass
-     - 4 s
+     - 9 s
+     - 60 s
    * - ``bridge.bursts``: each permitted request gives its bursts in decision
        order, two with one ID at a page crossing
      - bridge
      - bounded (smtbmc, bitwuzla)
      - 10
      - pass
-     - 56 s
+     - 77 s
+     - 300 s
    * - ``bridge.drop``: no data flit of a denied or malformed request reaches W
      - bridge
      - k-induction (smtbmc, bitwuzla)
      - 5
      - pass
-     - 5 s
+     - 10 s
+     - 60 s
    * - ``bridge.reach``: a trace of 10 cycles finishes four requests, two from
        lane 1, one split, and drops a flit, others send or drop the marked
        flit, and a refused write drops it
@@ -1222,48 +1244,55 @@ a governed request.
      - cover
      - 10
      - pass
-     - 22 s
+     - 30 s
+     - 120 s
    * - ``merger.order``: responses of an ordered key leave in allocation order
      - merger
      - bounded (smtbmc, bitwuzla)
      - 10
      - pass
-     - 43 s
+     - 86 s
+     - 300 s
    * - ``merger.once``: a slot is answered only while allocated and unanswered,
        once per allocation, a tag only after its done
      - merger
      - bounded (smtbmc, bitwuzla)
      - 10
      - pass
-     - 60 s
+     - 93 s
+     - 420 s
    * - ``merger.answer``: a complete allocation with every earlier one answered
        leaves within 5 idle link cycles
      - merger
      - bounded (smtbmc, bitwuzla)
      - 15
      - pass
-     - 29 s
+     - 80 s
+     - 180 s
    * - ``merger.fault``: a fault with nothing earlier on its key leaves within
        5 cycles of its allocation at zero load, with the link always ready
      - merger
      - bounded (smtbmc, bitwuzla)
      - 15
      - pass
-     - 31 s
+     - 70 s
+     - 240 s
    * - ``merger.fault_idle``: a fault with nothing earlier on its key leaves
        within 5 idle link cycles at zero load
      - merger
      - bounded (smtbmc, bitwuzla)
      - 16
      - pass
-     - 35 s
+     - 101 s
+     - 240 s
    * - ``merger.cover``: the depth reaches four answers on one list, appends on
        both lanes and at the tail, reuse and a fault without a list
      - merger
      - cover
      - 12
      - pass
-     - 11 s
+     - 21 s
+     - 120 s
    * - ``port.deny``: a request reaches AR or AW only if it is well formed and
        a table active between its acceptance and the transfer permits it, on
        the channel of its opcode, with its first burst at a page that such a
@@ -1275,7 +1304,8 @@ a governed request.
      - bounded (smtbmc, bitwuzla)
      - 11
      - pass
-     - 63 s
+     - 91 s
+     - 2,100 s
    * - ``port.response``: every response header belongs to an accepted
        request. The tracked request is answered at most once, with opcode,
        requester tag, source and stream echoed and status, reason and dcount
@@ -1289,7 +1319,8 @@ a governed request.
      - bounded (ABC ``bmc3``)
      - 16
      - pass
-     - 170 s
+     - 171 s
+     - 780 s
    * - ``port.order``: no later ordered response of the tracked request's key
        leaves before it, in an earlier cycle or in an earlier slot of the same
        header flit
@@ -1297,7 +1328,8 @@ a governed request.
      - bounded (ABC ``bmc3``)
      - 16
      - pass
-     - 50 s
+     - 87 s
+     - 360 s
    * - ``port.owner``: a tag, fault slot or read line is taken only while free
        and freed only while owned, never by both lanes in one cycle, and an AXI
        ID is reused only after the response of its previous request has left
@@ -1305,7 +1337,8 @@ a governed request.
      - bounded (ABC ``bmc3``)
      - 14
      - pass
-     - 35 s
+     - 82 s
+     - 2,040 s
    * - ``port.reach``: a request that must be refused is decided, governed and
        must-accept requests reach AR or AW, and the followed request's data
        reaches W
@@ -1313,7 +1346,26 @@ a governed request.
      - cover
      - 11
      - pass
-     - 38 s
+     - 46 s
+     - 240 s
+   * - ``rate.regulator``: every level stays within 0 and its burst, lane B
+       is never accepted on a level that lane A emptied, and every outstanding
+       count is exact
+     - bandwidth regulator
+     - k-induction (smtbmc, bitwuzla)
+     - 1
+     - pass
+     - 2 s
+     - 60 s
+   * - ``rate.reach``: a pair empties a level, lane B is refused on the level
+       lane A used, BURST is lowered under an accepted pair, and two accepts
+       meet two retires
+     - bandwidth regulator
+     - cover
+     - 8
+     - pass
+     - 2 s
+     - 60 s
    * - ``matcher.sim``: the checks and input rules of ``matcher.decision`` as
        concurrent assertions over 200,000 random cycles, with every reason
        reached
@@ -1321,31 +1373,30 @@ a governed request.
      - simulation (Verilator)
      - none
      - pass
-     - 16 s
+     - 5 s
+     - 720 s
    * - ``port.sim``: the checks of ``port.deny`` and ``port.response`` as
        concurrent assertions over 200,000 random cycles, with every cover hit
      - port
      - simulation (Verilator)
      - none
      - pass
-     - 134 s
+     - 21 s
+     - 720 s
 
-The results, depths and times are those of the formal step of ``.ci/run`` at
-commit 17c5884, pinned to two cores (``taskset -c 0,1``) and run with two
-jobs, where the 19 proofs and the simulation took 5 min 16 s together. That
-commit holds the RTL of commit 745b807, the RTL with translation.
-
-The rows of ``port.deny``, ``port.response``, ``port.reach``, ``bridge.reach``
-and ``port.sim`` are from ``make formal JOBS=2`` on the RTL with regulators
-(commit 0bbde60), run on a machine shared with other jobs, and give each
-proof's process time as SymbiYosys reports it, because the wall-clock times
-there were about twice as long. The time of ``port.sim`` is the CPU time of
-its Verilator build (127 s) and run (7 s), measured with ``/usr/bin/time`` on
-the commands that ``make formal`` runs.
-Before the regulators, the deny proof took 36 s and the response proof 65 s
-in the ``.ci/run`` above.
-The deny proof moved from Yices to Bitwuzla, because Yices had not finished
-step 10 after 10 minutes once the harness translated.
+The results, depths and times are those of ``make formal BUILD=<folder>
+JOBS=2`` at commit 789c224, run on the 8-core machine while other jobs kept
+its load average at about 13. Each time is the wall-clock time of the task
+from the start of SymbiYosys, or for ``matcher.sim`` and ``port.sim`` of the
+Verilator build and run. Each task took less than half of its limit. The
+target took 10 min 52 s and 1,108 CPU seconds (user and system time of
+``/usr/bin/time -v make formal``). Its C++ compiles came from the compiler
+cache that an earlier run of the same sources had filled. In that run, at
+commit d16a2ae, the two simulations took 27 s and 224 s and the target
+1,153 CPU seconds in 14 min 4 s. Before the regulators, in the two-core
+``.ci/run`` of commit 17c5884, the deny proof took 36 s and the response
+proof 65 s. The deny proof moved from Yices to Bitwuzla, because Yices had
+not finished step 10 after 10 minutes once the harness translated.
 
 The port proofs are bounded and close nothing by induction. The first AR or AW
 can appear in step 10 and the first response in step 13, so the deny proof
@@ -1660,6 +1711,15 @@ of an allowed request. The unit testbench catches it.
 With the bound lowered from 12 to 11 cycles in a copy of the response
 harness, the response proof fails in step 13 on the RTL of commit 07dd877, so
 a lone malformed request does use all 12 cycles.
+
+The record layout checks of the tracker and matcher harnesses were shown to
+fail on deliberate test bugs, applied to copies of the harness of commit
+3e12742 outside the repository. The faulty copies are not kept. A second regulator field after the first, or the
+regulator moved ahead of the epoch, in the tracker's stage record copy makes
+``tracker.tag`` fail ``record_layout`` in the base case at step 0. The same
+two faults in the matcher's carry copy make ``matcher.decision`` fail
+``record_layout`` at step 0, and with the doubled field ``matcher.sim`` stops
+at its first clock edge.
 
 No proof here includes ``arn_region_table``, so a fault that loads the regions
 at the same edge as the windows is left to simulation, where

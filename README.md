@@ -97,8 +97,8 @@ The figures below were measured on the RTL with address translation, with transl
 | Line coverage of the shipped RTL | 90% | 99.3% (2,203 of 2,218 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.6% (690 of 707 branches) | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with its reason | 235 of 235 bins hit | `make coverage` |
-| Proofs at 8 regions, 4 windows and 8 tags | every proof passes | 19 proofs pass, and the matcher harness simulation beside them: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision through the translation stage on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound (every cycle counted at zero load, and idle link cycles counted under backpressure) on the merger bounded at 10 to 16 cycles, no denied request or its data on AXI on the bridge by k-induction and its burst order bounded at 10, and the four port proofs bounded at 11 to 16. | `make formal` |
-| Bandwidth regulator proof at 2 regulators | every proof passes | `rate.regulator` passes by k-induction at depth 1 (levels within 0 and BURST, lane B never accepted on a level that lane A emptied, outstanding counts exact without wrapping) and `rate.reach` reaches its four covers by step 4 of 8, in 4 s of wall time each and under 2 CPU seconds each | `make formal` (`rate.regulator`, `rate.reach`) |
+| Proofs at 8 regions, 4 windows and 8 tags | every proof passes | 20 proofs pass at commit 789c224, and the matcher and port harness simulations beside them: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision through the translation stage on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound (every cycle counted at zero load, and idle link cycles counted under backpressure) on the merger bounded at 10 to 16 cycles, no denied request or its data on AXI on the bridge by k-induction and its burst order bounded at 10, the four port proofs bounded at 11 to 16 with two regulators, refusals included, and the three cover tasks. The whole target took 10 min 52 s and 1,108 CPU seconds with two jobs on a shared 8-core machine. | `make formal` |
+| Bandwidth regulator proof at 2 regulators | every proof passes | `rate.regulator` passes by k-induction at depth 1 (levels within 0 and BURST, lane B never accepted on a level that lane A emptied, outstanding counts exact without wrapping) and `rate.reach` reaches its four covers by step 4 of 8, in 2 s of wall time each at commit 789c224 | `make formal` (`rate.regulator`, `rate.reach`) |
 | Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed (5,411, 73,711 and 334 checks), with the same latency as the default build (9, 10 and 12 cycles) | `make top-macros` |
 | Control outputs of the proof-size netlist after reset from X | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
 | Top-level tests `smoke` and `xlat_ports` on the proof-size netlist | every run passes | Both passed: `smoke` with 6,331 checks and 300 of 300 requests answered, `xlat_ports` with 15,204 checks and 1,200 of 1,200 requests answered on four ports with translation enabled per port | `make gate-smoke` |
@@ -162,5 +162,5 @@ Each line is a limit of the block or of its verification as built, or work still
 - `make gate-smoke` runs two tests on one seed each in two-state Verilator, so it sees no X, and reset from X is checked only by `make gate-xcheck`. Both stay outside CI, because they need the ASAP7 platform and Icarus Verilog, which `.ci/run` does not install.
 - The gate-level netlist runs all four ports on the module of port 0 with the identity bus and the translation enables rotated (`syn/gate.tcl`). That the ports differ only in these two selects rests on the RTL, where `PortIndex` has no other use, not on an equivalence proof. The ports' elaborated RTLIL was compared with internal names masked only once, outside any make target, on an RTL before release 1.0 that had no translation. The test `xlat_ports` was added to `make gate-smoke` to catch a wrong rotation. It failed on three RTL copies with a planted wrong select, and it passes on the netlist, on the RTL at the netlist sizes and at full size, where `make test` runs it. It checks only these two selects, so a further table member selected by `PortIndex` would go unnoticed until it is added to the rotated members of the script.
 - The regulator proof shows only that nothing is accepted beyond the level or the count. It does not show that an allowed request is accepted, and it leaves out REFUSALS, lookups and read data, which only the `rate_regulator` unit testbench and the top-level tests check.
-- The tracker and matcher proof harnesses hold their own copies of the tracker's output record and the matcher's carry, and read the design's registers through them. A field added to either record must be added to the copy in the same place. A copy out of step is not caught at elaboration, because the cast between unequal widths is accepted, and shows only as a failing check or an induction that does not close.
+- The tracker and matcher proof harnesses hold their own copies of the tracker's output record and the matcher's carry, and read the design's registers through them. A field added to either record must be added to the copy in the same place. A copy out of step is not caught at elaboration, because the cast between unequal widths is accepted and `read_slang` does not take `$bits` of a hierarchical reference. The `record_layout` assertion of each harness compares the copy with the design's record field by field and fails at step 0 instead, but only for the records it names (the tracker's stage record, the matcher's carry and group winner).
 - The top-level testbench works only with receive buffers of the full 64 flits, because its link holds that many credits. It cannot run the top at the proof size, so the gate-level netlist keeps full-depth receive buffers.
