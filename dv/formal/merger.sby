@@ -19,12 +19,12 @@ fault_idle
 cover
 
 [options]
-order: timeout 480
-once: timeout 660
-answer: timeout 540
-fault: timeout 300
-fault_idle: timeout 780
-cover: timeout 180
+order: timeout 300
+once: timeout 420
+answer: timeout 180
+fault: timeout 240
+fault_idle: timeout 240
+cover: timeout 120
 cover: mode cover
 ~cover: mode bmc
 cover: depth 12
