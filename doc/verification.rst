@@ -1799,6 +1799,18 @@ probe.
      - pass
      - 110 s
      - 188 s
+   * - M87
+     - ``arn_regs``
+     - 38
+     - pass
+     - 121 s
+     - 87 s
+   * - M90
+     - ``arn_rsp_merger``, RAMs as black boxes
+     - 688
+     - fail (``emit_regulator``)
+     - 311 s
+     - 697 s
    * - M26
      - ``arn_bridge_wdata``
      - 158
@@ -1812,16 +1824,15 @@ probe.
      - 28 s
      - 52 s
 
-The table holds 63 rows, 33 in control logic and 30 in data paths. M51 to M62
+The table holds 71 rows, 37 in control logic and 34 in data paths. M51 to M62
 were drawn only from the lines that address translation added or changed since
 release 1.0 (``draw.py --since b06347b``), six in control logic and six in data
 paths. M63 to M74 were drawn in the same way from ``arn_rate_regulator.sv``
 alone (``draw.py --since cde4b12``), six in control logic and six in data
 paths, and M75 to M78 after the regulator's write path was restaged; each
-runs against the ``rate_regulator`` unit testbench. The
-regulator lines of the port, the matcher, the tracker and the merger have no
-rows, because no test outside that testbench enables a regulator. The rows
-of existing lines were moved to the lines that now hold them
+runs against the ``rate_regulator`` unit testbench. M85 to M92 were drawn
+from the regulator lines outside ``arn_rate_regulator.sv`` (section Regulator
+rows below). The rows of existing lines were moved to the lines that now hold them
 (``draw.py --relocate``). These rows need a note:
 
 - M03 and M40 apply the same fault to the same line of ``arn_regs.sv`` (the
@@ -1878,6 +1889,138 @@ of existing lines were moved to the lines that now hold them
 - M74 (one regulator too many in the refusal counter loop) writes past the
   end of the counters. Verilator builds it, and the ``rate_regulator`` unit
   testbench kills it at 2 regulators on a wrong REFUSALS count of regulator 0.
+- M87 (the regulator count check of ``arn_regs`` with ``&&`` for ``||``)
+  survives, because no legal ``NumRegulators`` reaches the check, as with M56.
+  It is proved equivalent by eqy in ``arn_regs``.
+- M90 (the regulator of a fault slot's response set to all ones instead of
+  zero) survives its test and is not proved equivalent. The flit packer of the
+  merger clears the valid bit of the regulator returned at a retirement unless
+  the slot is a tag, and the regulator reads the index only under that bit, so
+  no output of the block changes. eqy matches ``emit_regulator`` by name,
+  which holds the changed value, and finds a counterexample in that
+  partition. Both waivers are used, so ``make mutants`` fails on M90 (README,
+  Known issues).
+- M91 (one lane too many in the refusal loop of ``arn_port``) writes past the
+  end of the refusal flags. Verilator builds it, and in its simulation the
+  violation logger received a record with a reason code that the log does
+  not take, so the logger checker stopped ``reg_latency`` at cycle 283.
+
+Regulator rows
+--------------
+
+M85 to M92 were drawn over the lines that the regulator work added or changed
+outside ``arn_rate_regulator.sv``, with one test named for each file:
+
+.. code-block:: bash
+
+   python3 dv/mutants/draw.py --since cde4b12 8 \
+       rtl/arn_port.sv:top-reg_corners \
+       rtl/arn_range_matcher.sv:unit-range_matcher \
+       rtl/arn_req_tracker.sv:unit-req_tracker \
+       rtl/arn_rsp_merger.sv:unit-rsp_merger \
+       rtl/arn_merger_flit_packer.sv:unit-rsp_merger \
+       rtl/arn_regs.sv:unit-region_table \
+       rtl/arn_stats.sv:unit-stats
+
+The draw found 28 free lines with an operator of the list, 6 of them in
+control logic. The pool holds every line that ``git diff`` reports as changed,
+so it includes two lines of the region compare whose only change was their
+alignment. ``arn_stats.sv`` has no such line, and ``arn_firewall.sv``, which
+steers the regulator window to the ports, was not drawn from. The draw
+numbered the rows M79 to M86, and they were renumbered M85 to M92 before the
+table was committed, so that M79 to M84 stay free for rows of
+``arn_rate_regulator.sv``.
+
+Each row was then given the shortest test that meets its line with a
+regulator in play. The ``range_matcher`` unit testbench governs no request
+(its regulator lookup answers with no regulator), so it only sees M85, which
+changes the reason of ungoverned decisions as well. ``arn_port.sv`` has no
+unit testbench. Of ``reg_corners``, ``reg_latency``, ``reg_reset``,
+``reg_commit`` and ``reg_registers``, ``reg_latency`` has the shortest run
+with both permitted and refused requests (under a second). M86 runs against
+``reg_reset`` instead, because it needs a denied or malformed request, and
+every request of ``reg_latency`` and ``reg_corners`` is either permitted or
+refused.
+
+The rows were run by ``make mutants`` on a copy whose table held only these
+rows (``MUTANT_JOBS=2``), on the RTL of commit d2026f5. The compiler cache
+was first filled by building the unchanged top-level testbench and the three
+unit testbenches, as ``make test`` fills it. The machine had eight cores
+shared with other jobs, at a load of about 14. The CPU time is that of the
+build and the run together, and of the proof for M87, which was run by
+``dv/mutants/equiv.sh`` on the row's copy of the sources.
+
+.. list-table:: Regulator rows outside the regulator
+   :header-rows: 1
+   :widths: 8 26 12 18 24 12
+
+   * - Row
+     - Line
+     - Test
+     - Result
+     - Caught by
+     - CPU time
+   * - M85
+     - ``arn_range_matcher.sv`` 315 (control)
+     - ``unit-range_matcher``
+     - killed (build 107 s)
+     - matcher checker, RATE without a refusal, cycle 85
+     - 99 s
+   * - M86
+     - ``arn_port.sv`` 194 (control)
+     - ``top-reg_reset``
+     - killed (build 458 s)
+     - port checker, record valid against the denials, cycle 431
+     - 369 s
+   * - M87
+     - ``arn_regs.sv`` 95 (control)
+     - ``unit-region_table``
+     - proved equivalent (build 9 s, eqy 121 s)
+     - eqy
+     - 8 s and 87 s
+   * - M88
+     - ``arn_port.sv`` 205 (control)
+     - ``top-reg_latency``
+     - killed (build 442 s)
+     - logger checker, reason code of a record, cycle 19
+     - 302 s
+   * - M89
+     - ``arn_regs.sv`` 155 (data)
+     - ``unit-region_table``
+     - killed (build 80 s)
+     - register file checker, regulator read strobe, cycle 55
+     - 63 s
+   * - M90
+     - ``arn_rsp_merger.sv`` 677 (data)
+     - ``unit-rsp_merger``
+     - survived, no proof (build 44 s, run 2 s)
+     - none
+     - 41 s
+   * - M91
+     - ``arn_port.sv`` 193 (data)
+     - ``top-reg_latency``
+     - killed (build 440 s)
+     - logger checker, reason code of a record, cycle 283
+     - 331 s
+   * - M92
+     - ``arn_range_matcher.sv`` 303 (data)
+     - ``top-reg_latency``
+     - killed (build 469 s)
+     - matcher checker, regulator check valid, cycle 281
+     - 370 s
+
+Every killed run ended within a second. The whole ``make mutants`` run of
+these rows took 1,047 s and 1,598 CPU seconds, and the compiler cache
+answered 86 of 99 compilations. With the proof of M87, the rows add about
+1,690 CPU seconds to ``make mutants``, and the four top-level rows take 1,372
+of them, because each rebuilds the part of the top-level testbench that its
+line reaches. M90 adds no proof, because it is not listed in
+``dv/mutants/equivalent.tsv``.
+
+The eleven rows of ``arn_rate_regulator.sv`` (M65 to M78) were run once in
+the same way on the same commit. The ``rate_regulator`` unit testbench killed
+all of them, each build took 5 to 40 CPU seconds, the longest run was M65 with
+11 CPU seconds, and the run took 152 s and 156 CPU seconds in all.
 
 Protocol models
 ===============
