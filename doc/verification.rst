@@ -2019,7 +2019,7 @@ line reaches. M90 adds no proof, because it is not listed in
 
 The eleven rows of ``arn_rate_regulator.sv`` (M65 to M78) were run once in
 the same way on the same commit. The ``rate_regulator`` unit testbench killed
-all of them, each build took 5 to 40 CPU seconds, the longest run was M65 with
+all of them, each build took 6 to 40 CPU seconds, the longest run was M65 with
 11 CPU seconds, and the run took 152 s and 156 CPU seconds in all.
 
 Protocol models
