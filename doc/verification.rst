@@ -2078,13 +2078,15 @@ rows below). The rows of existing lines were moved to the lines that now hold th
   survives, because no legal ``NumRegulators`` reaches the check, as with M56.
   It is proved equivalent by eqy in ``arn_regs``.
 - M90 (the regulator of a fault slot's response set to all ones instead of
-  zero) survives its test and is not proved equivalent. The flit packer of the
-  merger clears the valid bit of the regulator returned at a retirement unless
-  the slot is a tag, and the regulator reads the index only under that bit, so
-  no output of the block changes. eqy matches ``emit_regulator`` by name,
-  which holds the changed value, and finds a counterexample in that
-  partition. Both waivers are used, so ``make mutants`` fails on M90 (README,
-  Known issues).
+  zero) survived its test at first. The flit packer of the merger clears the
+  valid bit of the regulator returned at a retirement unless the slot is a
+  tag, and the regulator reads the index only under that bit, so no output of
+  the block changes. eqy matches ``emit_regulator`` by name, which holds the
+  changed value, and found a counterexample in that partition (the proof
+  table above). The merger's bound checker now asserts that a response of a
+  fault slot carries no regulator, because a fault slot never holds a
+  regulator count, and the ``rsp_merger`` unit testbench then stops on that
+  assertion at cycle 27 (run on commit ded897e with the assertion added).
 - M91 (one lane too many in the refusal loop of ``arn_port``) writes past the
   end of the refusal flags. Verilator builds it, and in its simulation the
   violation logger received a record with a reason code that the log does
@@ -2178,8 +2180,9 @@ build and the run together, and of the proof for M87, which was run by
    * - M90
      - ``arn_rsp_merger.sv`` 677 (data)
      - ``unit-rsp_merger``
-     - survived, no proof (build 44 s, run 2 s)
-     - none
+     - survived, no proof (build 44 s, run 2 s), then killed by the
+       checker assertion added for it
+     - merger checker, fault slot emitted with a regulator, cycle 27
      - 41 s
    * - M91
      - ``arn_port.sv`` 193 (data)
@@ -2200,7 +2203,7 @@ answered 86 of 99 compilations. With the proof of M87, the rows add about
 1,690 CPU seconds to ``make mutants``, and the four top-level rows take 1,372
 of them, because each rebuilds the part of the top-level testbench that its
 line reaches. M90 adds no proof, because it is not listed in
-``dv/mutants/equivalent.tsv``.
+``dv/mutants/equivalent.tsv`` and is now killed by its test.
 
 The eleven rows of ``arn_rate_regulator.sv`` (M65 to M78) were run once in
 the same way on the same commit. The ``rate_regulator`` unit testbench killed

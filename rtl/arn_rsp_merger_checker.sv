@@ -46,6 +46,7 @@ module arn_rsp_merger_checker
     input logic [1:0] successor_picked,
     input logic [1:0] handoff_valid,
     input logic [1:0][SlotW-1:0] emit_slot,
+    input regulator_t [1:0] emit_regulator,
     input logic [1:0] pick_valid,
     input logic [1:0] emit_pending,
     input logic [1:0] emit_successor,
@@ -257,6 +258,13 @@ module arn_rsp_merger_checker
     else $error("arn_rsp_merger: event queue %0d has its second head without the first", queue);
   end
 
+  // Check fault slots carry no regulator
+  for (genvar port = 0; port < 2; port++) begin : g_fault_regulator
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (emit_valid[port] && (emit_slot[port] >= SlotW'(NumTags))) |-> !emit_regulator[port].valid)
+    else $error("arn_rsp_merger: fault slot %0d emitted with a regulator", emit_slot[port]);
+  end
+
   // Check emitted slots are heads
   for (genvar port = 0; port < 2; port++) begin : g_head
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -308,6 +316,7 @@ bind arn_rsp_merger arn_rsp_merger_checker #(
     .successor_picked(successor_picked),
     .handoff_valid(handoff_valid),
     .emit_slot(emit_slot),
+    .emit_regulator(emit_regulator),
     .pick_valid(pick_valid),
     .emit_pending(emit_pending),
     .emit_successor(emit_successor),

@@ -126,7 +126,6 @@ Each line is a limit of the block or of its verification as built, or work still
 - The mutant step takes about half of the test command's time on two cores (26 min 52 s of 51 min 37 s in the run of commit 17c5884). In the two-core run of commit 745b807 it spent 4,606 CPU seconds building its 52 copies and 1,690 CPU seconds in the four eqy proofs, so each further mutant row on the check pipeline or the tracker adds minutes there.
 - Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
 - M71 (the reset value of the regulator's registered refusal indices) survived and could not be proved equivalent by eqy with no waiver left; the reset of those data registers, which are read only under their reset valid bits, was taken out of the design, so its line and row are gone (verification guide, section Mutants).
-- `make mutants` fails on M90, the regulator of a fault slot's response set to all ones in `arn_rsp_merger.sv`. The row survives its test and eqy finds no proof, and no waiver is left. The flit packer clears the valid bit of the regulator returned at a retirement unless the slot is a tag, and the regulator reads the index only under that bit, so no output of the block can change. eqy matches `emit_regulator` by name, which holds the changed value, so the proof fails in that partition (verification guide, section Mutants).
 - The regulator rows outside `arn_rate_regulator.sv` (M85 to M92) were drawn from the port, the matcher, the merger and the register file, and none of the tracker's three candidate lines was drawn. The regulator window steering of `arn_firewall.sv` was not drawn from. Four of the rows run against top-level regulator tests, because the port has no unit testbench and the `range_matcher` unit testbench governs no request.
 - Rows M85 to M92 add about 1,690 CPU seconds to `make mutants`, of which the top-level builds of M86, M88, M91 and M92 take 1,372 (measured on a shared eight-core machine). The test command has not been run on two cores since, so it is not known whether it still finishes within 75 minutes there.
 - No row of the mutant table is a translation fault caught by a top-level translation test. M61 and M62 are caught by the `range_matcher` unit testbench, and M56 is proved equivalent. Planted faults in scratch copies have been caught by `xlat_corners`, `xlat_ports`, `xlat_commit`, `xlat_stage_timing` and `xlat_flood`, outside the mutant table.
