@@ -24,6 +24,7 @@ module arn_rate_regulator
 
   localparam int unsigned ChargeW = 3;
   localparam int unsigned BeatsW = LEVEL_W - LEVEL_FRAC_W;
+  localparam int unsigned SpillW = BeatsW + 2;
 
   typedef enum logic [WordSelW-1:0] {
     WORD_CONTROL     = 3'd0,
@@ -37,8 +38,8 @@ module arn_rate_regulator
 
   typedef logic [LEVEL_W-1:0] level_t;
   typedef logic [ChargeW-1:0] charge_t;
-
-  localparam level_t ResetBurstLessRate = level_t'(MIN_BURST) << LEVEL_FRAC_W;
+  typedef logic [LEVEL_W:0] sum_t;
+  typedef logic signed [SpillW-1:0] spill_t;
 
   // Settings
   logic [NumRegulators-1:0] enable;
@@ -46,7 +47,6 @@ module arn_rate_regulator
   logic [NumRegulators-1:0][RATE_W-1:0] rate;
   logic [NumRegulators-1:0][BURST_W-1:0] burst;
   logic [NumRegulators-1:0][LIMIT_W-1:0] limit;
-  level_t [NumRegulators-1:0] burst_less_rate;
 
   // State
   level_t [NumRegulators-1:0] level;
@@ -73,46 +73,33 @@ module arn_rate_regulator
   logic [NumRegulators-1:0][RATE_W-1:0] staged_rate;
   logic [NumRegulators-1:0][BURST_W-1:0] staged_burst;
   logic [NumRegulators-1:0][LIMIT_W-1:0] staged_limit;
-  level_t [NumRegulators-1:0] rate_threshold;
-  level_t [NumRegulators-1:0] burst_threshold;
   logic [NumRegulators-1:0] write_hit;
   logic [NumRegulators-1:0] write_refused;
   logic [NumRegulators-1:0] write_taken;
-  logic burst_write;
   logic [NumRegulators-1:0] burst_lowered;
   logic [NumRegulators-1:0] level_load;
 
   // Update terms
+  sum_t level_sum[NumRegulators];
+  spill_t spill_held[NumRegulators];
+  spill_t spill_written[NumRegulators];
+  spill_t spill[NumRegulators];
   logic [BURST_W-1:0] level_cap[NumRegulators];
-  level_t level_threshold[NumRegulators];
-  level_t level_rest[NumRegulators];
   level_t level_next[NumRegulators];
   logic [OUTSTANDING_W-1:0] outstanding_held[NumRegulators];
   logic [OUTSTANDING_W-1:0] outstanding_next[NumRegulators];
+
+  // Check terms
+  charge_t pair_cost;
+  logic [1:0][NumRegulators-1:0] chosen;
+  logic [NumRegulators-1:0] room;
+  logic [NumRegulators-1:0] room_pair;
   logic [NumRegulators-1:0] hit_first;
   logic [NumRegulators-1:0] hit_second_alone;
   logic [NumRegulators-1:0] hit_second_pair;
+  logic [NumRegulators-1:0] pass_second;
   logic [NumRegulators-1:0] take_first;
   logic [NumRegulators-1:0] take_second;
-
-  // Check terms
-  level_t [1:0] lane_level;
-  logic [1:0][RATE_W-1:0] lane_rate;
-  logic [1:0][BURST_W-1:0] lane_burst;
-  level_t [1:0] lane_burst_less_rate;
-  logic [1:0][BURST_W-1:0] lane_cap;
-  level_t [1:0] lane_threshold;
-  logic [1:0][OUTSTANDING_W-1:0] lane_outstanding;
-  logic [1:0][LIMIT_W-1:0] lane_limit;
-  charge_t pair_cost;
-  logic pass_first;
-  logic pass_second_alone;
-  logic pass_second_pair;
-  logic follow_first;
-  logic pair;
-  level_t charge_first;
-  level_t charge_second;
-  level_t charge_both;
 
   function automatic logic [APB_DATA_W-1:0] apply_strobe(
       logic [APB_DATA_W-1:0] current, logic [APB_DATA_W-1:0] data, logic [APB_STRB_W-1:0] strobe);
@@ -127,21 +114,22 @@ module arn_rate_regulator
     return level_t'(cost) << LEVEL_FRAC_W;
   endfunction
 
-  // Form burst - rate for the update. The fraction bits of the burst are zero, so only the
-  // whole beats take a borrow of at most two, and no full-width subtract is needed.
-  function automatic level_t less_rate(logic [BURST_W-1:0] cap, logic [RATE_W-1:0] refill_rate);
-    logic [1:0] borrow;
-    borrow = 2'(refill_rate[RATE_W-1]) + 2'(refill_rate[LEVEL_FRAC_W-1:0] != '0);
-    return {cap - BURST_W'(borrow), LEVEL_FRAC_W'(0) - refill_rate[LEVEL_FRAC_W-1:0]};
+  // Count the whole beats by which LEVEL + RATE rises above the cap, rounded up
+  function automatic spill_t spill_over(sum_t sum, logic [BURST_W-1:0] cap);
+    logic [SpillW-1:0] ceiling;
+    ceiling = SpillW'(sum[LEVEL_W:LEVEL_FRAC_W]) + SpillW'(sum[LEVEL_FRAC_W-1:0] != '0);
+    return spill_t'(ceiling - SpillW'(cap));
   endfunction
 
-  // Charge first, then compare and refill side by side. Topping up before the charge would
-  // wrap the level when the burst is lowered under an accepted pair.
-  function automatic level_t refill(level_t current, charge_t cost, logic [RATE_W-1:0] refill_rate,
-                                    logic [BURST_W-1:0] cap, level_t threshold);
-    level_t charged;
-    charged = current - beats(cost);
-    return (charged > threshold) ? {cap, LEVEL_FRAC_W'(0)} : charged + level_t'(refill_rate);
+  // Give min(LEVEL - cost + RATE, cap). LEVEL - cost + RATE is above the cap exactly when the
+  // spill is above the cost. The difference is taken only at or below the cap, where it cannot
+  // wrap, because the check keeps the cost within LEVEL.
+  function automatic level_t settle(level_t refilled, spill_t spill_beats,
+                                    logic [BURST_W-1:0] cap, charge_t cost);
+    if (spill_beats > spill_t'({1'b0, cost})) begin
+      return {cap, LEVEL_FRAC_W'(0)};
+    end
+    return refilled - beats(cost);
   endfunction
 
   // Find the governing regulators
@@ -221,8 +209,8 @@ module arn_rate_regulator
 
   // Stage the write on every regulator
   // Each regulator merges the write data with its own settings and judges the write on its
-  // own, so the level clamp, the level load and the threshold wait only for the address
-  // compare and never for the select of the addressed regulator.
+  // own, so the level clamp and the level load wait only for the address compare and never
+  // for the select of the addressed regulator.
   always_comb begin
     for (int r = 0; r < NumRegulators; r++) begin
       logic [APB_DATA_W-1:0] control_word;
@@ -233,8 +221,6 @@ module arn_rate_regulator
       staged_rate[r] = RATE_W'(apply_strobe(APB_DATA_W'(rate[r]), cfg.wdata, cfg.wstrb));
       staged_burst[r] = BURST_W'(apply_strobe(APB_DATA_W'(burst[r]), cfg.wdata, cfg.wstrb));
       staged_limit[r] = LIMIT_W'(apply_strobe(APB_DATA_W'(limit[r]), cfg.wdata, cfg.wstrb));
-      rate_threshold[r] = less_rate(burst[r], staged_rate[r]);
-      burst_threshold[r] = less_rate(staged_burst[r], rate[r]);
     end
   end
 
@@ -257,8 +243,7 @@ module arn_rate_regulator
     end
   end
 
-  assign cfg.error   = |(write_hit & write_refused);
-  assign burst_write = cfg.write && access_mapped && access_word == WORD_BURST;
+  assign cfg.error = |(write_hit & write_refused);
 
   // Write the settings
   for (genvar r = 0; r < NumRegulators; r++) begin : g_settings
@@ -269,21 +254,14 @@ module arn_rate_regulator
         rate[r] <= '0;
         burst[r] <= BURST_W'(MIN_BURST);
         limit[r] <= LIMIT_W'(RESET_LIMIT);
-        burst_less_rate[r] <= ResetBurstLessRate;
       end else if (write_taken[r]) begin
         case (access_word)
           WORD_CONTROL: begin
             enable[r] <= staged_enable[r];
             partition[r] <= staged_partition[r];
           end
-          WORD_RATE: begin
-            rate[r] <= staged_rate[r];
-            burst_less_rate[r] <= rate_threshold[r];
-          end
-          WORD_BURST: begin
-            burst[r] <= staged_burst[r];
-            burst_less_rate[r] <= burst_threshold[r];
-          end
+          WORD_RATE: rate[r] <= staged_rate[r];
+          WORD_BURST: burst[r] <= staged_burst[r];
           WORD_LIMIT: limit[r] <= staged_limit[r];
           default: ;
         endcase
@@ -291,81 +269,21 @@ module arn_rate_regulator
     end
   end
 
-  // Lower the cap under a burst write. Taking the smaller burst in the update itself gives
-  // the clamp of the written level without a compare after the late select.
+  // Refill every regulator ahead of the check
+  // The sum and its spill over BURST come from registers alone. A burst write that lowers
+  // BURST clamps through the spill over the written value instead, so the write data never
+  // passes through an adder of the full level.
   always_comb begin
     for (int r = 0; r < NumRegulators; r++) begin
+      level_sum[r] = sum_t'(level[r]) + sum_t'(rate[r]);
+      spill_held[r] = spill_over(level_sum[r], burst[r]);
+      spill_written[r] = spill_over(level_sum[r], staged_burst[r]);
+      spill[r] = burst_lowered[r] ? spill_written[r] : spill_held[r];
       level_cap[r] = burst_lowered[r] ? staged_burst[r] : burst[r];
-      level_threshold[r] = burst_lowered[r] ? burst_threshold[r] : burst_less_rate[r];
     end
   end
 
-  // Select the checked regulators
-  always_comb begin
-    lane_level = '0;
-    lane_rate = '0;
-    lane_burst = '0;
-    lane_burst_less_rate = '0;
-    lane_outstanding = '0;
-    lane_limit = '0;
-    for (int lane = 0; lane < 2; lane++) begin
-      for (int r = 0; r < NumRegulators; r++) begin
-        if (check.check_index[lane] == REGULATOR_IDX_W'(r)) begin
-          lane_level[lane] = level[r];
-          lane_rate[lane] = rate[r];
-          lane_burst[lane] = burst[r];
-          lane_burst_less_rate[lane] = burst_less_rate[r];
-          lane_outstanding[lane] = outstanding[r];
-          lane_limit[lane] = limit[r];
-        end
-      end
-    end
-  end
-
-  // Lower the cap of a checked regulator under a burst write. The write data is merged after
-  // the select, because the check index settles long before the write data.
-  always_comb begin
-    for (int lane = 0; lane < 2; lane++) begin
-      logic [BURST_W-1:0] written;
-      logic lowered;
-      written = BURST_W'(apply_strobe(APB_DATA_W'(lane_burst[lane]), cfg.wdata, cfg.wstrb));
-      lowered = burst_write && access_index == check.check_index[lane]
-          && written >= BURST_W'(MIN_BURST) && written < lane_burst[lane];
-      lane_cap[lane] = lowered ? written : lane_burst[lane];
-      lane_threshold[lane] = lowered ? less_rate(written, lane_rate[lane]) :
-          lane_burst_less_rate[lane];
-    end
-  end
-
-  // Check both lanes ahead of the valids
-  always_comb begin
-    logic [BeatsW-1:0] first_beats;
-    logic [BeatsW-1:0] second_beats;
-    logic [OUTSTANDING_W:0] second_after_first;
-    first_beats = lane_level[0][LEVEL_W-1:LEVEL_FRAC_W];
-    second_beats = lane_level[1][LEVEL_W-1:LEVEL_FRAC_W];
-    second_after_first = {1'b0, lane_outstanding[1]} + 1'b1;
-    pair_cost = charge_t'(check.check_cost[0]) + charge_t'(check.check_cost[1]);
-    pass_first = first_beats >= BeatsW'(check.check_cost[0]) && lane_outstanding[0] < lane_limit[0];
-    pass_second_alone = second_beats >= BeatsW'(check.check_cost[1])
-        && lane_outstanding[1] < lane_limit[1];
-    pass_second_pair = second_beats >= BeatsW'(pair_cost)
-        && second_after_first < {1'b0, lane_limit[1]};
-    follow_first = pass_first && check.check_index[0] == check.check_index[1];
-  end
-
-  // Charge the checked regulators
-  assign charge_first = refill(
-      lane_level[0], charge_t'(check.check_cost[0]), lane_rate[0], lane_cap[0], lane_threshold[0]
-  );
-  assign charge_both = refill(
-      lane_level[0], pair_cost, lane_rate[0], lane_cap[0], lane_threshold[0]
-  );
-  assign charge_second = refill(
-      lane_level[1], charge_t'(check.check_cost[1]), lane_rate[1], lane_cap[1], lane_threshold[1]
-  );
-
-  // Refill every regulator and drop its retires
+  // Drop the retires
   always_comb begin
     for (int r = 0; r < NumRegulators; r++) begin
       logic [1:0] retired;
@@ -377,40 +295,69 @@ module arn_rate_regulator
         end
       end
       outstanding_held[r] = outstanding[r] - OUTSTANDING_W'(retired);
-      level_rest[r] = refill(level[r], '0, rate[r], level_cap[r], level_threshold[r]);
-      hit_first[r] = pass_first && check.check_index[0] == REGULATOR_IDX_W'(r);
-      hit_second_alone[r] = pass_second_alone && check.check_index[1] == REGULATOR_IDX_W'(r);
-      hit_second_pair[r] = pass_second_pair && check.check_index[1] == REGULATOR_IDX_W'(r);
     end
   end
 
-  // Select late on the valids. Everything above settles before the matcher resolves its
-  // priorities, so only these gates sit between check_valid and the state flops.
-  assign pair = check.check_valid[0] && follow_first;
-  assign check.check_accept[0] = pass_first;
-  assign check.check_accept[1] = pair ? pass_second_pair : pass_second_alone;
+  // Check every regulator against both lanes
+  // Each regulator judges the lanes that name it from its own level and count, so the check
+  // index only enables a local result and never selects a regulator's state.
+  assign pair_cost = charge_t'(check.check_cost[0]) + charge_t'(check.check_cost[1]);
 
   always_comb begin
     for (int r = 0; r < NumRegulators; r++) begin
+      logic [BeatsW-1:0] level_beats;
+      level_beats = level[r][LEVEL_W-1:LEVEL_FRAC_W];
+      for (int lane = 0; lane < 2; lane++) begin
+        chosen[lane][r] = check.check_index[lane] == REGULATOR_IDX_W'(r);
+      end
+      room[r] = outstanding[r] < limit[r];
+      room_pair[r] = {1'b0, outstanding[r]} + 1'b1 < {1'b0, limit[r]};
+      hit_first[r] = chosen[0][r] && room[r] && level_beats >= BeatsW'(check.check_cost[0]);
+      hit_second_alone[r] = chosen[1][r] && room[r]
+          && level_beats >= BeatsW'(check.check_cost[1]);
+      hit_second_pair[r] = chosen[1][r] && room_pair[r] && level_beats >= BeatsW'(pair_cost);
+    end
+  end
+
+  // Select late on the valids
+  // Lane B meets the level that lane A left only on lane A's own regulator, so the pair
+  // test needs no compare of the two indices. Only these gates sit between check_valid and
+  // the state flops.
+  always_comb begin
+    for (int r = 0; r < NumRegulators; r++) begin
       take_first[r]  = check.check_valid[0] && hit_first[r];
-      take_second[r] = check.check_valid[1] && (pair ? hit_second_pair[r] : hit_second_alone[r]);
+      pass_second[r] = take_first[r] ? hit_second_pair[r] : hit_second_alone[r];
+      take_second[r] = check.check_valid[1] && pass_second[r];
+    end
+  end
+
+  assign check.check_accept[0] = |hit_first;
+  assign check.check_accept[1] = |pass_second;
+
+  // Charge the accepted costs
+  always_comb begin
+    for (int r = 0; r < NumRegulators; r++) begin
       case ({
         take_second[r], take_first[r]
       })
         2'b01: begin
-          level_next[r] = charge_first;
+          level_next[r] = settle(
+              level_t'(level_sum[r]), spill[r], level_cap[r], charge_t'(check.check_cost[0])
+          );
           outstanding_next[r] = outstanding_held[r] + 1'b1;
         end
         2'b10: begin
-          level_next[r] = charge_second;
+          level_next[r] = settle(
+              level_t'(level_sum[r]), spill[r], level_cap[r], charge_t'(check.check_cost[1])
+          );
           outstanding_next[r] = outstanding_held[r] + 1'b1;
         end
         2'b11: begin
-          level_next[r] = charge_both;
+          level_next[r] = settle(level_t'(level_sum[r]), spill[r], level_cap[r], pair_cost);
           outstanding_next[r] = outstanding_held[r] + OUTSTANDING_W'(2);
         end
         default: begin
-          level_next[r] = level_rest[r];
+          level_next[r] = settle(level_t'(level_sum[r]), spill[r], level_cap[r], '0);
           outstanding_next[r] = outstanding_held[r];
         end
       endcase

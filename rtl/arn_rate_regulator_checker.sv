@@ -23,7 +23,6 @@ module arn_rate_regulator_checker
     input logic [NumRegulators-1:0][RATE_W-1:0] rate,
     input logic [NumRegulators-1:0][BURST_W-1:0] burst,
     input logic [NumRegulators-1:0][LIMIT_W-1:0] limit,
-    input logic [NumRegulators-1:0][LEVEL_W-1:0] burst_less_rate,
     input logic [NumRegulators-1:0][LEVEL_W-1:0] level,
     input logic [NumRegulators-1:0][OUTSTANDING_W-1:0] outstanding
 );
@@ -44,7 +43,6 @@ module arn_rate_regulator_checker
   logic [1:0] allowed;
   logic paired;
   wide_t [NumRegulators-1:0] level_bound;
-  wide_t [NumRegulators-1:0] expected_burst_less_rate;
   count_t [NumRegulators-1:0] accepted;
   count_t [NumRegulators-1:0] retired;
   count_t [NumRegulators-1:0] expected_outstanding;
@@ -104,7 +102,6 @@ module arn_rate_regulator_checker
       end
       expected_outstanding[r] = count_t'(outstanding[r]) + accepted[r] - retired[r];
       level_bound[r] = wide_t'(level[r]) + wide_t'(rate[r]);
-      expected_burst_less_rate[r] = wide_t'(burst[r]) * Beat - wide_t'(rate[r]);
     end
   end
 
@@ -194,10 +191,6 @@ module arn_rate_regulator_checker
     ))
     else $error("arn_rate_regulator: regulator %0d outstanding off its accepts and retires", r);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wide_t'(burst_less_rate[r]) == expected_burst_less_rate[r])
-    else $error("arn_rate_regulator: regulator %0d burst less rate out of step", r);
-
     assert property (@(posedge clk) disable iff (!rst_n) burst[r] >= BURST_W'(MIN_BURST))
     else $error("arn_rate_regulator: regulator %0d burst below %0d", r, MIN_BURST);
 
@@ -226,7 +219,6 @@ bind arn_rate_regulator arn_rate_regulator_checker #(
     .rate(rate),
     .burst(burst),
     .limit(limit),
-    .burst_less_rate(burst_less_rate),
     .level(level),
     .outstanding(outstanding)
 );

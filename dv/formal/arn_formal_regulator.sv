@@ -144,7 +144,7 @@ module arn_formal_regulator
     end
   end
 
-  // Check each regulator's level and count, and the settings the level rests on
+  // Check each regulator's level, count and burst
   for (genvar r = 0; r < NumRegulators; r++) begin : g_regulator
     always_comb begin
       if (started) begin
@@ -152,9 +152,6 @@ module arn_formal_regulator
         count_exact :
         assert (owed[r] <= MaxOutstanding && count_t'(regulator.outstanding[r]) == owed[r]);
         burst_legal : assert (regulator.burst[r] >= BURST_W'(MIN_BURST));
-        threshold_held :
-        assert (regulator.burst_less_rate[r]
-            == {regulator.burst[r], LEVEL_FRAC_W'(0)} - level_t'(regulator.rate[r]));
       end
     end
   end
