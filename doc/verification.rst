@@ -363,7 +363,11 @@ keep their reset values (0 and 3), because every accepted RATE or BURST write
 sets the register again. With RATE 0, LEVEL holds a whole number of beats from
 0 to 3, and the cap then gives the same value for a threshold of 2 or 3
 beats. The checker (assertion on BURST less RATE) and the regulator proof
-(``threshold_held``, step 1) both catch it.
+(``threshold_held``, step 1) both caught it. Since commit bcdd5d3 the
+regulator keeps no register of BURST less RATE, and that assertion and
+``threshold_held`` are gone with it, so the four rows of BURST less RATE
+describe the RTL of commit 153bd72 only. The other rows have not been run
+again on the restructured check.
 
 Regulator model
 ===============
@@ -1036,16 +1040,16 @@ closes by k-induction at depth 1 and proves these for each regulator:
 - ``count_exact``: OUTSTANDING equals the harness count of accepts less
   retires, which is kept wider than the register and never exceeds 2,047.
 
-Two invariants are asserted and proved beside them: BURST is at least 3, and
-the register of BURST less RATE holds exactly that difference. They name
-internal signals of ``arn_rate_regulator``, so renaming them breaks the proof.
+One invariant is asserted and proved beside them: BURST is at least 3. It
+and the properties name internal signals of ``arn_rate_regulator``, so
+renaming them breaks the proof.
 The cover task ``reach`` (depth 8) shows that a pair can empty a level
 exactly (step 2), that lane B can be refused on the level that lane A used
 (step 2), that BURST can be lowered under a pair that its regulator accepts
 (step 3), and that one regulator can accept two requests and retire two in
 one cycle (step 4). The proof does not show that an allowed request is
 accepted, and it leaves out REFUSALS, lookups and read data, which rest on the
-unit testbench. The same three properties and both invariants are concurrent
+unit testbench. The same three properties and the invariant are concurrent
 assertions of ``arn_rate_regulator_checker``, which is bound in every
 simulation.
 
@@ -1601,7 +1605,9 @@ order.
 
 The ``rate.regulator`` rows below were run on the RTL of commit 153bd72,
 each by the k-induction task, which ends undecided, and by a bounded run of 8
-cycles from reset, which gives the step.
+cycles from reset, which gives the step. The two rows of ``threshold_held`` name an
+assertion that left the proof with the register of BURST less RATE in commit
+bcdd5d3. No row has been run again on the later RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1812,13 +1818,14 @@ probe.
      - 28 s
      - 52 s
 
-The table holds 63 rows, 33 in control logic and 30 in data paths. M51 to M62
+The table holds 66 rows, 34 in control logic and 32 in data paths. M51 to M62
 were drawn only from the lines that address translation added or changed since
 release 1.0 (``draw.py --since b06347b``), six in control logic and six in data
 paths. M63 to M74 were drawn in the same way from ``arn_rate_regulator.sv``
 alone (``draw.py --since cde4b12``), six in control logic and six in data
-paths, and M75 to M78 after the regulator's write path was restaged; each
-runs against the ``rate_regulator`` unit testbench. The
+paths, M75 to M78 after the regulator's write path was restaged, and M79 to
+M83 after its check was restructured; each runs against the
+``rate_regulator`` unit testbench. The
 regulator lines of the port, the matcher, the tracker and the merger have no
 rows, because no test outside that testbench enables a regulator. The rows
 of existing lines were moved to the lines that now hold them
@@ -1875,6 +1882,16 @@ of existing lines were moved to the lines that now hold them
   M78 were then drawn from the lines changed since ``153bd72``
   (``draw.py --since 153bd72 5``, which found four lines with an operator of
   the list), two in control logic and two in data paths.
+- M72 (the charge of the old refill function) and M73 (the update's pick of
+  lane B's pair check) left the table, because the restructured check of
+  commit bcdd5d3 removed their lines. M79 to M83 were then drawn from the
+  lines changed since ``d2026f5`` (``draw.py --since d2026f5 8``, which found
+  one control line with an operator of the list, so it added five rows), one
+  in control logic and four in data paths. On that commit the
+  ``rate_regulator`` unit testbench kills all 14 regulator rows (M65, M67,
+  M68, M70 and M74 to M83). M79 and M80 are caught first by the checker's
+  assertion that LEVEL rises by at most RATE, and the others by the
+  testbench's own checks.
 - M74 (one regulator too many in the refusal counter loop) writes past the
   end of the counters. Verilator builds it, and the ``rate_regulator`` unit
   testbench kills it at 2 regulators on a wrong REFUSALS count of regulator 0.
