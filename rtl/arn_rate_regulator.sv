@@ -83,7 +83,6 @@ module arn_rate_regulator
   sum_t level_sum[NumRegulators];
   spill_t spill_held[NumRegulators];
   spill_t spill_written[NumRegulators];
-  spill_t spill[NumRegulators];
   logic [BURST_W-1:0] level_cap[NumRegulators];
   level_t level_next[NumRegulators];
   logic [OUTSTANDING_W-1:0] outstanding_held[NumRegulators];
@@ -124,9 +123,13 @@ module arn_rate_regulator
   // Give min(LEVEL - cost + RATE, cap). LEVEL - cost + RATE is above the cap exactly when the
   // spill is above the cost. The difference is taken only at or below the cap, where it cannot
   // wrap, because the check keeps the cost within LEVEL.
-  function automatic level_t settle(level_t refilled, spill_t spill_beats,
-                                    logic [BURST_W-1:0] cap, charge_t cost);
-    if (spill_beats > spill_t'({1'b0, cost})) begin
+  // A lowered BURST only adds the test against the written value, because a level above the old
+  // BURST is above the lowered one too. Keep this an OR and not a select of the two spills:
+  // synthesis shares the subtracts of a selected pair, which puts the write decode in front of
+  // the subtract and the compare.
+  function automatic level_t settle(level_t refilled, spill_t held, spill_t written,
+                                    logic lowered, logic [BURST_W-1:0] cap, charge_t cost);
+    if (held > spill_t'({1'b0, cost}) || lowered && written > spill_t'({1'b0, cost})) begin
       return {cap, LEVEL_FRAC_W'(0)};
     end
     return refilled - beats(cost);
@@ -271,14 +274,13 @@ module arn_rate_regulator
 
   // Refill every regulator ahead of the check
   // The sum and its spill over BURST come from registers alone. A burst write that lowers
-  // BURST clamps through the spill over the written value instead, so the write data never
+  // BURST clamps through the spill over the written value as well, so the write data never
   // passes through an adder of the full level.
   always_comb begin
     for (int r = 0; r < NumRegulators; r++) begin
       level_sum[r] = sum_t'(level[r]) + sum_t'(rate[r]);
       spill_held[r] = spill_over(level_sum[r], burst[r]);
       spill_written[r] = spill_over(level_sum[r], staged_burst[r]);
-      spill[r] = burst_lowered[r] ? spill_written[r] : spill_held[r];
       level_cap[r] = burst_lowered[r] ? staged_burst[r] : burst[r];
     end
   end
@@ -337,29 +339,24 @@ module arn_rate_regulator
   // Charge the accepted costs
   always_comb begin
     for (int r = 0; r < NumRegulators; r++) begin
+      level_t refilled;
+      level_t charged[4];
+      refilled = level_t'(level_sum[r]);
+      charged[0] = settle(refilled, spill_held[r], spill_written[r], burst_lowered[r],
+                          level_cap[r], '0);
+      charged[1] = settle(refilled, spill_held[r], spill_written[r], burst_lowered[r],
+                          level_cap[r], charge_t'(check.check_cost[0]));
+      charged[2] = settle(refilled, spill_held[r], spill_written[r], burst_lowered[r],
+                          level_cap[r], charge_t'(check.check_cost[1]));
+      charged[3] = settle(refilled, spill_held[r], spill_written[r], burst_lowered[r],
+                          level_cap[r], pair_cost);
+      level_next[r] = charged[{take_second[r], take_first[r]}];
       case ({
         take_second[r], take_first[r]
       })
-        2'b01: begin
-          level_next[r] = settle(
-              level_t'(level_sum[r]), spill[r], level_cap[r], charge_t'(check.check_cost[0])
-          );
-          outstanding_next[r] = outstanding_held[r] + 1'b1;
-        end
-        2'b10: begin
-          level_next[r] = settle(
-              level_t'(level_sum[r]), spill[r], level_cap[r], charge_t'(check.check_cost[1])
-          );
-          outstanding_next[r] = outstanding_held[r] + 1'b1;
-        end
-        2'b11: begin
-          level_next[r] = settle(level_t'(level_sum[r]), spill[r], level_cap[r], pair_cost);
-          outstanding_next[r] = outstanding_held[r] + OUTSTANDING_W'(2);
-        end
-        default: begin
-          level_next[r] = settle(level_t'(level_sum[r]), spill[r], level_cap[r], '0);
-          outstanding_next[r] = outstanding_held[r];
-        end
+        2'b01, 2'b10: outstanding_next[r] = outstanding_held[r] + 1'b1;
+        2'b11: outstanding_next[r] = outstanding_held[r] + OUTSTANDING_W'(2);
+        default: outstanding_next[r] = outstanding_held[r];
       endcase
     end
   end
