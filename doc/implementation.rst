@@ -253,9 +253,6 @@ flops, not in ``arn_ram_1r1w``.
    * - RATE, BURST, LIMIT
      - 17 + 14 + 11
      - Settings of the check and the update
-   * - BURST - RATE
-     - 30
-     - Written with RATE and BURST, read by the update
    * - LEVEL
      - 30
      - Bucket level, 16 fraction bits
@@ -266,9 +263,9 @@ flops, not in ``arn_ram_1r1w``.
      - 32
      - Refusal count
 
-A regulator therefore holds 154 bits, and the 16 of a port 2,464. The
+A regulator therefore holds 124 bits, and the 16 of a port 1,984. The
 refusals of the last decision cycle (two valid bits and two 4-bit indices)
-and the 32-bit read data add 42 flops, which gives the 2,506 flops that
+and the 32-bit read data add 42 flops, which gives the 2,026 flops that
 ``make synth-regulator`` reports.
 
 Pipeline
@@ -281,45 +278,59 @@ compare. For each lane it compares the request's partition with the 16
 regulator partitions and keeps the lowest enabled match, a shallower path
 than the page compares of that cycle. The matcher carries the result (a valid
 bit and the index) with the request through both resolution stages into the
-decision cycle (cycle 5). There the check reads
-the regulator's LEVEL, OUTSTANDING and LIMIT by that index, takes the cost
-from the request's line count, and returns ``check_accept`` to the matcher in
-the same cycle. The matcher turns a permitted request that is not accepted
-into a refusal with reason RATE before it registers the decision.
+decision cycle (cycle 5). There the regulator of that index checks the
+request's cost, taken from its line count, against its LEVEL, OUTSTANDING and
+LIMIT, and ``check_accept`` returns to the matcher in the same cycle. The
+matcher turns a permitted request that is not accepted into a refusal with
+reason RATE before it registers the decision.
 
 Lanes and update
 ----------------
 
-``check_valid`` is the table permit of the lane, which settles last in the
-decision cycle, after the priority resolution across the groups. The check
-therefore evaluates every case before it:
+The check index, the costs and ``check_valid`` come from the matcher's
+decision cycle and settle late, so the check never selects a regulator's
+state by index. Each regulator instead judges both lanes on its own, and the
+index only enables its result. From its registers it forms, ahead of the
+check inputs:
 
-* lane A against its regulator,
-* lane B alone against its regulator,
-* lane B behind an accepted lane A on the same regulator, against LEVEL minus
-  lane A's cost and OUTSTANDING + 1.
+* whether OUTSTANDING is below LIMIT, and whether OUTSTANDING + 1 is,
+* LEVEL + RATE, at 31 bits so that it cannot wrap,
+* the spill, which is LEVEL + RATE above BURST in whole beats, rounded up.
 
-It also forms three charged levels, one for each lane's cost and one for both
-costs on lane A's regulator. Only the gates that pick one of these by
-``check_valid`` lie between the valids and the state flops.
+When the index decodes to the regulator, the regulator compares its whole
+beats of LEVEL with lane A's cost, lane B's cost and the sum of both. These
+give three local results: lane A, lane B alone, and lane B behind lane A with
+OUTSTANDING + 1. Lane B takes the pair result only when the same regulator
+accepts a valid lane A. That happens only when both indices name it, so no
+compare of the two indices is needed. ``check_accept`` of each lane is the OR
+of the regulators' results.
 
-Each regulator computes min(LEVEL - *C* + RATE, BURST) in every cycle. It
-first subtracts the charge, then compares the charged level with BURST - RATE
-and adds RATE to it side by side. When the charged level is above
-BURST - RATE, the new level is BURST, otherwise the sum. Holding BURST - RATE
-in a register keeps an adder off the front of the compare. BURST is at least
-3 beats and RATE below 2, so the difference is never negative. The charge must
-come first. A level refilled and clamped to a lowered BURST before the charge
-of an accepted pair can fall below the pair's cost and wrap.
+Each regulator computes min(LEVEL - *C* + RATE, BURST) in every cycle, where
+*C* is the cost it accepts. LEVEL - *C* + RATE is above BURST exactly when
+the spill is above *C*, so a compare of the spill with a 3-bit cost replaces
+the compare of full levels. Below BURST the new level is LEVEL + RATE less
+*C* whole beats, which changes only the integer bits and cannot wrap, because
+the check keeps *C* within LEVEL. The regulator forms four such values, for
+no charge, lane A's cost, lane B's cost and both costs. Only the gates that
+pick one of these by the lane results and ``check_valid`` lie between the
+valids and the state flops. The charge and the clamp are one step, so a
+level clamped to a lowered BURST can never fall below the cost of an
+accepted pair.
 
 A write that lowers BURST clamps LEVEL in the update of its own access cycle.
-For the written regulator the update and both lanes' charged levels take the
-written BURST and its BURST - RATE in place of the registered ones, so LEVEL
-ends the cycle at min(LEVEL - *C* + RATE, new BURST) without a further
-compare. The lowered BURST is decoded apart from the PSLVERR logic of the
-window, so the clamp does not wait on the read data select. A raised BURST
-needs no clamp. A write that sets ENABLE while it is clear loads LEVEL with
-BURST instead of the update.
+The written regulator then also compares its spill over the written BURST
+with *C* and takes the written BURST as its cap, so LEVEL ends the cycle at
+min(LEVEL - *C* + RATE, new BURST) without a further compare. A level above
+the old BURST is above the lowered one too, so the two spill tests are ORed.
+They must not be selected by the write decode, because synthesis then shares
+their subtracts behind the select and puts the decode in front of the
+subtract and the compare. The spill over the written BURST is a 16-bit
+subtract from the registered LEVEL + RATE, so the write data never passes
+through an adder of the full level. Each regulator decodes the write
+against its own settings, apart from the PSLVERR logic of the window, so the
+clamp does not wait on the read data select. A raised BURST needs no clamp. A
+write that sets ENABLE while it is clear loads LEVEL with BURST instead of the
+update.
 
 Refusals are registered with their indices and counted one cycle later.
 STATS_CLEAR clears every regulator's REFUSALS at the end of its access cycle.
@@ -328,7 +339,7 @@ Timing after synthesis
 ----------------------
 
 The figures below are from ``make synth-regulator`` at full size on the RTL
-of commit 153bd72, timed as described under Synthesis above.
+of commit 67bf973, timed as described under Synthesis above.
 
 .. list-table:: Regulators of one port (``make synth-regulator``)
    :header-rows: 1
@@ -337,27 +348,25 @@ of commit 153bd72, timed as described under Synthesis above.
    * - Figure
      - Value
    * - Worst setup slack after buffering
-     - +222.6 ps, below the 300 ps allowance
+     - +328.1 ps, meeting the 300 ps allowance
    * - Worst setup slack as synthesized
-     - +372.7 ps
+     - +489.1 ps
    * - Failing endpoints after buffering
      - 0
    * - Cells
-     - 31,297
+     - 32,845
    * - Flops
-     - 2,506
+     - 2,026
    * - Area
-     - 3,824 um2
+     - 3,975 um2
 
-The level update misses the allowance by 77.4 ps. The worst path runs from
-``cfg_addr[6]`` (bit 1 of the regulator index) through the select of the
-addressed regulator's BURST, the merge of the written bytes, the test for a
-lowered BURST and the clamp of regulator 8 into bit 19 of its LEVEL. The check
-misses it as well. Every one of the 199 endpoints that ``endpoints.txt`` lists
-is below 300 ps: 195 LEVEL flops, ``check_accept[1]`` at +259.5 ps and three
-OUTSTANDING flops from +268.1 ps. No register write reaches the last four,
-so they are set by the check, from the check inputs and the state through the
-lane select and the pass terms.
+The worst path runs from ``cfg_wstrb[0]`` through a chain of 14 buffers and
+an inverter (432 ps) that spreads the strobe to the 16 regulators, then
+through 22 cells (15 gates and 7 buffers) of the write decode and update of
+regulator 4 into bit 6 of its LEVEL. All 20 paths that ``paths.txt`` reports
+start at ``cfg_wstrb[0]``. The 200 endpoints that ``endpoints.txt`` lists are
+LEVEL flops from +328.1 ps to +475.6 ps, so every OUTSTANDING flop and both
+``check_accept`` outputs have at least 475.6 ps.
 
 Layout
 ======

@@ -1818,13 +1818,13 @@ probe.
      - 28 s
      - 52 s
 
-The table holds 66 rows, 34 in control logic and 32 in data paths. M51 to M62
+The table holds 68 rows, 34 in control logic and 34 in data paths. M51 to M62
 were drawn only from the lines that address translation added or changed since
 release 1.0 (``draw.py --since b06347b``), six in control logic and six in data
 paths. M63 to M74 were drawn in the same way from ``arn_rate_regulator.sv``
 alone (``draw.py --since cde4b12``), six in control logic and six in data
-paths, M75 to M78 after the regulator's write path was restaged, and M79 to
-M83 after its check was restructured; each runs against the
+paths, M75 to M78 after the regulator's write path was restaged, and M80 to
+M86 after its check was restructured; each runs against the
 ``rate_regulator`` unit testbench. The
 regulator lines of the port, the matcher, the tracker and the merger have no
 rows, because no test outside that testbench enables a regulator. The rows
@@ -1886,12 +1886,20 @@ of existing lines were moved to the lines that now hold them
   lane B's pair check) left the table, because the restructured check of
   commit bcdd5d3 removed their lines. M79 to M83 were then drawn from the
   lines changed since ``d2026f5`` (``draw.py --since d2026f5 8``, which found
-  one control line with an operator of the list, so it added five rows), one
-  in control logic and four in data paths. On that commit the
-  ``rate_regulator`` unit testbench kills all 14 regulator rows (M65, M67,
-  M68, M70 and M74 to M83). M79 and M80 are caught first by the checker's
-  assertion that LEVEL rises by at most RATE, and the others by the
-  testbench's own checks.
+  one control line with an operator of the list, so it added five rows). The
+  test of a lowered BURST in commit 67bf973 removed the line of M79 (the spill
+  compare with ``>=`` for ``>``), so M79 left the table too, and M84 to M86
+  were drawn in the same way (``draw.py --since d2026f5 4``, three rows). M80
+  to M86 are one fault in control logic and six in data paths.
+- M78 (no PSLVERR for a short BURST) sits on one of two identical lines. The
+  relocation for commit bcdd5d3 moved it to the other one, in the partition
+  refusal, and the relocation for commit 67bf973 moved it back to the line it
+  was drawn from.
+- On commit 67bf973 the ``rate_regulator`` unit testbench kills all 16
+  regulator rows (M65, M67, M68, M70, M74 to M78 and M80 to M86). M80, M82,
+  M84 and M86 are stopped by an assertion of ``arn_rate_regulator_checker``
+  before a check of the testbench fails, and the other twelve fail a check of
+  the testbench first.
 - M74 (one regulator too many in the refusal counter loop) writes past the
   end of the counters. Verilator builds it, and the ``rate_regulator`` unit
   testbench kills it at 2 regulators on a wrong REFUSALS count of regulator 0.
