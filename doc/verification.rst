@@ -488,7 +488,11 @@ keep their reset values (0 and 3), because every accepted RATE or BURST write
 sets the register again. With RATE 0, LEVEL holds a whole number of beats from
 0 to 3, and the cap then gives the same value for a threshold of 2 or 3
 beats. The checker (assertion on BURST less RATE) and the regulator proof
-(``threshold_held``, step 1) both catch it.
+(``threshold_held``, step 1) both caught it. Since commit bcdd5d3 the
+regulator keeps no register of BURST less RATE, and that assertion and
+``threshold_held`` are gone with it, so the four rows of BURST less RATE
+describe the RTL of commit 153bd72 only. The other rows have not been run
+again on the restructured check.
 
 Regulator model
 ===============
@@ -1171,16 +1175,16 @@ closes by k-induction at depth 1 and proves these for each regulator:
 - ``count_exact``: OUTSTANDING equals the harness count of accepts less
   retires, which is kept wider than the register and never exceeds 2,047.
 
-Two invariants are asserted and proved beside them: BURST is at least 3, and
-the register of BURST less RATE holds exactly that difference. They name
-internal signals of ``arn_rate_regulator``, so renaming them breaks the proof.
+One invariant is asserted and proved beside them: BURST is at least 3. It
+and the properties name internal signals of ``arn_rate_regulator``, so
+renaming them breaks the proof.
 The cover task ``reach`` (depth 8) shows that a pair can empty a level
 exactly (step 2), that lane B can be refused on the level that lane A used
 (step 2), that BURST can be lowered under a pair that its regulator accepts
 (step 3), and that one regulator can accept two requests and retire two in
 one cycle (step 4). The proof does not show that an allowed request is
 accepted, and it leaves out REFUSALS, lookups and read data, which rest on the
-unit testbench. The same three properties and both invariants are concurrent
+unit testbench. The same three properties and the invariant are concurrent
 assertions of ``arn_rate_regulator_checker``, which is bound in every
 simulation.
 
@@ -1777,7 +1781,9 @@ order.
 
 The ``rate.regulator`` rows below were run on the RTL of commit 153bd72,
 each by the k-induction task, which ends undecided, and by a bounded run of 8
-cycles from reset, which gives the step.
+cycles from reset, which gives the step. The two rows of ``threshold_held`` name an
+assertion that left the proof with the register of BURST less RATE in commit
+bcdd5d3. No row has been run again on the later RTL.
 
 .. list-table::
    :header-rows: 1
@@ -2009,15 +2015,16 @@ probe.
      - 28 s
      - 52 s
 
-The table holds 71 rows, 37 in control logic and 34 in data paths. M51 to M62
+The table holds 76 rows, 38 in control logic and 38 in data paths. M51 to M62
 were drawn only from the lines that address translation added or changed since
 release 1.0 (``draw.py --since b06347b``), six in control logic and six in data
 paths. M63 to M74 were drawn in the same way from ``arn_rate_regulator.sv``
 alone (``draw.py --since cde4b12``), six in control logic and six in data
-paths, and M75 to M78 after the regulator's write path was restaged; each
-runs against the ``rate_regulator`` unit testbench. M85 to M92 were drawn
-from the regulator lines outside ``arn_rate_regulator.sv`` (section Regulator
-rows below). The rows of existing lines were moved to the lines that now hold them
+paths, M75 to M78 after the regulator's write path was restaged, and M80 to
+M83 and M93 to M95 after its check was restructured; each runs against the
+``rate_regulator`` unit testbench. M85 to M92 were drawn from the regulator
+lines outside ``arn_rate_regulator.sv`` (section Regulator rows below). The
+rows of existing lines were moved to the lines that now hold them
 (``draw.py --relocate``). These rows need a note:
 
 - M03 and M40 apply the same fault to the same line of ``arn_regs.sv`` (the
@@ -2071,6 +2078,27 @@ rows below). The rows of existing lines were moved to the lines that now hold th
   M78 were then drawn from the lines changed since ``153bd72``
   (``draw.py --since 153bd72 5``, which found four lines with an operator of
   the list), two in control logic and two in data paths.
+- M72 (the charge of the old refill function) and M73 (the update's pick of
+  lane B's pair check) left the table, because the restructured check of
+  commit bcdd5d3 removed their lines. M79 to M83 were then drawn from the
+  lines changed since ``d2026f5`` (``draw.py --since d2026f5 8``, which found
+  one control line with an operator of the list, so it added five rows). The
+  test of a lowered BURST in commit 67bf973 removed the line of M79 (the spill
+  compare with ``>=`` for ``>``), so M79 left the table too, and three rows
+  were drawn in the same way (``draw.py --since d2026f5 4``). The draw
+  numbered them M84 to M86, and they were renumbered M93 to M95 when the
+  table was merged with the rows of the next section. M80 to M83 and M93 to
+  M95 are one fault in control logic and six in data paths.
+- M78 (no PSLVERR for a short BURST) sits on one of two identical lines. The
+  relocation for commit bcdd5d3 moved it to the other one, in the partition
+  refusal, and the relocation for commit 67bf973 moved it back to the line it
+  was drawn from.
+- On commit 67bf973 the ``rate_regulator`` unit testbench kills all 16
+  regulator rows (M65, M67, M68, M70, M74 to M78, M80 to M83 and M93 to
+  M95, numbered M84 to M86 in that run). M80, M82, M93 and M95 are stopped by
+  an assertion of ``arn_rate_regulator_checker``
+  before a check of the testbench fails, and the other twelve fail a check of
+  the testbench first.
 - M74 (one regulator too many in the refusal counter loop) writes past the
   end of the counters. Verilator builds it, and the ``rate_regulator`` unit
   testbench kills it at 2 regulators on a wrong REFUSALS count of regulator 0.
