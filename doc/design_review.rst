@@ -542,10 +542,15 @@ listed in ``dv/tb/tests.txt`` and unit testbenches are under ``dv/unit/``.
        the proof ``rate.regulator`` of ``make formal`` (every level within 0
        and BURST in every cycle) and top-level test ``reg_corners`` (BURST
        lowered from 64 to 3 beside a pair of three-line reads, in each cycle
-       from 3 before to 5 after their lookup). The timing part is not met.
-       ``make synth-regulator`` gives +222.6 ps after buffering, below the
-       300 ps allowance, and ``make synth-port`` has not been run on the RTL
-       with regulators (implementation guide, section Regulators).
+       from 3 before to 5 after their lookup). With BURST - RATE in a
+       register the regulators kept only +210.6 ps after buffering
+       (``make synth-regulator``, commit 9879560), because the lane select
+       stood in front of the update. Each regulator now precomputes LEVEL +
+       RATE and its spill over BURST from its own registers and forms the
+       candidate levels of both lanes, so the check only selects. That gives
+       +328.1 ps (``make synth-regulator``, commit 67bf973), and the port
+       keeps +327.1 ps (``make synth-port``, commit 66c3869, before that
+       change).
    * - 44
      - A burst of 2 never accepts a three-line request, and a burst of 3
        accepts 78% of the rate at random sizes. A 16-bit rate tops out just

@@ -451,7 +451,7 @@ in comments since.
      - The regulators of one port (``arn_rate_regulator``) with their lookup,
        check, update and register window
      - Full size
-     - 31,297, from ``make synth-regulator``, which runs the same synthesis
+     - 32,845, from ``make synth-regulator``, which runs the same synthesis
 
 Every module of ``rtl/arn_firewall.f`` is in at least one unit, apart from the
 package, the interfaces, and ``arn_port`` and ``arn_firewall``, which connect
