@@ -406,19 +406,19 @@ that its table denies leaves the list of requests that may reach AXI.
 
 In every cycle the model works in this order:
 
-1. It keeps the state held in the cycle, which a read set up in that cycle
-   must return.
+1. It lowers OUTSTANDING by the retirements of the cycle before (see
+   below), then keeps the state held in the cycle, which a read set up in
+   that cycle must return.
 2. It looks up the regulator of each header whose lookup cycle it is, with
    ENABLE and PARTITION as held.
 3. It checks the permitted headers of the decision cycle, lane A first. Lane
    B sees the cost and count of lane A only when lane A was accepted by the
    same regulator.
 4. It retires the two oldest response headers that have left on
-   ``tx_flit``, and an OK or FABRIC_ERROR header lowers OUTSTANDING of the
-   regulator that accepted its request.
+   ``tx_flit``.
 5. It updates every regulator, LEVEL to min(LEVEL - cost + RATE, BURST),
-   OUTSTANDING by the accepted and retired requests, and REFUSALS by the
-   refusals of the cycle before.
+   OUTSTANDING by the accepted requests, and REFUSALS by the refusals of the
+   cycle before.
 6. It applies the APB write of the cycle to the updated state, unless the
    write must be refused, and STATS_CLEAR empties every REFUSALS.
 
@@ -448,19 +448,36 @@ The checks of the model are listed below.
        the sources sent
    * - Decision cycles
      - More than two headers of a port share a decision cycle
+   * - Retirement
+     - A retiring header is not the one the response sink took, or it fits
+       two outstanding requests that count against different regulators
    * - End of the test
      - An accepted request has not retired, or OUTSTANDING is not zero
    * - Statistics
      - The REFUSED total at idle differs from the refusals of the model, or
        ACCEPTED is not the sum of the four decision kinds
 
-The model matches a retiring OK or FABRIC_ERROR header to the oldest
-permitted request that was not refused and has the same source, ``rtag``,
-stream and opcode. Ordered requests of one key leave in request order, so the
-match is exact unless two unordered requests with the same fields are
-outstanding under different regulators, which no test sends. The REFUSED
-events at the statistics boundary are checked only in total and in each
-cycle's sum, not by their cycle.
+A retiring OK or FABRIC_ERROR header lowers OUTSTANDING of the regulator that
+accepted its request. Requests that share their requester tag can give the
+same header, and an unordered one can leave ahead of an older ordered request
+of its key, so the model does not take the oldest request with the header's
+fields. It takes the request that the scoreboard matched to the header when
+the response sink took it, by the ordering rules and the fabric responses
+seen so far. That match is made at the clock edge of the handshake, so the
+model counts the retirement at the next edge, before it keeps the state of
+that cycle, which gives the same state as counting it in the update. A
+header that fits another outstanding request that counts against another
+regulator, or against none, fails the test, because the model cannot tell
+which of the two retired. That takes two requests with the same source,
+``rtag``, stream and opcode whose responses are complete at the same time.
+``repeated_rtags`` holds one read of each round under a regulator, behind
+unordered requests of its tag that leave first, and refuses one request of
+each round. The REFUSED events at the statistics boundary are checked only in
+total and in each cycle's sum, not by their cycle.
+
+The scoreboard matches a refusal to a refused request of its tag only, and a
+refused request to its refusal only. A refusal can leave ahead of an older
+ordered request of its tag, opcode and stream that has not been answered.
 
 Regulator measurements
 ======================

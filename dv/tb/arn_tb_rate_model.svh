@@ -86,8 +86,9 @@ class arn_tb_rate_model;
   // Permitted requests that were not refused, until their response header retires
   arn_tb_request unretired[NUM_PORTS][$];
 
-  // Response headers taken on tx_flit and not yet retired
+  // Response headers taken on tx_flit and not yet retired, and those retired in the cycle before
   rsp_hdr_t leaving[NUM_PORTS][$];
+  rsp_hdr_t retiring[NUM_PORTS][$];
   int unsigned tx_data_left[NUM_PORTS];
 
   // Refusals of the cycle before, which reach REFUSALS one cycle late
@@ -134,6 +135,8 @@ class arn_tb_rate_model;
       decisions[p].delete();
       unretired[p].delete();
       leaving[p].delete();
+      retiring[p].delete();
+      if (sb != null) sb.left_headers[p].delete();
       tx_data_left[p] = 0;
       ungoverned_requests[p] = 0;
       retired_requests[p] = 0;
@@ -184,11 +187,12 @@ class arn_tb_rate_model;
     int unsigned cost[NUM_PORTS][NUM_REGULATORS];
     int unsigned taken[NUM_PORTS][NUM_REGULATORS];
     int unsigned refused[NUM_PORTS][NUM_REGULATORS];
-    int unsigned retired[NUM_PORTS][NUM_REGULATORS];
     apb_seen_t access;
     bit write_accepted;
     regulator_state_t written;
 
+    // Count the retirements of the cycle before, now that the response sink has matched them
+    if (cfg_vif.mon.rst_n === 1'b1) foreach (retiring[p]) count_retired(p, cycle - 1);
     held[cycle%4] = regulators;
     held_cycle[cycle%4] = cycle;
     if (cfg_vif.mon.rst_n !== 1'b1) begin
@@ -200,7 +204,6 @@ class arn_tb_rate_model;
       cost[p][r] = 0;
       taken[p][r] = 0;
       refused[p][r] = 0;
-      retired[p][r] = 0;
     end
     pull_requests();
     sample_apb(cycle, access);
@@ -217,11 +220,11 @@ class arn_tb_rate_model;
       take_rx(p, cycle);
       look_up(p, cycle);
       decide(p, cycle, cost[p], taken[p], refused[p]);
-      retire(p, cycle, retired[p]);
+      retire(p);
     end
 
     // Update every regulator at the end of the cycle
-    foreach (regulators[p, r]) update(p, r, cost[p][r], taken[p][r], retired[p][r]);
+    foreach (regulators[p, r]) update(p, r, cost[p][r], taken[p][r]);
     taken_now = taken;
 
     // A write acts on the updated state
@@ -506,11 +509,9 @@ class arn_tb_rate_model;
   endfunction
 
   // Response headers retire two per cycle, oldest first, counting a flit leaving in this cycle
-  function void retire(int unsigned port, longint unsigned cycle,
-                       ref int unsigned retired[NUM_REGULATORS]);
+  function void retire(int unsigned port);
     line_t value;
     rsp_hdr_t rsp;
-    arn_tb_request req;
     if (link_vifs[port].mon.tx_valid && link_vifs[port].mon.tx_ready) begin
       value = link_vifs[port].mon.tx_flit;
       if (tx_data_left[port] != 0) tx_data_left[port]--;
@@ -523,42 +524,92 @@ class arn_tb_rate_model;
         end
     end
     for (int k = 0; k < 2 && leaving[port].size() != 0; k++) begin
-      rsp = leaving[port].pop_front();
       retired_requests[port]++;
-      if (!(rsp.status inside {ST_OK, ST_FABRIC_ERROR})) continue;
-      foreach (unretired[port][i]) begin
-        req = unretired[port][i];
-        if (req.hdr.source != rsp.source || req.hdr.rtag != rsp.rtag ||
-            req.hdr.stream != rsp.stream || req.hdr.opcode != rsp.opcode)
-          continue;
-        unretired[port].delete(i);
-        if (req.rate_outcome != RATE_ACCEPTED) break;
-        retired[req.regulator]++;
-        if (!regulators[port][req.regulator].enable) coverage.on_regulator(COV_RATE_RETIRE_DISABLED);
-        break;
+      retiring[port].push_back(leaving[port].pop_front());
+    end
+  endfunction
+
+  // Whether two permitted requests count against the same regulator until they retire
+  function bit same_count(arn_tb_request a, arn_tb_request b);
+    if (a.rate_outcome != RATE_ACCEPTED || b.rate_outcome != RATE_ACCEPTED)
+      return a.rate_outcome != RATE_ACCEPTED && b.rate_outcome != RATE_ACCEPTED;
+    return a.regulator == b.regulator;
+  endfunction
+
+  function int unretired_index(int unsigned port, arn_tb_request req);
+    foreach (unretired[port][i]) if (unretired[port][i] == req) return i;
+    return -1;
+  endfunction
+
+  // Retire the headers that left in cycle, by the requests the scoreboard matched them to.
+  // Requests that share their requester tag with another outstanding request can give the same
+  // header, and the oldest with the header's fields need not be the one answered, so the match
+  // is taken from the scoreboard, which knows the ordering rules and the fabric responses.
+  function void count_retired(int unsigned port, longint unsigned cycle);
+    rsp_hdr_t rsp;
+    arn_tb_left_header left;
+    arn_tb_request req;
+    int index;
+    while (retiring[port].size() != 0) begin
+      rsp = retiring[port].pop_front();
+      if (sb.left_headers[port].size() == 0) begin
+        report_error($sformatf("port %0d: response header (src 0x%0h rtag 0x%0h) retired at cycle %0d before the response sink took it",
+                               port, rsp.source, rsp.rtag, cycle));
+        continue;
       end
+      left = sb.left_headers[port].pop_front();
+      check(left.rsp == rsp, $sformatf(
+            "port %0d: response header retired at cycle %0d (src 0x%0h rtag 0x%0h) is not the one the response sink took (src 0x%0h rtag 0x%0h)",
+            port, cycle, rsp.source, rsp.rtag, left.rsp.source, left.rsp.rtag));
+      if (!(rsp.status inside {ST_OK, ST_FABRIC_ERROR})) continue;
+
+      // Take the scoreboard's match, else the oldest request with the header's fields
+      index = (left.pick != null) ? unretired_index(port, left.pick) : -1;
+      if (index < 0)
+        foreach (unretired[port][i])
+          if (index < 0 && unretired[port][i].hdr.source == rsp.source &&
+              unretired[port][i].hdr.rtag == rsp.rtag && unretired[port][i].hdr.stream == rsp.stream &&
+              unretired[port][i].hdr.opcode == rsp.opcode)
+            index = i;
+      if (index < 0) continue;
+      req = unretired[port][index];
+
+      // Another request that the header fits and that counts elsewhere leaves the count open
+      foreach (left.fitting[i])
+        if (left.fitting[i] != req && unretired_index(port, left.fitting[i]) >= 0 &&
+            !same_count(left.fitting[i], req))
+          report_error($sformatf(
+                       "port %0d: response header at cycle %0d fits %s and %s, which count against different regulators, so the regulator model cannot tell which retired",
+                       port, cycle, req.describe(), left.fitting[i].describe()));
+      unretired[port].delete(index);
+      if (req.rate_outcome != RATE_ACCEPTED) continue;
+      if (regulators[port][req.regulator].outstanding == 0) begin
+        report_error($sformatf("port %0d regulator %0d: %s retired with none outstanding", port,
+                               req.regulator, req.describe()));
+        continue;
+      end
+      regulators[port][req.regulator].outstanding--;
+      if (held_cycle[cycle%4] == cycle && !held[cycle%4][port][req.regulator].enable)
+        coverage.on_regulator(COV_RATE_RETIRE_DISABLED);
     end
   endfunction
 
   function void update(int unsigned port, int unsigned index, int unsigned cost,
-                       int unsigned taken, int unsigned retired);
+                       int unsigned taken);
     regulator_state_t state = regulators[port][index];
     longint level = longint'(state.level) - longint'(cost) * LEVEL_ONE + longint'(state.rate);
     longint cap = longint'(state.burst) * LEVEL_ONE;
     if (level > cap) level = cap;
     if (level < 0) report_error($sformatf("port %0d regulator %0d level below zero", port, index));
     state.level = LEVEL_W'(level);
-    if (longint'(state.outstanding) + taken < retired)
-      report_error($sformatf("port %0d regulator %0d: %0d retired with %0d outstanding", port,
-                             index, retired, state.outstanding));
-    state.outstanding = OUTSTANDING_W'(longint'(state.outstanding) + taken - retired);
+    state.outstanding = OUTSTANDING_W'(longint'(state.outstanding) + taken);
     state.refusals += refused_before[port][index];
     regulators[port][index] = state;
   endfunction
 
   // Whether every accepted request has retired and every header was decided
   function bit settled(int unsigned port);
-    return unretired[port].size() == 0 && lookups[port].size() == 0 &&
+    return unretired[port].size() == 0 && retiring[port].size() == 0 && lookups[port].size() == 0 &&
         decisions[port].size() == 0 && arrivals[port].size() == 0;
   endfunction
 

@@ -24,6 +24,13 @@ typedef struct {
   int unsigned version;
 } done_seen_t;
 
+// A response header as the scoreboard matched it when it left, for the regulator model
+class arn_tb_left_header;
+  rsp_hdr_t rsp;
+  arn_tb_request pick;
+  arn_tb_request fitting[$];
+endclass
+
 class arn_tb_scoreboard;
   arn_tb_model model;
   int unsigned num_tags;
@@ -72,6 +79,9 @@ class arn_tb_scoreboard;
   arn_tb_request alike_answered[NUM_PORTS][$];
   arn_tb_request alike_waiting[NUM_PORTS][$];
 
+  // Response headers in the order they left, until the regulator model retires them
+  arn_tb_left_header left_headers[NUM_PORTS][$];
+
   int unsigned twins_moved;
   int unsigned ids_traded;
   int unsigned tags_repeated;
@@ -99,6 +109,7 @@ class arn_tb_scoreboard;
       header_picks[p].delete();
       alike_answered[p].delete();
       alike_waiting[p].delete();
+      left_headers[p].delete();
     end
     history.delete();
     done_seen.delete();
@@ -706,8 +717,13 @@ class arn_tb_scoreboard;
     arn_tb_request req;
     arn_tb_request fitting[$];
     line_t no_data[$];
+    arn_tb_left_header left = new();
     req = pick_answered(port, rsp, 1'b0, no_data, cycle, fitting);
     header_picks[port].push_back(req);
+    left.rsp = rsp;
+    left.pick = req;
+    left.fitting = fitting;
+    left_headers[port].push_back(left);
     if (req == null) return;
 
     // Settle twins before the data flits, because R beats of a moved ID may still arrive
@@ -955,6 +971,10 @@ class arn_tb_scoreboard;
     decision_t candidate;
     line_t expected_data;
     bit header_fits = 1'b0;
+
+    // A refused request fits its refusal only, which has no data
+    if (req.rate_outcome == RATE_REFUSED)
+      return rsp == refusal_header(req) && (!with_data || data.size() == 0);
     if (req.bursts_issued != 0 && !(req.fabric_done() && req.bursts_written == req.b_expected))
       return 1'b0;
     candidate_versions(req, versions);
