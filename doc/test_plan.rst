@@ -332,11 +332,16 @@ force in that cycle, in loaded runs as well as at zero load.
        own and ordered or unordered at random: permitted reads, writes and
        ATOMIC_LOADs, denied writes and swaps, and reads with no region. The
        first permitted read of each round is held 100 to 400 cycles at the
-       fabric, and every fourth round adds two unordered writes on one stream
-       whose responses are identical.
+       fabric in partition 2, under a regulator that never refuses, and every
+       fourth round adds two unordered writes on one stream whose responses
+       are identical. Each round also holds a read or write of partition 1,
+       which a regulator at LIMIT 0 refuses, and ends with a read of the
+       other regulator's OUTSTANDING.
      - Requests under one tag never overlap on one ordered key, on two
-       streams or out of request order, or the overlapping requests hold no
-       permitted read, permitted write or denied request
+       streams or out of request order, the overlapping requests hold no
+       permitted read, permitted write, denied or refused request, no
+       refusal leaves ahead of an older request of its tag, or no held read
+       is passed by an ungoverned response with its header fields
    * - ``wide_fields`` (45)
      - Regions at indices 42, 85, 99 and 127 on pages at the top of the
        40-bit page space, across the carry from BASE_LO to BASE_HI and at

@@ -1273,17 +1273,21 @@
   localparam int unsigned RepeatPerRound = 8;
   localparam int unsigned RepeatTags = 3;
   localparam bit [SRC_W-1:0] RepeatSource = 12'h030;
+  localparam bit [PART_W-1:0] RepeatRefused = 8'd1;
+  localparam bit [PART_W-1:0] RepeatGoverned = 8'd2;
 
   // One request of a random kind in its own line. Region 0 grants every access on pages 0x500
   // to 0x50F, region 1 reads only on 0x510 to 0x51F, and no region holds 0x520 to 0x52F.
+  // Regions 2 and 3 grant partitions 1 and 2 what region 0 grants partition 0.
   function arn_tb_request repeat_request(arn_tb_flit_source source, int unsigned line,
-                                         bit [RTAG_W-1:0] rtag);
+                                         bit [RTAG_W-1:0] rtag, int forced_kind = -1);
     arn_tb_request req;
     bit [STREAM_W-1:0] stream = 6'(1 + $urandom % 2);
     bit unordered = chance(35);
     longint unsigned offset = longint'(line % 512) * LINE_BYTES;
     int unsigned length = chance(50) ? 64 : 128;
     int unsigned kind = $urandom % 6;
+    if (forced_kind >= 0) kind = forced_kind;
 
     // Draw the kind first, because Verilator draws a case expression again for every item
     case (kind)
@@ -1334,14 +1338,30 @@
     int unsigned reads = 0;
     int unsigned writes = 0;
     int unsigned denied = 0;
+    int unsigned refused = 0;
+    int unsigned refused_early = 0;
+    int unsigned governed_passed = 0;
+    int unsigned busy_reads = 0;
+    bit [31:0] count;
     bit overlap[int unsigned];
 
     regions.push_back(env.make_region(64'h500, 64'h50F, 1, 1, 1));
     regions.push_back(env.make_region(64'h510, 64'h51F, 1, 0, 0));
+    regions.push_back(env.make_region(64'h500, 64'h50F, 1, 1, 1, 1, RepeatRefused));
+    regions.push_back(env.make_region(64'h500, 64'h50F, 1, 1, 1, 1, RepeatGoverned));
     env.program_regions(regions);
     env.commit();
     env.memories[0].latency_mean = 40;
     env.sinks[0].ready_percent = 70;
+
+    // Refuse every request of one partition at LIMIT 0, and count the held reads of another
+    // against a regulator that never refuses
+    env.apb.write(regulator_address(0, 0, REGULATOR_LIMIT), 0);
+    env.apb.write(regulator_address(0, 0, REGULATOR_CONTROL), {16'b0, RepeatRefused, 8'h01});
+    env.apb.write(regulator_address(0, 1, REGULATOR_RATE), 32'h1FFFF);
+    env.apb.write(regulator_address(0, 1, REGULATOR_BURST), 1000);
+    env.apb.write(regulator_address(0, 1, REGULATOR_LIMIT), 2047);
+    env.apb.write(regulator_address(0, 1, REGULATOR_CONTROL), {16'b0, RepeatGoverned, 8'h01});
 
     // Send each round under one of a few tags, so rounds overlap on a tag
     for (int r = 0; r < RepeatRounds; r++) begin
@@ -1349,12 +1369,20 @@
       for (int i = 0; i < RepeatPerRound; i++) round.push_back(repeat_request(source, line++,
                                                                             12'(r % RepeatTags)));
 
-      // Hold the round's first permitted read, so later requests of its key must wait
+      // Hold the round's first permitted read under the regulator that accepts, so later
+      // requests of its key must wait
       foreach (round[i])
         if (round[i].is_read() && round[i].expected_reason == RSN_NONE) begin
           env.memories[0].extra_latency[round[i].hdr.addr] = random_range(100, 400);
+          round[i].hdr.partition = RepeatGoverned;
           break;
         end
+
+      // Add a refused read or write under the round's tag at a random place
+      req = repeat_request(source, line++, 12'(r % RepeatTags), chance(50) ? 0 : 1);
+      req.hdr.partition = RepeatRefused;
+      req.expected_reason = RSN_RATE;
+      round.insert($urandom % (round.size() + 1), req);
 
       // Two unordered writes alike, whose responses cannot be told apart
       if (r % 4 == 0) begin
@@ -1376,6 +1404,10 @@
         while (flit.size() < size && round.size() != 0) flit.push_back(round.pop_front());
         source.send(flit);
       end
+
+      // The regulator model checks every read of OUTSTANDING
+      env.apb.read(regulator_address(0, 1, REGULATOR_OUTSTANDING), count);
+      if (count != 0) busy_reads++;
       env.wait_cycles(random_range(0, 40));
     end
     env.drain();
@@ -1393,19 +1425,34 @@
         if (first.hdr.stream != second.hdr.stream) two_streams++;
         else if (!first.hdr.unordered && !second.hdr.unordered) same_key++;
         if (second.response_cycle < first.response_cycle) overtaken++;
+        if (second.rate_outcome == RATE_REFUSED && second.response_cycle < first.response_cycle)
+          refused_early++;
+
+        // A response of the governed read's header fields that left first must not retire it
+        if (first.rate_outcome == RATE_ACCEPTED && second.rate_outcome == RATE_UNGOVERNED &&
+            second.response_cycle < first.response_cycle &&
+            second.hdr.stream == first.hdr.stream && second.hdr.opcode == first.hdr.opcode &&
+            second.response.status == first.response.status)
+          governed_passed++;
       end
     end
     foreach (overlap[i]) begin
       req = env.sb.history[i];
-      if (req.response.status inside {ST_POISON, ST_FAULT}) denied++;
+      if (req.rate_outcome == RATE_REFUSED) refused++;
+      else if (req.response.status inside {ST_POISON, ST_FAULT}) denied++;
       else if (req.is_read()) reads++;
       else if (req.hdr.opcode == OP_WRITE) writes++;
     end
-    $display("repeated tags: %0d requests overlapped another of their tag (%0d permitted reads, %0d permitted writes, %0d denied), %0d pairs on one ordered key, %0d on two streams, %0d answered ahead of an older one, %0d AXI IDs traded",
-             overlap.num(), reads, writes, denied, same_key, two_streams, overtaken,
+    $display("repeated tags: %0d requests overlapped another of their tag (%0d permitted reads, %0d permitted writes, %0d denied, %0d refused), %0d pairs on one ordered key, %0d on two streams, %0d answered ahead of an older one, %0d AXI IDs traded",
+             overlap.num(), reads, writes, denied, refused, same_key, two_streams, overtaken,
              env.sb.ids_traded);
+    $display("repeated tags: %0d refusals answered ahead of an older request of their tag, %0d governed reads passed by a response with their header fields, %0d of %0d OUTSTANDING reads not zero",
+             refused_early, governed_passed, busy_reads, RepeatRounds);
     check(same_key != 0 && two_streams != 0 && overtaken != 0,
           "repeated tags never met on one ordered key, on two streams or out of request order");
-    check(reads != 0 && writes != 0 && denied != 0,
-          "repeated tags never included a permitted read, a permitted write and a denied request");
+    check(reads != 0 && writes != 0 && denied != 0 && refused != 0,
+          "repeated tags never included a permitted read, a permitted write, a denied and a refused request");
+    check(refused_early != 0 && governed_passed != 0, $sformatf(
+          "%0d refusals answered ahead of an older request of their tag and %0d governed reads passed by a response with their header fields, expected some of each",
+          refused_early, governed_passed));
   endtask
