@@ -354,13 +354,17 @@
     end
   endtask
 
+  // Expect REFUSED events only on a port with a regulator enabled
   function void check_every_kind(string label);
     stat_table_t totals = env.stats_model.model_totals(env.sb);
-
-    // Leave out REFUSED, because of these tests only stats_traffic enables a regulator. The
-    // boundary comparison with the model still checks every REFUSED count.
+    bit governed[NUM_PORTS];
+    foreach (governed[p]) begin
+      governed[p] = 1'b0;
+      for (int r = 0; r < env.model.num_regulators; r++)
+        if (env.rate_model.regulators[p][r].enable) governed[p] = 1'b1;
+    end
     foreach (totals[p, kind])
-      if (kind != STAT_REFUSED)
+      if (kind != STAT_REFUSED || governed[p])
         check(totals[p][kind] != 0, $sformatf("%s: port %0d saw no %s event", label, p,
                                               stat_name(kind)));
   endfunction
