@@ -59,13 +59,31 @@ target before anything runs. The limits were set from runs on the shared
    * - The other tests of the long list in ``dv/run_tests.sh``
      - not measured one by one
      - 1,200 s
+   * - ``reg_throughput``
+     - 140 s alone at a load of about 5, 391 s at about 14
+     - 1,200 s
+   * - ``reg_conformance``, ``reg_no_overpolicing`` and ``reg_isolation``
+     - 106 s, 108 s and 86 s in ``make test``, 286 s, 204 s and 257 s at a
+       load of about 14
+     - 900 s
+   * - ``reg_corners`` and ``reg_registers``
+     - 8 s and 11 s in ``make test``, 43 s and 56 s at a load of about 14
+     - 300 s
+   * - ``reg_reset``, ``reg_latency``, ``reg_commit`` and ``repeated_rtags``
+     - at most 2 s in ``make test``, at most 17 s at a load of about 14
+     - 120 s
    * - Every other top-level test
      - at most 24 s (``order_full_churn``) in the 13 runs measured
      - 120 s
 
 The other tests of the long list run shorter than ``log_flood`` in the order
-that ``make test`` prints, so they take its limit. Give a new test that runs
-longer than about 30 s a line of its own.
+that ``make test`` prints, so they take its limit, except the regulator tests,
+which have lines of their own. Give a new test that runs longer than about
+30 s a line of its own. The limits of the regulator tests and
+``repeated_rtags`` are at least three times their time in a ``make test`` run
+with three jobs at a load average of 13 to 25, so that they hold on two cores.
+That run stopped ``reg_throughput`` at the old limit of 120 s with 118 CPU
+seconds spent.
 
 You can run one unit testbench with ``make unit-<name>`` and one top-level test
 with ``make top-run TEST=<name> SEED=<seed>``. Pass ``BUILD=<folder>`` to keep

@@ -151,8 +151,9 @@ rm -f "$build"/coverage/*.dat
 # Start the top-level tests that run longer than 20 s first, longest first, so that none of
 # them starts near the end. Keep this list in the order of the run times that make test prints.
 long_tests="log_flood intake_one_line xlat_throughput throughput_full_flits throughput_key_space
-  throughput throughput_one_stream throughput_one_stream_writes register_map key_space_scale
-  log_drain order_set_pressure intake_random_mix log_reset"
+  throughput throughput_one_stream throughput_one_stream_writes reg_throughput register_map
+  reg_no_overpolicing reg_conformance key_space_scale reg_isolation log_drain order_set_pressure
+  intake_random_mix log_reset"
 
 echo "== $slots jobs"
 
