@@ -260,11 +260,13 @@ force in that cycle, in loaded runs as well as at zero load.
        regulator that polices partition 1 on every port, counter reads during
        traffic, and an ordered SLVERR or DECERR read held behind a slow read
        of its key
-     - A counter differs from the statistics model
+     - A counter differs from the statistics model, or a port saw no event
+       of a kind, REFUSED included
    * - ``stats_clear`` (702)
      - STATS_CLEAR in mid-traffic with full strobes, with PSTRB 0 and as a
        write with bit 0 clear, with reads around it
-     - A counter differs from the model or is not 0 after a clear at idle
+     - A counter differs from the model or is not 0 after a clear at idle,
+       or a port saw no event of a kind since reset, REFUSED included
    * - ``register_map`` (703)
      - A read of every word of the map at reset and after writes to every
        unmapped word and RO register, every strobe pattern on the RW
@@ -277,8 +279,8 @@ force in that cycle, in loaded runs as well as at zero load.
    * - ``reset_stats`` (704)
      - Reset in mid-traffic, and counter reads back to back from the first
        cycle after it
-     - A port has nothing outstanding at the reset, or a counter is not 0
-       after it
+     - A port has nothing outstanding at the reset, a counter is not 0
+       after it, or a port saw no event of a kind after it, REFUSED included
    * - ``log_flood`` (601)
      - Port 0 violates on every request at a flit per cycle while ports 1 to
        3 carry the throughput mix, then all four ports flood
