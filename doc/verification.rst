@@ -483,10 +483,13 @@ fields. It takes the request that the scoreboard matched to the header when
 the response sink took it, by the ordering rules and the fabric responses
 seen so far. That match is made at the clock edge of the handshake, so the
 model counts the retirement at the next edge, before it keeps the state of
-that cycle, which gives the same state as counting it in the update. A
-header that fits another outstanding request that counts against another
-regulator, or against none, fails the test, because the model cannot tell
-which of the two retired. That takes two requests with the same source,
+that cycle, which gives the same state as counting it in the update. The
+data flits of a read can show that its header answered another request than
+the one the header was matched to, and the model then puts the retired one
+back and retires the other. A header that fits another outstanding request
+that counts against another regulator, or against none, fails the test,
+because the model cannot tell which of the two retired until the data flits
+are in. That takes two requests with the same source,
 ``rtag``, stream and opcode whose responses are complete at the same time.
 ``repeated_rtags`` holds one read of each round under a regulator, behind
 unordered requests of its tag that leave first, and refuses one request of

@@ -136,7 +136,11 @@ class arn_tb_rate_model;
       unretired[p].delete();
       leaving[p].delete();
       retiring[p].delete();
-      if (sb != null) sb.left_headers[p].delete();
+      if (sb != null) begin
+        sb.left_headers[p].delete();
+        sb.left_unanswered[p].delete();
+        sb.left_recount[p].delete();
+      end
       tx_data_left[p] = 0;
       ungoverned_requests[p] = 0;
       retired_requests[p] = 0;
@@ -192,7 +196,11 @@ class arn_tb_rate_model;
     regulator_state_t written;
 
     // Count the retirements of the cycle before, now that the response sink has matched them
-    if (cfg_vif.mon.rst_n === 1'b1) foreach (retiring[p]) count_retired(p, cycle - 1);
+    if (cfg_vif.mon.rst_n === 1'b1)
+      foreach (retiring[p]) begin
+        recount(p);
+        count_retired(p, cycle - 1);
+      end
     held[cycle%4] = regulators;
     held_cycle[cycle%4] = cycle;
     if (cfg_vif.mon.rst_n !== 1'b1) begin
@@ -541,6 +549,25 @@ class arn_tb_rate_model;
     return -1;
   endfunction
 
+  // The data flits of a response can show that its header answered another request than the
+  // one retired for it. Put that one back and retire the other instead.
+  function void recount(int unsigned port);
+    arn_tb_left_header left;
+    int index;
+    while (sb.left_recount[port].size() != 0) begin
+      left = sb.left_recount[port].pop_front();
+      index = unretired_index(port, left.answered);
+      if (index < 0 || unretired_index(port, left.counted) >= 0) continue;
+      unretired[port].delete(index);
+      unretired[port].push_back(left.counted);
+      if (left.counted.rate_outcome == RATE_ACCEPTED)
+        regulators[port][left.counted.regulator].outstanding++;
+      if (left.answered.rate_outcome == RATE_ACCEPTED)
+        regulators[port][left.answered.regulator].outstanding--;
+      left.counted = left.answered;
+    end
+  endfunction
+
   // Retire the headers that left in cycle, by the requests the scoreboard matched them to.
   // Requests that share their requester tag with another outstanding request can give the same
   // header, and the oldest with the header's fields need not be the one answered, so the match
@@ -563,8 +590,10 @@ class arn_tb_rate_model;
             port, cycle, rsp.source, rsp.rtag, left.rsp.source, left.rsp.rtag));
       if (!(rsp.status inside {ST_OK, ST_FABRIC_ERROR})) continue;
 
-      // Take the scoreboard's match, else the oldest request with the header's fields
-      index = (left.pick != null) ? unretired_index(port, left.pick) : -1;
+      // Take the scoreboard's match, with the data flits when they are in, else the oldest
+      // request with the header's fields
+      if (left.answered != null) index = unretired_index(port, left.answered);
+      else index = (left.pick != null) ? unretired_index(port, left.pick) : -1;
       if (index < 0)
         foreach (unretired[port][i])
           if (index < 0 && unretired[port][i].hdr.source == rsp.source &&
@@ -582,6 +611,7 @@ class arn_tb_rate_model;
                        "port %0d: response header at cycle %0d fits %s and %s, which count against different regulators, so the regulator model cannot tell which retired",
                        port, cycle, req.describe(), left.fitting[i].describe()));
       unretired[port].delete(index);
+      left.counted = req;
       if (req.rate_outcome != RATE_ACCEPTED) continue;
       if (regulators[port][req.regulator].outstanding == 0) begin
         report_error($sformatf("port %0d regulator %0d: %s retired with none outstanding", port,

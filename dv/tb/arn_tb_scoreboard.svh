@@ -29,6 +29,8 @@ class arn_tb_left_header;
   rsp_hdr_t rsp;
   arn_tb_request pick;
   arn_tb_request fitting[$];
+  arn_tb_request answered;
+  arn_tb_request counted;
 endclass
 
 class arn_tb_scoreboard;
@@ -79,8 +81,11 @@ class arn_tb_scoreboard;
   arn_tb_request alike_answered[NUM_PORTS][$];
   arn_tb_request alike_waiting[NUM_PORTS][$];
 
-  // Response headers in the order they left, until the regulator model retires them
+  // Response headers in the order they left, until the regulator model retires them, the same
+  // until their data flits are in, and those retired by a header pick that the data flits undid
   arn_tb_left_header left_headers[NUM_PORTS][$];
+  arn_tb_left_header left_unanswered[NUM_PORTS][$];
+  arn_tb_left_header left_recount[NUM_PORTS][$];
 
   int unsigned twins_moved;
   int unsigned ids_traded;
@@ -110,6 +115,8 @@ class arn_tb_scoreboard;
       alike_answered[p].delete();
       alike_waiting[p].delete();
       left_headers[p].delete();
+      left_unanswered[p].delete();
+      left_recount[p].delete();
     end
     history.delete();
     done_seen.delete();
@@ -724,6 +731,7 @@ class arn_tb_scoreboard;
     left.pick = req;
     left.fitting = fitting;
     left_headers[port].push_back(left);
+    left_unanswered[port].push_back(left);
     if (req == null) return;
 
     // Settle twins before the data flits, because R beats of a moved ID may still arrive
@@ -1044,9 +1052,17 @@ class arn_tb_scoreboard;
     arn_tb_request header_pick = null;
     arn_tb_request req;
     arn_tb_request fitting[$];
+    arn_tb_left_header left = null;
     if (header_picks[port].size() != 0) header_pick = header_picks[port].pop_front();
+    if (left_unanswered[port].size() != 0) left = left_unanswered[port].pop_front();
     req = pick_answered(port, rsp, 1'b1, data, cycle, fitting);
     if (req == null) return null;
+
+    // Tell the regulator model when it retired another request for this header
+    if (left != null) begin
+      left.answered = req;
+      if (left.counted != null && left.counted != req) left_recount[port].push_back(left);
+    end
 
     // Give the header's pick its AXI ID back when the data flits name another request
     if (header_pick != null && header_pick != req && header_pick.bursts_issued != 0 &&
