@@ -48,8 +48,9 @@ target before anything runs. The limits were set from runs on the shared
      - 2,400 s
    * - Unit testbench with its build
      - 87 to 155 s for ``axi_bridge``, ``flit_rx``, ``hdr_unpack`` and
-       ``ram_macro``
-     - 900 s
+       ``ram_macro``. The ``rsp_merger`` build reached 900 s once beside a
+       top-level build at a load of 20 to 25.
+     - 1,800 s
    * - ``log_flood`` and ``intake_one_line``
      - 393 s and 420 s
      - 1,200 s and 1,260 s
@@ -62,13 +63,31 @@ target before anything runs. The limits were set from runs on the shared
    * - ``reg_ports``
      - 2.1 s in ``make top-run`` at a load of about 15
      - 60 s
+   * - ``reg_throughput``
+     - 140 s alone at a load of about 5, 391 s at about 14
+     - 1,200 s
+   * - ``reg_conformance``, ``reg_no_overpolicing`` and ``reg_isolation``
+     - 106 s, 108 s and 86 s in ``make test``, 286 s, 204 s and 257 s at a
+       load of about 14
+     - 900 s
+   * - ``reg_corners`` and ``reg_registers``
+     - 8 s and 11 s in ``make test``, 43 s and 56 s at a load of about 14
+     - 300 s
+   * - ``reg_reset``, ``reg_latency``, ``reg_commit`` and ``repeated_rtags``
+     - at most 2 s in ``make test``, at most 17 s at a load of about 14
+     - 120 s
    * - Every other top-level test
      - at most 24 s (``order_full_churn``) in the 13 runs measured
      - 120 s
 
 The other tests of the long list run shorter than ``log_flood`` in the order
-that ``make test`` prints, so they take its limit. Give a new test that runs
-longer than about 30 s a line of its own.
+that ``make test`` prints, so they take its limit, except the regulator tests,
+which have lines of their own. Give a new test that runs longer than about
+30 s a line of its own. The limits of the regulator tests and
+``repeated_rtags`` are at least three times their time in a ``make test`` run
+with three jobs at a load average of 13 to 25, so that they hold on two cores.
+That run stopped ``reg_throughput`` at the old limit of 120 s with 118 CPU
+seconds spent.
 
 You can run one unit testbench with ``make unit-<name>`` and one top-level test
 with ``make top-run TEST=<name> SEED=<seed>``. Pass ``BUILD=<folder>`` to keep
@@ -535,19 +554,19 @@ that its table denies leaves the list of requests that may reach AXI.
 
 In every cycle the model works in this order:
 
-1. It keeps the state held in the cycle, which a read set up in that cycle
-   must return.
+1. It lowers OUTSTANDING by the retirements of the cycle before (see
+   below), then keeps the state held in the cycle, which a read set up in
+   that cycle must return.
 2. It looks up the regulator of each header whose lookup cycle it is, with
    ENABLE and PARTITION as held.
 3. It checks the permitted headers of the decision cycle, lane A first. Lane
    B sees the cost and count of lane A only when lane A was accepted by the
    same regulator.
 4. It retires the two oldest response headers that have left on
-   ``tx_flit``, and an OK or FABRIC_ERROR header lowers OUTSTANDING of the
-   regulator that accepted its request.
+   ``tx_flit``.
 5. It updates every regulator, LEVEL to min(LEVEL - cost + RATE, BURST),
-   OUTSTANDING by the accepted and retired requests, and REFUSALS by the
-   refusals of the cycle before.
+   OUTSTANDING by the accepted requests, and REFUSALS by the refusals of the
+   cycle before.
 6. It applies the APB write of the cycle to the updated state, unless the
    write must be refused, and STATS_CLEAR empties every REFUSALS.
 
@@ -577,19 +596,39 @@ The checks of the model are listed below.
        the sources sent
    * - Decision cycles
      - More than two headers of a port share a decision cycle
+   * - Retirement
+     - A retiring header is not the one the response sink took, or it fits
+       two outstanding requests that count against different regulators
    * - End of the test
      - An accepted request has not retired, or OUTSTANDING is not zero
    * - Statistics
      - The REFUSED total at idle differs from the refusals of the model, or
        ACCEPTED is not the sum of the four decision kinds
 
-The model matches a retiring OK or FABRIC_ERROR header to the oldest
-permitted request that was not refused and has the same source, ``rtag``,
-stream and opcode. Ordered requests of one key leave in request order, so the
-match is exact unless two unordered requests with the same fields are
-outstanding under different regulators, which no test sends. The REFUSED
-events at the statistics boundary are checked only in total and in each
-cycle's sum, not by their cycle.
+A retiring OK or FABRIC_ERROR header lowers OUTSTANDING of the regulator that
+accepted its request. Requests that share their requester tag can give the
+same header, and an unordered one can leave ahead of an older ordered request
+of its key, so the model does not take the oldest request with the header's
+fields. It takes the request that the scoreboard matched to the header when
+the response sink took it, by the ordering rules and the fabric responses
+seen so far. That match is made at the clock edge of the handshake, so the
+model counts the retirement at the next edge, before it keeps the state of
+that cycle, which gives the same state as counting it in the update. The
+data flits of a read can show that its header answered another request than
+the one the header was matched to, and the model then puts the retired one
+back and retires the other. A header that fits another outstanding request
+that counts against another regulator, or against none, fails the test,
+because the model cannot tell which of the two retired until the data flits
+are in. That takes two requests with the same source,
+``rtag``, stream and opcode whose responses are complete at the same time.
+``repeated_rtags`` holds one read of each round under a regulator, behind
+unordered requests of its tag that leave first, and refuses one request of
+each round. The REFUSED events at the statistics boundary are checked only in
+total and in each cycle's sum, not by their cycle.
+
+The scoreboard matches a refusal to a refused request of its tag only, and a
+refused request to its refusal only. A refusal can leave ahead of an older
+ordered request of its tag, opcode and stream that has not been answered.
 
 Regulator measurements
 ======================
