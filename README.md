@@ -1,16 +1,19 @@
 # Arnsberg-FW
 
-Arnsberg-FW is a four-port ingress security firewall for a load-store scale-up link between training accelerators. Each port takes 128-byte request flits from a link layer, checks two request headers per cycle against a shared table of 128 address regions, forwards permitted requests to its own AXI5 manager with 1024-bit data and atomics, and answers denied requests with poison or fault responses in stream order. Violations are logged in a shared 2,048-entry log, and those that find it full are counted per reason. The block runs on one 480 MHz clock and targets the ASAP7 PDK.
+Arnsberg-FW is a four-port ingress security firewall for a load-store scale-up link between training accelerators. Each port takes 128-byte request flits from a link layer, checks two request headers per cycle against a shared table of 128 address regions, forwards permitted requests to its own AXI5 manager with 1024-bit data and atomics, and answers denied requests with poison or fault responses in stream order. Per-tenant bandwidth regulators refuse, with a fault response, the permitted requests that exceed their tenant's rate or outstanding limit. Violations are logged in a shared 2,048-entry log, and those that find it full are counted per reason. The block runs on one 480 MHz clock and targets the ASAP7 PDK.
 
-Release 1.1 is marked at commit 0049250, with per-tenant address translation among its features. Every release condition held there: every feature in the RTL and tested at the top level, every test passing, coverage above its thresholds, the 19 proofs passing, two mutants waived, the eight layout units meeting every layout condition, every unit synthesized at full size keeping the 300 ps wire allowance, and the gate-level checks passing. The commit that marks it changes only this paragraph. Release 1.0, without translation, was marked at commit b06347b. Its `bridge` layout had been made before the last bridge change of that release, and the layout on the RTL with translation replaces it. Each figure under Measured results says whether it was measured on the release 1.0 RTL or on the RTL with translation.
+Release 1.1 is marked at commit 0049250, with per-tenant address translation among its features. Every release condition held there: every feature in the RTL and tested at the top level, every test passing, coverage above its thresholds, the 19 proofs passing, two mutants waived, the eight layout units meeting every layout condition, every unit synthesized at full size keeping the 300 ps wire allowance, and the gate-level checks passing. The commit that marks it changes only this paragraph. Release 1.0, without translation, was marked at commit b06347b. Its `bridge` layout had been made before the last bridge change of that release, and the layout on the RTL with translation replaces it. Main has since gained the per-tenant bandwidth regulators, with 2,048 fault slots per port, and release 1.2, which will include them, is not marked yet. Each figure under Measured results says which RTL it was measured on: the release 1.0 RTL, the RTL with translation, or a named commit of the RTL with regulators.
 
 ```
              +--------------------------------------- arn_firewall ---------------------------------------+
  link rx --->| flit_rx -> hdr_unpack -> addr_translate -> range_matcher ---> tracker <--> axi_bridge -----|---> AXI5 AR/AW/W
  (x4)        |   |                      (windows)         (identity and        |           ^    |         |
              |   |                                         regions)            |           |    +---------|<--- AXI5 R/B (x4)
+             |   |                                           ^                 |           |              |
+             |   |                                    rate_regulator (x16)     |           |              |
+             |   |                                     (refusals, RATE)        |           |              |
              |   +--------- data flits ----------------------------------------|-----------+              |
- link tx <---| rsp_merger <--- faults, poison, fabric responses ---------------+                          |
+ link tx <---| rsp_merger <--- faults, refusals, poison, fabric responses -----+                          |
              |        violation records, statistics events (x4)                                           |
              |                  |                       |                                                 |
              |   region_table (windows, regions)   viol_logger (8 banks)   stats   regs (APB4, irq)       |<--> APB4, irq
@@ -66,7 +69,7 @@ The block is laid out unit by unit, from one flow configuration (`syn/config.mk`
 
 ## Measured results
 
-The figures below were measured on the RTL with address translation, with translation disabled unless a row says otherwise, except where a row names the release 1.0 RTL. The RTL with translation is that of commit 745b807. Commit 997ca91 changed two comments in it and nothing else, and every run of the RTL with translation was made on one of these two trees. Every zero-load latency of the RTL with translation is one cycle longer than in release 1.0, because the translation stage is always present.
+The figures below were measured on the RTL with address translation, with translation disabled unless a row says otherwise, except where a row names the release 1.0 RTL or a commit of the RTL with regulators. The RTL with translation is that of commit 745b807. Commit 997ca91 changed two comments in it and nothing else, and every run of the RTL with translation was made on one of these two trees. Every zero-load latency of the RTL with translation is one cycle longer than in release 1.0, because the translation stage is always present.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
