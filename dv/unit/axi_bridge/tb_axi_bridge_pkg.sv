@@ -532,10 +532,19 @@ package tb_axi_bridge_pkg;
         r_pick = $urandom_range(read_id.size() - 1);
       end
       vif.rvalid = (r_pick >= 0);
-      vif.rid = TagW'(r_pick >= 0 ? read_id[r_pick] : $urandom);
-      vif.rdata = (r_pick >= 0) ? random_flit(1'b0) : '0;
+      if (r_pick >= 0) begin
+        vif.rid = TagW'(read_id[r_pick]);
+        vif.rdata = random_flit(1'b0);
+      end else begin
+        vif.rid = TagW'($urandom);
+        vif.rdata = '0;
+      end
       vif.rresp = AXI_RESP_W'($urandom);
-      vif.rlast = (r_pick >= 0) ? read_beats[r_pick] == 1 : 1'($urandom);
+      if (r_pick >= 0) begin
+        vif.rlast = read_beats[r_pick] == 1;
+      end else begin
+        vif.rlast = 1'($urandom);
+      end
 
       // Answer complete writes in any order
       b_pick = -1;
