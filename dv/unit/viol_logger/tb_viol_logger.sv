@@ -168,7 +168,10 @@ module tb_viol_logger;
     record.addr = {20'($urandom), 32'($urandom)};
     record.length = LEN_W'($urandom);
     record.region_hit = reason inside {RSN_STRADDLE, RSN_PERMISSION};
-    record.region = record.region_hit ? REGION_IDX_W'($urandom) : '0;
+    record.region = '0;
+    if (record.region_hit) begin
+      record.region = REGION_IDX_W'($urandom);
+    end
     record.reason = reason;
     record.stream = STREAM_W'($urandom);
     record.rtag = RTAG_W'($urandom);
