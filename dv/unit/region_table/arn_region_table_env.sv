@@ -231,6 +231,17 @@ module arn_region_table_env
     return 1;
   endfunction
 
+  // Draw every counter value, port 3 counter 6 first as foreach on the packed array would.
+  // Without coverage Verilator 5.052 joins draws into neighbouring words of a packed array
+  // into one wide draw that fills them the other way round, so draw into an unpacked array.
+  function automatic void draw_stats_values();
+    int unsigned drawn[NUM_PORTS * NUM_STATS];
+    for (int k = NUM_PORTS * NUM_STATS - 1; k >= 0; k--) begin
+      drawn[k] = $urandom;
+    end
+    foreach (stats_value[p, c]) stats_value[p][c] = drawn[p * NUM_STATS + c];
+  endfunction
+
   function automatic logic [15:0] stats_addr(int unsigned p, int unsigned c);
     return 16'(StatsAddr + p * 32 + c * 4);
   endfunction
@@ -916,7 +927,7 @@ module arn_region_table_env
   task automatic check_stats_words();
     int unsigned clears_before;
     for (int pass = 0; pass < 2; pass++) begin
-      foreach (stats_value[p, c]) stats_value[p][c] = $urandom;
+      draw_stats_values();
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int c = 0; c < 8; c++) begin
           apb_read_check(stats_addr(p, c), expected_read(stats_addr(p, c), 0, 0));
@@ -995,7 +1006,7 @@ module arn_region_table_env
       first_value[32*k+:32]  = $urandom;
     end
     for (int n = 0; n < NUM_VIOL_REASONS; n++) drop_value[n] = $urandom;
-    foreach (stats_value[p, c]) stats_value[p][c] = $urandom;
+    draw_stats_values();
 
     // Reset values, with a read in the first cycle after reset
     $display("%s reset values", name());
