@@ -308,6 +308,7 @@ module arn_range_matcher_env
   function automatic req_t random_request();
     req_t req;
     int unsigned pick;
+    logic [PART_W-1:0] partition;
     req.opcode = opcode_e'($urandom_range(1, 6));
     req.amo = amo_e'($urandom_range(0, 7));
     req.unordered = 1'($urandom);
@@ -320,7 +321,15 @@ module arn_range_matcher_env
     req.lines = 2'($urandom_range(1, 3));
     req.source = ($urandom_range(0, 9) == 0) ? SRC_W'($urandom) : SRC_W'($urandom_range(0, 15));
     pick = $urandom_range(0, 4);
-    req.partition = (pick < 4) ? partitions[pick] : PART_W'($urandom);
+
+    // Draw the partition in a statement of its own. The field straddles two words of the
+    // request, and without coverage Verilator 5.052 repeats a ?: arm with its draw in each.
+    if (pick < 4) begin
+      partition = partitions[pick];
+    end else begin
+      partition = PART_W'($urandom);
+    end
+    req.partition = partition;
     req.start_page = PAGE_W'(page_base + $urandom_range(0, page_span - 1));
     req.straddle = ($urandom_range(0, 2) == 0) && req.start_page != LastPage;
     req.addr = {req.start_page, PAGE_OFFSET_W'($urandom)};
@@ -821,7 +830,8 @@ module arn_range_matcher_env
       page_span = (t % 3 == 0) ? 16 : 64;
       out_bases[0] = outs[(t+1)%4];
       out_bases[1] = outs[(t+2)%4];
-      foreach (partitions[k]) partitions[k] = (k == 3) ? PART_W'($urandom) : PART_W'(k);
+      foreach (partitions[k]) partitions[k] = PART_W'(k);
+      partitions[3] = PART_W'($urandom);
       foreach (image.windows[w]) image.windows[w] = random_window();
       foreach (image.regions[r]) image.regions[r] = random_region();
       foreach (image.translate_enable[p]) image.translate_enable[p] = 1'($urandom);
