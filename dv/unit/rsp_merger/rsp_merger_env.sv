@@ -345,7 +345,7 @@ module rsp_merger_env
   endfunction
 
   // Allocation driver, the tracker side
-  always @(negedge clk) begin
+  function automatic void drive_allocations();
     alloc.valid = '0;
     if (running && rst_n && !alloc.ready && send_queue.size() > 0
         && send_queue[0].send_cycle <= cycle) begin
@@ -410,10 +410,10 @@ module rsp_merger_env
         note_pair(sent_items[0], sent_items[1]);
       end
     end
-  end
+  endfunction
 
   // Fabric completions: one read beat per cycle, up to two done tags
-  always @(negedge clk) begin
+  function automatic void drive_completions();
     done.valid = '0;
     done.data_valid = 1'b0;
     if (running && rst_n) begin
@@ -457,6 +457,14 @@ module rsp_merger_env
         end
       end
     end
+  endfunction
+
+  // Drive allocations, then completions, in one process. Verilator 5.052 orders two processes
+  // on the same edge differently with and without coverage, which changes the order of their
+  // draws and whether a completion can follow its allocation on the same edge.
+  always @(negedge clk) begin
+    drive_allocations();
+    drive_completions();
   end
 
   // Link ready
