@@ -56,23 +56,45 @@ lint:
 	@$(MAKE) --no-print-directory draws BUILD=$(BUILD)
 	@echo "lint passed"
 
-# Random draws of the top-level testbench classes as Verilator lowers them with and without
-# coverage, which must be the same, so that a seed gives the same stimulus in both builds
+# Random draws of the testbenches as Verilator writes them with and without coverage, which
+# must be the same, so that a seed gives the same stimulus in both builds. Translate a unit
+# testbench with the flags of its own build and with the design, because Verilator places the
+# design's code in the same functions as the testbench's and so merges them differently.
 DRAWS_DIR = $(BUILD)/draws
 DRAWS_FILES := rtl/arn_pkg.sv $(filter dv/tb/%_if.sv,$(wildcard dv/tb/*.sv)) dv/tb/arn_tb_pkg.sv
+DRAWS_UNIT_FLAGS := --cc --exe --main $(SIM_FLAGS)
+
+define DRAWS_UNIT
+	@echo "-- draws of unit $(1)"
+	@mkdir -p $(DRAWS_DIR)/unit-$(1)
+	verilator $(DRAWS_UNIT_FLAGS) $(UNIT_FLAGS_$(1)) -Mdir $(DRAWS_DIR)/unit-$(1)/plain -f dv/unit/$(1)/tb.f \
+		> $(DRAWS_DIR)/unit-$(1)/plain.log 2>&1 || (tail -40 $(DRAWS_DIR)/unit-$(1)/plain.log; exit 1)
+	verilator $(DRAWS_UNIT_FLAGS) $(COVERAGE_ON_FLAGS) $(UNIT_FLAGS_$(1)) -Mdir $(DRAWS_DIR)/unit-$(1)/coverage \
+		-f dv/unit/$(1)/tb.f > $(DRAWS_DIR)/unit-$(1)/coverage.log 2>&1 \
+		|| (tail -40 $(DRAWS_DIR)/unit-$(1)/coverage.log; exit 1)
+	python3 dv/draws/compare_draws.py $(DRAWS_DIR)/unit-$(1)/plain $(DRAWS_DIR)/unit-$(1)/coverage \
+		|| echo "unit-$(1)" >> $(DRAWS_DIR)/differ.txt
+
+endef
 
 draws:
 	@echo "== lint: testbench draws with and without coverage"
 	@rm -rf $(DRAWS_DIR)
-	@mkdir -p $(DRAWS_DIR)
-	@printf 'module arn_tb_draws;\n  import arn_tb_pkg::*;\nendmodule\n' > $(DRAWS_DIR)/arn_tb_draws.sv
+	@mkdir -p $(DRAWS_DIR)/top
+	@echo "-- draws of the top-level testbench"
+	@printf 'module arn_tb_draws;\n  import arn_tb_pkg::*;\nendmodule\n' > $(DRAWS_DIR)/top/arn_tb_draws.sv
 	verilator --cc $(SIM_FLAGS) $(TOP_SIM_FLAGS) +incdir+dv/tb --top-module arn_tb_draws \
-		-Mdir $(DRAWS_DIR)/plain $(DRAWS_FILES) $(DRAWS_DIR)/arn_tb_draws.sv > $(DRAWS_DIR)/plain.log 2>&1 \
-		|| (tail -40 $(DRAWS_DIR)/plain.log; exit 1)
+		-Mdir $(DRAWS_DIR)/top/plain $(DRAWS_FILES) $(DRAWS_DIR)/top/arn_tb_draws.sv \
+		> $(DRAWS_DIR)/top/plain.log 2>&1 || (tail -40 $(DRAWS_DIR)/top/plain.log; exit 1)
 	verilator --cc $(SIM_FLAGS) $(TOP_SIM_FLAGS) $(COVERAGE_ON_FLAGS) +incdir+dv/tb --top-module arn_tb_draws \
-		-Mdir $(DRAWS_DIR)/coverage $(DRAWS_FILES) $(DRAWS_DIR)/arn_tb_draws.sv > $(DRAWS_DIR)/coverage.log 2>&1 \
-		|| (tail -40 $(DRAWS_DIR)/coverage.log; exit 1)
-	python3 dv/draws/compare_draws.py $(DRAWS_DIR)/plain $(DRAWS_DIR)/coverage
+		-Mdir $(DRAWS_DIR)/top/coverage $(DRAWS_FILES) $(DRAWS_DIR)/top/arn_tb_draws.sv \
+		> $(DRAWS_DIR)/top/coverage.log 2>&1 || (tail -40 $(DRAWS_DIR)/top/coverage.log; exit 1)
+	python3 dv/draws/compare_draws.py $(DRAWS_DIR)/top/plain $(DRAWS_DIR)/top/coverage \
+		|| echo "top" >> $(DRAWS_DIR)/differ.txt
+	$(foreach unit,$(UNITS),$(call DRAWS_UNIT,$(unit)))
+	@if [ -s $(DRAWS_DIR)/differ.txt ]; then \
+		echo "draws differ between the builds in: $$(tr '\n' ' ' < $(DRAWS_DIR)/differ.txt)"; exit 1; fi
+	@echo "draws alike in the top-level testbench and $(words $(UNITS)) unit testbenches"
 
 # Elaborate in Yosys and reject latches, loops and bad drivers
 elab:

@@ -7,7 +7,8 @@ from pathlib import Path
 DRAW = re.compile(r'VL_U?RANDOM|\.shuffle\(')
 SELF = re.compile(r'\b(?:vlSelfRef\.|vlSelf->|this->)')
 PART = re.compile(r'__\d+$')
-NUMBERED = re.compile(r'(__V(?:func|task)_\w+?__|__Vle[A-Za-z]+_|__VCase_h)[0-9a-f]+')
+INSTANCE = re.compile(r'(__V(?:func|task)_\w+?__)\d+(?=__)')
+NUMBERED = re.compile(r'(__Vle[A-Za-z]+_|__VCase_h|__Vtemp_)[0-9a-f]+')
 STRING = re.compile(r'"(?:\\.|[^"\\])*"')
 COMMENT = re.compile(r'//[^\n]*|/\*.*?\*/', re.S)
 FUNCTION = re.compile(r'^\S[^\n]*?(\w+)\([^\n]*\)\s*(?:VL_MT_\w+\s*)?\{\n(.*?)^\}', re.S | re.M)
@@ -35,15 +36,15 @@ def draws_of(body):
     lines = [line for line in body.split('\n') if '__Vcoverage' not in line]
     text = re.sub(r'\s+', '', STRING.sub('""', '\n'.join(lines)))
     text = SELF.sub('', text)
+    text = INSTANCE.sub(r'\1N', text)
     text = NUMBERED.sub(r'\1N', text)
     text = WIDE.sub(widen, text)
     found = []
     stack = []
     closed = 0
     start = 0
-    for position, char in enumerate(text):
-        if char not in ';{}':
-            continue
+    for mark in re.finditer(r'[;{}]', text):
+        position, char = mark.start(), mark.group()
         piece = text[start:position]
         start = position + 1
         guards = sum(stack)
@@ -81,9 +82,14 @@ def functions_of(folder):
     result = {}
     parts = {}
     for path in sorted(Path(folder).glob('*.cpp')):
-        source = COMMENT.sub('', path.read_text(errors='replace'))
+        source = path.read_text(errors='replace')
+        if not DRAW.search(source):
+            continue
+        source = COMMENT.sub('', source)
         unit = FILE_SUFFIX.sub('', path.stem)
         for match in FUNCTION.finditer(source):
+            if not DRAW.search(match.group(2)):
+                continue
             # Join the parts of a function that Verilator split
             draws = draws_of(match.group(2))
             if draws:
