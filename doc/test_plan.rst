@@ -705,10 +705,9 @@ run writes its own data file, ``build/coverage/<run>.dat``. ``make coverage``
 then merges them and checks the figures below. Data from unit and top-level
 runs count alike. You can build with ``COVERAGE=0`` to leave coverage out, and
 ``make coverage`` then fails, because the runs leave no data. A top-level test
-draws the same stimulus on the same seed in both builds, so you can repeat a
-failing top-level run without coverage. The unit testbenches do not yet draw
-alike in every case (see the known issues in the README), so you must repeat a
-failing unit run with the setting it ran with.
+draws the same stimulus on the same seed in both builds, and so does a unit
+testbench as far as ``make draws`` can tell (see the known issues in the
+README), so you can repeat a failing run without coverage.
 
 .. list-table::
    :header-rows: 1

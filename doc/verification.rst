@@ -77,13 +77,13 @@ A run named in ``dv/known_failures.txt`` (``top-<test>-<seed>`` or
 is updated. Every listed run appears in the section Known issues of the
 README.
 
-A top-level test draws the same stimulus on the same seed whether the
-simulator was built with coverage or with ``COVERAGE=0``, so you can repeat a
-failing run of ``make test`` in a build without coverage, which runs faster.
-This holds only while every random draw of the testbench keeps
-its place in the C++ code that Verilator writes, and Verilator 5.052 does not
-ensure that. It treats a draw like any other value, and the coverage counters
-change which of its optimizations apply:
+A test draws the same stimulus on the same seed whether the simulator was
+built with coverage or with ``COVERAGE=0``, so you can repeat a failing run of
+``make test`` in a build without coverage, which runs faster. This holds only
+while every random draw of a testbench keeps its place in the C++ code that
+Verilator writes, and Verilator 5.052 does not ensure that. It treats a draw
+like any other value, and the coverage counters change which of its
+optimizations apply:
 
 - A call of a drawing function on the right of ``&&`` or ``||`` is made even
   when the left side decides the result, in the build without coverage.
@@ -92,6 +92,16 @@ change which of its optimizations apply:
   either build. In ``random_request`` of the flit source the build with coverage drew the
   request kind after the source, partition, stream and ordering, where the
   build without coverage drew it first.
+- A ``?:`` that draws into a field straddling two 32-bit words is written
+  once for each word without coverage, so it draws twice. This hit the
+  request partition of the ``range_matcher`` testbench.
+- Draws into neighbouring words of a packed array, as in a foreach, are
+  joined into one wide draw without coverage, which fills the words from the
+  lowest one up. In the ``region_table`` testbench the build with coverage
+  drew the statistics counters from the highest one down.
+- Two processes on the same edge can run in a different order in the two
+  builds. In the ``rsp_merger`` testbench the build without coverage ran the
+  completion driver before the allocation driver.
 - A case expression that draws is drawn again for every arm that is
   compared, in both builds.
 
@@ -107,16 +117,35 @@ in one expression, for example in the arguments of a call. Their draws are
 made in the order that the C++ compiler picks, which is the same in both
 builds because the statement is the same.
 
+The unit testbenches follow the same rule where the two builds drew
+differently. Elsewhere they still draw in ``?:`` arms and on the right of
+``&&`` and ``||`` in places that both builds write alike, and those were
+left as they are to keep the stimulus of their runs. Draws that the
+``rsp_merger`` testbench makes on one edge stand in one process, allocations
+before completions.
+
 ``make lint`` checks the rule with ``make draws``. It translates the
-top-level testbench classes to C++ with and without coverage, without
-compiling them, and compares every function's draws in order, each with its
+top-level testbench classes, and every unit testbench with its design and the
+flags of its own build, to C++ with and without coverage, without compiling
+them. It then compares every function's draws in order, each with its
 statement and the number of conditions and loops that guard it. A draw that
 is moved, added, left out or guarded differently in one of the two fails the
-target, which prints the first difference of each function. ``make draws``
-took 13 s of wall time on the shared machine. The unit testbenches are not
-part of this check.
+target, which prints the first difference of each function and names every
+testbench that differs. The comparison can also fail on a draw that the two
+builds only write differently, for example a ``?:`` kept inline in one and
+turned into an if in the other, although each path draws in the same order.
+Such a statement is written as an if so that both builds write it alike.
+``make draws`` does not compare the order in which the scheduler calls the
+functions, so two processes that draw on the same edge and land in different
+functions are not checked against each other.
 
-The table gives the passed checks of some fixed seeds, each run with the
+``make draws`` took 80 s of wall time and 74 CPU seconds on the shared
+machine. The top-level testbench took about 5 of them and ``range_matcher``,
+whose design at 128 regions takes longest to translate, about 24. Each unit
+testbench is translated with its whole design twice, and that is where the
+time goes.
+
+The first table gives the passed checks of some fixed seeds, each run with the
 simulator arguments of ``make top-run TEST=<test> SEED=<seed>`` on the
 top-level build with coverage and on the one with ``COVERAGE=0``, before the kind was drawn after the fields (commit
 d2026f5) and after it (the testbench of commit 28c7e47). After the change
@@ -162,6 +191,53 @@ run times, and the build with coverage gave the same checks as before.
      - 7,079
      - 7,079
      - 7,079
+
+The second table gives the passed checks of every unit testbench that was
+changed, each run with ``make unit-<name>`` at the default seed 1, built with
+coverage and with ``COVERAGE=0``, before the change (commit a733926) and after
+it. After the change every run of the table printed the same log in both
+builds, apart from its run times and the line of its ``$finish``, and the
+build with coverage printed the same log as before. The ``rsp_merger``
+testbench counts one check for each of its 30 tests, and its whole log was
+the same in every run after the change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (seed)
+     - Before, with coverage
+     - Before, without coverage
+     - After, both builds
+   * - ``axi_bridge`` (1)
+     - 178,328
+     - 178,328
+     - 178,328
+   * - ``range_matcher`` (1)
+     - 147,004
+     - 146,858
+     - 147,004
+   * - ``region_table`` (1)
+     - 201,403
+     - 201,403
+     - 201,403
+   * - ``rsp_merger`` (1)
+     - 30
+     - 30
+     - 30
+   * - ``viol_logger`` (1)
+     - 1,551,454
+     - 1,551,454
+     - 1,551,454
+
+Before the change ``axi_bridge`` and ``viol_logger`` already printed the same
+log in both builds, because their two builds differed only in how a ``?:``
+was written. ``region_table`` printed the same log as well, although the build
+without coverage gave the statistics counters other values, which the log
+does not show. Without coverage ``range_matcher`` drew a second partition
+value whenever the fifth pick came up, and ``rsp_merger`` ran its completions
+before its allocations, so both printed other logs. The comparison script of
+``make draws``, run on the C++ of each unit build of the table after the
+change, found the same draws as in the translations that ``make draws`` makes.
 
 .. list-table:: Unit testbenches
    :header-rows: 1

@@ -48,7 +48,7 @@ make lint test elab coverage formal mutants
 | `make coverage` | Merges the coverage of `make test` and checks lines, branches and the cover points of the test plan. |
 | `make formal` | Every SymbiYosys proof under `dv/formal/`. |
 | `make mutants` | Every one-line fault of `dv/mutants/mutants.tsv` against its test. |
-| `make draws` | Compares the random draws of the top-level testbench as Verilator writes them with and without coverage. |
+| `make draws` | Compares the random draws of the top-level testbench and of every unit testbench as Verilator writes them with and without coverage. |
 | `make unit-<name>` | One unit testbench of `dv/unit/`. |
 | `make top-run TEST=<name> SEED=<n>` | One top-level test. |
 | `make model` | The Murphi models of `dv/model/` (not in CI). |
@@ -129,7 +129,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - The regulator lines of the port, the matcher, the tracker and the merger have no mutant rows. Only `arn_rate_regulator.sv` was drawn from, and its rows run against the `rate_regulator` unit testbench.
 - No row of the mutant table is a translation fault caught by a top-level translation test. M61 and M62 are caught by the `range_matcher` unit testbench, and M56 is proved equivalent. Planted faults in scratch copies have been caught by `xlat_corners`, `xlat_ports`, `xlat_commit`, `xlat_stage_timing` and `xlat_flood`, outside the mutant table.
 - Under load `reg_isolation` judges the 14-cycle fault target of the other tenants from the credit pulse of the header flit plus 2 cycles, not from the handshake, and leaves out the cycles in which other response flits leave. The specification gives that target at zero load, and a header flit can wait in the receive buffer behind those of the flooding tenant. Counted from the credit pulse plus 2 with every cycle included, the slowest judged denial took 29 cycles (`make top-run TEST=reg_isolation SEED=933`).
-- The unit testbenches can still draw other stimulus on the same seed in a build with `COVERAGE=0`, so a failing unit run may not repeat in such a build. `make draws` checks only the top-level testbench, whose tests draw alike in both builds. The same comparison, run by hand on every unit testbench, reported differences in `axi_bridge`, `range_matcher`, `region_table`, `rsp_merger` and `viol_logger`. In `axi_bridge` the build without coverage merges the `?:` selections of the R channel on `r_pick` into one if, which moves the draws of RID, RDATA and RLAST across that of RRESP. The other four have not been examined, and the comparison can also report a draw that one build only writes differently.
+- `make draws` compares the draws within each function that Verilator writes, not the order in which the scheduler calls those functions. Two processes that draw on the same edge and are written to different functions could therefore draw in another order without coverage and go unreported. The `rsp_merger` testbench had such a pair in one function, and it now drives both from one process (verification guide, section Running the tests).
 - Three case statements of the top-level testbench draw in their case expression (two in `malformed_request` of the flit source and one in `registers`). Verilator 5.052 draws again for every arm it compares, in both builds, so the arms are not equally likely. With four arms the shares are 25%, 19%, 14% and 42%, with three 33%, 22% and 44%. They were kept to leave the stimulus of the fixed seeds unchanged.
 - When two outstanding requests of one source and tag would get identical responses and both hold AXI IDs, the scoreboard cannot tell which one the block answered, and it trades their IDs when the block reuses the ID it still holds. No test reaches the trade at 1,024 tags (`repeated_rtags` seed 47 traded none), so this path of the scoreboard is unexercised.
 - The cover bin `commit_in_translation` (`cg_translation`) takes a request's translation cycle as its zero-load cycle, 2 or 3 cycles after its header flit. A hit in a loaded run therefore does not show that the COMMIT met the request's real translation cycle. Only a hit from a request at zero load does, as in `xlat_commit_edge` and in the lone reads of `xlat_commit`.
