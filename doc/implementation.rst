@@ -610,15 +610,15 @@ a unit above 40,000 cells.
      - +883.0 ps
      - +40.8 ps
    * - ``tracker_small``
-     - 39,522
-     - 5,410
-     - 42.2%
-     - 38,935 of 38,935
+     - 40,328
+     - 5,503
+     - 42.5%
+     - 39,724 of 39,724
      - 0
-     - +389.2 ps
-     - +78.9 ps
-     - +1,181.1 ps
-     - +39.2 ps
+     - +392.9 ps
+     - +81.6 ps
+     - +1,170.8 ps
+     - +40.6 ps
    * - ``bridge``
      - 55,936
      - 10,125
@@ -676,13 +676,15 @@ synthesis, and detailed routing peaked at 13.6 GB of memory. Its release 1.0
 run, without windows, had met every condition as well, with +586.0 ps setup
 at WC and +47.9 ps hold at BC.
 
-``tracker_small`` meets every layout condition on the RTL with address
-translation, whose decision queue is wider by the translation fields of each
-decision, in 28 minutes, 16 of them in detailed routing, with 37,249 cells
-after synthesis. Its figures come from each corner timed alone, and detailed
-routing peaked at 13.8 GB of memory. Its release 1.0 run had met every
-condition as well, with 37,124 cells after synthesis, +391.0 ps setup at WC
-and +39.4 ps hold at BC.
+``tracker_small`` meets every layout condition on the RTL with regulators
+(commit 9198ef9), whose records carry the regulator of each request and whose
+fault slots are 2,048 at full size, in 52 minutes, 34 of them in detailed
+routing, on eight cores that builds and simulations also used, with 37,724
+cells after synthesis. Its figures come from each corner timed alone, and
+detailed routing peaked at 12.5 GB of memory. Its run on the RTL with address
+translation had met every condition as well, with 37,249 cells after
+synthesis, +389.2 ps setup at WC and +39.2 ps hold at BC, and its release 1.0
+run with +391.0 ps setup at WC and +39.4 ps hold at BC.
 
 ``bridge`` meets every layout condition at 25% utilization with a 5 um halo
 on the RTL with address translation, in 34 minutes, 17 of them in detailed
