@@ -97,6 +97,7 @@ The figures below were measured on the RTL with address translation, with transl
 | Worst setup slack of the regulators of one port, as above, on the RTL of commit 67bf973 | 300 ps or more | +328.1 ps (32,845 cells, 2,026 flops, worst endpoints LEVEL flops behind the fan-out of the register write strobe) | `make synth-regulator` |
 | Worst setup slack of one port, as above, on the RTL with regulators and 2,048 fault slots (commit 66c3869) | 300 ps or more | +327.1 ps (741,290 cells, the regulators 37,872 and the translation stage 55,450 of them, worst endpoints the regulators' registered BURST less RATE behind the register window) | `make synth-port` |
 | Layout of the units whose code changed since release 1.0, on the RTL with translation | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `translate_small`, `matcher_small`, `table_small`, `tracker_small`, `bridge` and `logger` meet every condition, each timed at each corner alone, with worst slacks over the six of +323.3 ps setup and +77.4 ps hold at WC and +883.0 ps setup and +32.7 ps hold at BC | `make pnr-translate_small`, `make pnr-matcher_small`, `make pnr-table_small`, `make pnr-tracker_small`, `make pnr-bridge`, `make pnr-logger` |
+| Layout of `tracker_small` on the RTL with regulators (commit 9198ef9) | as above | meets every condition, with +392.9 ps setup and +81.6 ps hold at WC and +1,170.8 ps setup and +40.6 ps hold at BC. The regulator unit, `merger_small` with 2,048 fault slots and `table_small` with the regulator window have not been laid out on the RTL with regulators | `make pnr-tracker_small` |
 | Layout of the other units, release 1.0 RTL | as above | `merger_small` and `receive`, whose code has changed only in comments since, meet every condition, with worst slacks over the two of +348.5 ps setup and +83.0 ps hold at WC and +1,018.0 ps setup and +32.4 ps hold at BC (each unit in the implementation guide) | `make pnr-merger_small`, `make pnr-receive` |
 | Line coverage of the shipped RTL | 90% | 99.3% (2,203 of 2,218 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.6% (690 of 707 branches) | `make coverage` |
