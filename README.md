@@ -138,7 +138,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - The regulator rows outside `arn_rate_regulator.sv` (M85 to M92) were drawn from the port, the matcher, the merger and the register file, and none of the tracker's three candidate lines was drawn. The regulator window steering of `arn_firewall.sv` was not drawn from. Four of the rows run against top-level regulator tests, because the port has no unit testbench and the `range_matcher` unit testbench governs no request.
 - Rows M85 to M92 add about 1,690 CPU seconds to `make mutants`, of which the top-level builds of M86, M88, M91 and M92 take 1,372 (measured on a shared eight-core machine). The test command has not been run on two cores since, so it is not known whether it still finishes within 75 minutes there.
 - No row of the mutant table is a translation fault caught by a top-level translation test. M61 and M62 are caught by the `range_matcher` unit testbench, and M56 is proved equivalent. Planted faults in scratch copies have been caught by `xlat_corners`, `xlat_ports`, `xlat_commit`, `xlat_stage_timing` and `xlat_flood`, outside the mutant table.
-- The isolation target asks that the other tenants' faults still meet 14 cycles, which the requirements define from the flit's handshake at zero load. Under the isolation flood a header flit of another tenant waits in the receive buffer behind the flooding tenant's flits, and its response waits behind their response flits, and no design that checks two headers per cycle can bound that wait. The specification therefore counts this target from the credit pulse of the header flit less its zero-load lag of 2 cycles, without the cycles in which other response flits leave, and `reg_isolation` meets it at 13 cycles. Counted from the same start with every cycle included, the slowest of its 3,837 judged denials took 29 cycles, and counted from the handshake it would take longer (`make top-run TEST=reg_isolation SEED=933`).
+- The isolation target asks that the other tenants' faults still meet 14 cycles, which the requirements define from the flit's handshake at zero load. Under the isolation flood a header flit of another tenant can wait in the receive buffer behind the flooding tenant's flits, and its response waits on the response link behind the response flits of others. The specification counts this target from the credit pulse of the header flit less its zero-load lag of 2 cycles, without the cycles in which other response flits leave, and `reg_isolation` meets it at 13 cycles. Counted from the same start with every cycle included, the slowest of its 3,837 judged denials took 29 cycles. Counted from the handshake, which adds the wait in the receive buffer, it was not measured (`make top-run TEST=reg_isolation SEED=933`).
 - `make draws` compares the draws within each function that Verilator writes, not the order in which the scheduler calls those functions. Two processes that draw on the same edge and are written to different functions could therefore draw in another order without coverage and go unreported. The `rsp_merger` testbench had such a pair in one function, and it now drives both from one process (verification guide, section Running the tests).
 - Three case statements of the top-level testbench draw in their case expression (two in `malformed_request` of the flit source and one in `registers`). Verilator 5.052 draws again for every arm it compares, in both builds, so the arms are not equally likely. With four arms the shares are 25%, 19%, 14% and 42%, with three 33%, 22% and 44%. They were kept to leave the stimulus of the fixed seeds unchanged.
 - When two outstanding requests of one source and tag would get identical responses and both hold AXI IDs, the scoreboard cannot tell which one the block answered, and it trades their IDs when the block reuses the ID it still holds. No test reaches the trade at 1,024 tags (`repeated_rtags` seed 47 traded none), so this path of the scoreboard is unexercised.
