@@ -130,6 +130,7 @@ The checks of five translation tests were rewritten after that run. Each test wa
 
 Each line is a limit of the block or of its verification as built, or work still open, with the reason it stands.
 
+- Release 1.2 is not marked. On the RTL with regulators only `tracker_small` has been laid out and only the port and the regulators have been synthesized at full size. The regulator unit, `merger_small` with 2,048 fault slots and `table_small` with the regulator window still need layouts, the shared units, the merger, the range matcher and the logger need `make synth` on that RTL, the port needs it again after the per-regulator check (its figure of +327.1 ps is from commit 66c3869, whose worst path ran through the BURST less RATE registers that the check removed), and `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` (with `reg_ports`) and `make top-macros` have not been run on it.
 - Detailed routing of `logger` needs more memory than the 24 GB of the machine it was run on. With eight threads it was stopped by the out-of-memory killer at 24.3 GB, and `make pnr-logger` completed only from its saved global route, with four threads and 8 GB of swap space added (implementation guide, section Layout).
 - A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds. For the same reason AR or AW of the third or fourth header is valid at cycle 10, which leaves no cycle of the 10-cycle target for a further stage (`make test`, `latency` and `xlat_stage_timing`).
 - The mutant step takes about half of the test command's time on two cores (26 min 52 s of 51 min 37 s in the run of commit 17c5884). In the two-core run of commit 745b807 it spent 4,606 CPU seconds building its 52 copies and 1,690 CPU seconds in the four eqy proofs, so each further mutant row on the check pipeline or the tracker adds minutes there.
