@@ -706,6 +706,14 @@ The scoreboard matches a refusal to a refused request of its tag only, and a
 refused request to its refusal only. A refusal can leave ahead of an older
 ordered request of its tag, opcode and stream that has not been answered.
 
+The scoreboard and regulator model of commit d2026f5 matched a refusal to the
+oldest request with its fields and retired the oldest permitted request with
+the header's fields. Run with those two files and the ``repeated_rtags`` of
+commit 38d7932, which refuses a request and holds a regulated read in every
+round, seed 47 failed with 71 errors, among them refusals blamed on older
+requests of the same tag and OUTSTANDING counts that the model lowered for
+the wrong request.
+
 Regulator measurements
 ======================
 
