@@ -104,9 +104,9 @@ The figures below were measured on the RTL with address translation, with transl
 | Layout of the units whose code changed since release 1.0, on the RTL with translation | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `translate_small`, `matcher_small`, `table_small`, `tracker_small`, `bridge` and `logger` meet every condition, each timed at each corner alone, with worst slacks over the six of +323.3 ps setup and +77.4 ps hold at WC and +883.0 ps setup and +32.7 ps hold at BC | `make pnr-translate_small`, `make pnr-matcher_small`, `make pnr-table_small`, `make pnr-tracker_small`, `make pnr-bridge`, `make pnr-logger` |
 | Layout of `tracker_small` on the RTL with regulators (commit 9198ef9) | as above | meets every condition, with +392.9 ps setup and +81.6 ps hold at WC and +1,170.8 ps setup and +40.6 ps hold at BC. The regulator unit, `merger_small` with 2,048 fault slots and `table_small` with the regulator window have not been laid out on the RTL with regulators | `make pnr-tracker_small` |
 | Layout of the other units, release 1.0 RTL | as above | `merger_small` and `receive`, whose code has changed only in comments since, meet every condition, with worst slacks over the two of +348.5 ps setup and +83.0 ps hold at WC and +1,018.0 ps setup and +32.4 ps hold at BC (each unit in the implementation guide) | `make pnr-merger_small`, `make pnr-receive` |
-| Line coverage of the shipped RTL | 90% | 99.3% (2,203 of 2,218 lines) | `make coverage` |
-| Branch coverage of the shipped RTL | 90% | 97.6% (690 of 707 branches) | `make coverage` |
-| Cover points of the test plan | every bin hit or listed with its reason | 235 of 235 bins hit | `make coverage` |
+| Line coverage of the shipped RTL, RTL with regulators (commit bd9d146) | 90% | 99.3% (2,408 of 2,424 lines) | `make coverage` |
+| Branch coverage of the shipped RTL, as above | 90% | 97.7% (749 of 767 branches) | `make coverage` |
+| Cover points of the test plan, as above | every bin hit or listed with its reason | 266 of 266 bins hit, the regulator bins among them | `make coverage` |
 | Proofs at 8 regions, 4 windows and 8 tags | every proof passes | 20 proofs pass at commit 789c224, and the matcher and port harness simulations beside them: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision through the translation stage on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound (every cycle counted at zero load, and idle link cycles counted under backpressure) on the merger bounded at 10 to 16 cycles, no denied request or its data on AXI on the bridge by k-induction and its burst order bounded at 10, the four port proofs bounded at 11 to 16 with two regulators, refusals included, and the three cover tasks. The whole target took 10 min 52 s and 1,108 CPU seconds with two jobs on a shared 8-core machine. | `make formal` |
 | Bandwidth regulator proof at 2 regulators | every proof passes | `rate.regulator` passes by k-induction at depth 1 (levels within 0 and BURST, lane B never accepted on a level that lane A emptied, outstanding counts exact without wrapping) and `rate.reach` reaches its four covers by step 4 of 8, in 2 s of wall time each at commit 789c224 | `make formal` (`rate.regulator`, `rate.reach`) |
 | Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed (5,411, 73,711 and 334 checks), with the same latency as the default build (9, 10 and 12 cycles) | `make top-macros` |
