@@ -112,9 +112,9 @@ The figures below were measured on the RTL with address translation, with transl
 | Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed (5,411, 73,711 and 334 checks), with the same latency as the default build (9, 10 and 12 cycles) | `make top-macros` |
 | Control outputs of the proof-size netlist after reset from X | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
 | Top-level tests `smoke`, `xlat_ports` and `reg_ports` on the proof-size netlist | every run passes | `smoke` passed with 6,331 checks and 300 of 300 requests answered, `xlat_ports` with 15,204 checks and 1,200 of 1,200 requests answered on four ports with translation enabled per port. `reg_ports` was added after that run and has not been run on a netlist. | `make gate-smoke` |
-| Run time of the test command | 30 minutes on eight cores, within 75 minutes on two | 16 min 9 s on eight cores (commit ebd00cd) and 51 min 37 s pinned to two cores (`taskset -c 0,1`, commit 17c5884), each on a fresh clone with an empty HOME and no other run on the machine. Commit ebd00cd differs from this one in documents, and in test code that later commits restructured without removing a check, where `xlat_flood` now reads DROP_COUNT_TRANSLATE once more (`make test` on eight cores then passed 87 of 87 in 4 min 3 s with a warm compiler cache). Every step passed at ebd00cd: 87 tests, 19 proofs and the matcher harness simulation, coverage as above, 50 of 52 mutants killed or proved equivalent and 2 waived. Commit 17c5884, which passed every step as well, holds the RTL before the two comment changes and the testbench before the `xlat_flood` and `xlat_reset` checks, the log model's drop count by the matched table, the two unit testbench checks and the stricter pass rules of the test and mutant scripts. Measured one run at a time beside a layout, these changes took `xlat_flood` from 33.1 to 32.6 CPU seconds and `xlat_reset` from 2.8 to 3.7 | `.ci/run` |
+| Run time of the test command | 30 minutes on eight cores, within 75 minutes on two | 74 min 5 s for the test command and 74 min 8 s for the whole of `.ci/run`, pinned to two cores (`taskset -c 0,1`) on commit bd9d146, the RTL with regulators, on a fresh clone with an empty HOME and no other run on the machine, within the two-core limit by 52 s (Known issues). Every step passed: 99 tests, 22 proofs and both harness simulations, coverage as above, 69 of 76 mutants killed, 5 proved equivalent by eqy and 2 waived. The eight-core time has not been measured on the RTL with regulators. On the RTL with translation it was 16 min 9 s (commit ebd00cd), and the two-core time 51 min 37 s (commit 17c5884) | `.ci/run` |
 
-The two-core run of the test command took 31 s for lint, 18 min 1 s for test, 49 s for elab, 5 s for coverage, 5 min 16 s for formal and 26 min 52 s for mutants. The eight-core run of commit ebd00cd took 24 s for lint, 5 min 29 s for test, 47 s for elab, 4 s for coverage, 1 min 38 s for formal and 7 min 45 s for mutants. In the two-core run of commit 745b807, on the same RTL with two fewer top-level tests, the top-level build took 409 CPU seconds, the ten unit testbenches 701 s (the check pipeline 177 s of them) and the 75 top-level runs 1,044 s, of which the ten longest took 794 s, and the mutant step spent 4,606 CPU seconds building its 52 copies through the compiler cache, 128 s running them and 1,690 s in the four eqy proofs. The two tests added since (`xlat_corners` and `xlat_ports`) take about 6 CPU seconds together. Before the testbench and build changes of this RTL, lint, test and elab alone took about 7,200 CPU seconds and 28 minutes on eight cores. The AXI memory model and the scoreboard then spent 40 to 65% of a long top-level test searching lists that grow with the requests in flight, and the check-pipeline unit testbench took 484 CPU seconds to build. A long top-level test now simulates about 1,250 cycles per CPU second (`throughput`, seed 30), about half of it in the RTL model. Line and covergroup coverage add about 40% to a run, and the translation stage with its checker is about 4% of the generated evaluation code, so it is estimated at about 2% of a run whether translation is enabled or not. These last figures were measured test by test on a shared machine.
+The two-core run of commit bd9d146 took 1 min 38 s for lint (74 CPU seconds of it in `make draws`), 24 min 9 s for test, 1 min 6 s for elab, 6 s for coverage, 7 min 3 s for formal and 40 min 3 s for mutants. The two-core run of commit 17c5884, on the RTL with translation, took 31 s for lint, 18 min 1 s for test, 49 s for elab, 5 s for coverage, 5 min 16 s for formal and 26 min 52 s for mutants, and the eight-core run of commit ebd00cd took 24 s for lint, 5 min 29 s for test, 47 s for elab, 4 s for coverage, 1 min 38 s for formal and 7 min 45 s for mutants. In the two-core run of commit 745b807, on the RTL with translation and two fewer top-level tests, the top-level build took 409 CPU seconds, the ten unit testbenches 701 s (the check pipeline 177 s of them) and the 75 top-level runs 1,044 s, of which the ten longest took 794 s, and the mutant step spent 4,606 CPU seconds building its 52 copies through the compiler cache, 128 s running them and 1,690 s in the four eqy proofs. Before the testbench and build changes of that RTL, lint, test and elab alone took about 7,200 CPU seconds and 28 minutes on eight cores. The AXI memory model and the scoreboard then spent 40 to 65% of a long top-level test searching lists that grow with the requests in flight, and the check-pipeline unit testbench took 484 CPU seconds to build. A long top-level test now simulates about 1,250 cycles per CPU second (`throughput`, seed 30), about half of it in the RTL model. Line and covergroup coverage add about 40% to a run. These last figures were measured test by test on a shared machine.
 
 The checks of five translation tests were rewritten after that run. Each test was then timed with `make top-run` on the RTL with translation, one run at a time before and after the change, on a shared eight-core machine under load, so the figures are user and system CPU seconds of single runs. Together they add about 4 CPU seconds to the test command, and the top-level build time did not change measurably (410 and 420 CPU seconds).
 
@@ -133,11 +133,11 @@ Each line is a limit of the block or of its verification as built, or work still
 - Release 1.2 is not marked. On the RTL with regulators only `tracker_small` has been laid out and only the port and the regulators have been synthesized at full size. The regulator unit, `merger_small` with 2,048 fault slots and `table_small` with the regulator window still need layouts, the shared units, the merger, the range matcher and the logger need `make synth` on that RTL, the port needs it again after the per-regulator check (its figure of +327.1 ps is from commit 66c3869, whose worst path ran through the BURST less RATE registers that the check removed), and `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` (with `reg_ports`) and `make top-macros` have not been run on it.
 - Detailed routing of `logger` needs more memory than the 24 GB of the machine it was run on. With eight threads it was stopped by the out-of-memory killer at 24.3 GB, and `make pnr-logger` completed only from its saved global route, with four threads and 8 GB of swap space added (implementation guide, section Layout).
 - A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds. For the same reason AR or AW of the third or fourth header is valid at cycle 10, which leaves no cycle of the 10-cycle target for a further stage (`make test`, `latency` and `xlat_stage_timing`).
-- The mutant step takes about half of the test command's time on two cores (26 min 52 s of 51 min 37 s in the run of commit 17c5884). In the two-core run of commit 745b807 it spent 4,606 CPU seconds building its 52 copies and 1,690 CPU seconds in the four eqy proofs, so each further mutant row on the check pipeline or the tracker adds minutes there.
+- The test command takes 74 min 5 s on two cores (commit bd9d146), and `.ci/run` 74 min 8 s, within the 75-minute limit of the requirements by 52 s, and the mutant step is 40 min 3 s of it. The table grew from 52 to 76 rows with the regulators, five rows rebuild part of the top-level testbench (M54, M86, M88, M91 and M92, 230 to 280 CPU seconds each), most other rows take 40 to 160 CPU seconds each to build through the compiler cache (the regulator unit rows 5 to 40), and five rows are proved by eqy. The test step grew from 18 min 1 s to 24 min 9 s with the regulator tests and formal from 5 min 16 s to 7 min 3 s. No attempt has yet been made to cut the mutant step, which leaves no room on two cores for the tests of later features.
 - Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
 - M71 (the reset value of the regulator's registered refusal indices) survived and could not be proved equivalent by eqy with no waiver left; the reset of those data registers, which are read only under their reset valid bits, was taken out of the design, so its line and row are gone (verification guide, section Mutants).
 - The regulator rows outside `arn_rate_regulator.sv` (M85 to M92) were drawn from the port, the matcher, the merger and the register file, and none of the tracker's three candidate lines was drawn. The regulator window steering of `arn_firewall.sv` was not drawn from. Four of the rows run against top-level regulator tests, because the port has no unit testbench and the `range_matcher` unit testbench governs no request.
-- Rows M85 to M92 add about 1,690 CPU seconds to `make mutants`, of which the top-level builds of M86, M88, M91 and M92 take 1,372 (measured on a shared eight-core machine). The test command has not been run on two cores since, so it is not known whether it still finishes within 75 minutes there.
+- Rows M85 to M92 add about 1,690 CPU seconds to `make mutants`, of which the top-level builds of M86, M88, M91 and M92 take about 1,000 (measured on a shared eight-core machine and again in the two-core run of commit bd9d146).
 - No row of the mutant table is a translation fault caught by a top-level translation test. M61 and M62 are caught by the `range_matcher` unit testbench, and M56 is proved equivalent. Planted faults in scratch copies have been caught by `xlat_corners`, `xlat_ports`, `xlat_commit`, `xlat_stage_timing` and `xlat_flood`, outside the mutant table.
 - The isolation target asks that the other tenants' faults still meet 14 cycles, which the requirements define from the flit's handshake at zero load. Under the isolation flood a header flit of another tenant can wait in the receive buffer behind the flooding tenant's flits, and its response waits on the response link behind the response flits of others. The specification counts this target from the credit pulse of the header flit less its zero-load lag of 2 cycles, without the cycles in which other response flits leave, and `reg_isolation` meets it at 13 cycles. Counted from the same start with every cycle included, the slowest of its 3,837 judged denials took 29 cycles. Counted from the handshake, which adds the wait in the receive buffer, it was not measured (`make top-run TEST=reg_isolation SEED=933`).
 - `make draws` compares the draws within each function that Verilator writes, not the order in which the scheduler calls those functions. Two processes that draw on the same edge and are written to different functions could therefore draw in another order without coverage and go unreported. The `rsp_merger` testbench had such a pair in one function, and it now drives both from one process (verification guide, section Running the tests).
