@@ -10,67 +10,47 @@ mkdir -p "$build"
 # its own in the timeout option of its file.
 sim_limit=720
 
-# Simulate the matcher harness with its checks as concurrent assertions. It runs beside the
-# proofs and leaves its verdict and time in files.
-sim_files="rtl/arn_pkg.sv rtl/arn_table_if.sv rtl/arn_req_if.sv rtl/arn_xlat_if.sv rtl/arn_epoch_if.sv
-  rtl/arn_dec_if.sv rtl/arn_rate_if.sv rtl/arn_src_check.sv rtl/arn_addr_translate.sv rtl/arn_range_matcher.sv
-  dv/formal/arn_formal_pkg.sv dv/formal/arn_formal_matcher_pkg.sv dv/formal/arn_formal_matcher.sv
-  dv/formal/arn_formal_matcher_sim.sv"
-run_sim() {
-  local started=$SECONDS result=FAIL status left
-  echo "-- matcher harness simulation started"
-  status=0
+# Simulate a proof harness with its checks as concurrent assertions, as name, top module and
+# sources. It runs beside the proofs and leaves its verdict and time in files.
+run_harness_sim() {
+  local name=$1 top=$2
+  shift 2
+  local started=$SECONDS result=FAIL status=0 left
+  echo "-- ${name%_sim} harness simulation started"
   timeout -k 10 "$sim_limit" verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style -j 1 \
-    +define+ARN_FORMAL_SIM -Mdir "$build/matcher_sim" -o sim --top-module arn_formal_matcher_sim \
-    $sim_files > "$build/matcher_sim.log" 2>&1 || status=$?
+    +define+ARN_FORMAL_SIM -Mdir "$build/$name" -o sim --top-module "$top" "$@" \
+    > "$build/$name.log" 2>&1 || status=$?
 
   # Run it in what is left of the limit
   if [ "$status" -eq 0 ]; then
     left=$((started + sim_limit - SECONDS))
     [ "$left" -ge 1 ] || left=1
-    timeout -k 10 "$left" "$build/matcher_sim/sim" +verilator+seed+1 +verilator+rand+reset+2 \
-      >> "$build/matcher_sim.log" 2>&1 || status=$?
+    timeout -k 10 "$left" "$build/$name/sim" +verilator+seed+1 +verilator+rand+reset+2 \
+      >> "$build/$name.log" 2>&1 || status=$?
   fi
   if [ "$status" -eq 0 ]; then
     result=PASS
   elif [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
     result=TIMEOUT
-    echo "TIMEOUT: stopped at its wall-clock limit of $sim_limit s" >> "$build/matcher_sim.log"
+    echo "TIMEOUT: stopped at its wall-clock limit of $sim_limit s" >> "$build/$name.log"
   fi
-  echo "$((SECONDS - started))" > "$build/matcher_sim.seconds"
-  echo "$result" > "$build/matcher_sim.result"
-  echo "-- matcher harness simulation finished: $result"
+  echo "$((SECONDS - started))" > "$build/$name.seconds"
+  echo "$result" > "$build/$name.result"
+  echo "-- ${name%_sim} harness simulation finished: $result"
 }
 
-# Simulate the deny and response harnesses of the port proofs in the same way, on one stream
-port_sim_files="dv/formal/arn_formal_pkg.sv dv/formal/arn_formal_source.sv
-  dv/formal/arn_formal_subordinate.sv dv/formal/arn_formal_sink.sv dv/formal/arn_formal_table.sv
-  dv/formal/arn_formal_rate.sv dv/formal/arn_formal_env.sv dv/formal/arn_formal_follow.sv
-  dv/formal/arn_formal_deny.sv dv/formal/arn_formal_response.sv dv/formal/arn_formal_port_sim.sv"
-run_port_sim() {
-  local started=$SECONDS result=FAIL status left
-  echo "-- port harness simulation started"
-  status=0
-  timeout -k 10 "$sim_limit" verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style -j 1 \
-    +define+ARN_FORMAL_SIM -Mdir "$build/port_sim" -o sim --top-module arn_formal_port_sim \
-    -f rtl/arn_firewall.f -f rtl/arn_checkers.f $port_sim_files > "$build/port_sim.log" 2>&1 \
-    || status=$?
-  if [ "$status" -eq 0 ]; then
-    left=$((started + sim_limit - SECONDS))
-    [ "$left" -ge 1 ] || left=1
-    timeout -k 10 "$left" "$build/port_sim/sim" +verilator+seed+1 +verilator+rand+reset+2 \
-      >> "$build/port_sim.log" 2>&1 || status=$?
-  fi
-  if [ "$status" -eq 0 ]; then
-    result=PASS
-  elif [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
-    result=TIMEOUT
-    echo "TIMEOUT: stopped at its wall-clock limit of $sim_limit s" >> "$build/port_sim.log"
-  fi
-  echo "$((SECONDS - started))" > "$build/port_sim.seconds"
-  echo "$result" > "$build/port_sim.result"
-  echo "-- port harness simulation finished: $result"
-}
+# Matcher harness
+matcher_sim_files="rtl/arn_pkg.sv rtl/arn_table_if.sv rtl/arn_req_if.sv rtl/arn_xlat_if.sv rtl/arn_epoch_if.sv
+  rtl/arn_dec_if.sv rtl/arn_rate_if.sv rtl/arn_src_check.sv rtl/arn_addr_translate.sv rtl/arn_range_matcher.sv
+  dv/formal/arn_formal_pkg.sv dv/formal/arn_formal_matcher_pkg.sv dv/formal/arn_formal_matcher.sv
+  dv/formal/arn_formal_matcher_sim.sv"
+
+# Deny and response harnesses of the port proofs, on one stream
+port_sim_files="-f rtl/arn_firewall.f -f rtl/arn_checkers.f dv/formal/arn_formal_pkg.sv
+  dv/formal/arn_formal_source.sv dv/formal/arn_formal_subordinate.sv dv/formal/arn_formal_sink.sv
+  dv/formal/arn_formal_table.sv dv/formal/arn_formal_rate.sv dv/formal/arn_formal_env.sv
+  dv/formal/arn_formal_follow.sv dv/formal/arn_formal_deny.sv dv/formal/arn_formal_response.sv
+  dv/formal/arn_formal_port_sim.sv"
 rm -f "$build"/*.seconds "$build"/*.result
 
 # Collect the tasks of every proof file, named file.task
@@ -144,9 +124,9 @@ for proof in "${ordered[@]}"; do
     running=$((running - 1))
   fi
   if [ "$proof" = matcher.sim ]; then
-    run_sim &
+    run_harness_sim matcher_sim arn_formal_matcher_sim $matcher_sim_files &
   elif [ "$proof" = port.sim ]; then
-    run_port_sim &
+    run_harness_sim port_sim arn_formal_port_sim $port_sim_files &
   else
     run_one "$proof" &
   fi
@@ -187,21 +167,21 @@ for proof in "${proofs[@]}"; do
   fi
 done
 
+# Report a harness simulation with the count line of its log, and fail on anything but a pass
+report_sim() {
+  local name=$1 count=$2 result seconds
+  result=$(cat "$build/$name.result" 2>/dev/null || echo FAIL)
+  seconds=$(cat "$build/$name.seconds" 2>/dev/null || echo "?")
+  printf "%-22s %-8s %-18s %-12s %-6s %-8s %s\n" "${name%_sim}.sim" "$result" verilator simulation - \
+    "$seconds" "$(grep -h "$count" "$build/$name.log" | tail -n 1)"
+  if [ "$result" != PASS ]; then
+    grep -E "%Error|fatal|wall-clock limit" "$build/$name.log" | head -n 3 | sed 's/^/   /'
+  fi
+}
+report_sim matcher_sim "^matcher sim: [0-9]* decisions"
+report_sim port_sim "^port sim: [0-9]* traces"
 sim_result=$(cat "$build/matcher_sim.result" 2>/dev/null || echo FAIL)
-sim_seconds=$(cat "$build/matcher_sim.seconds" 2>/dev/null || echo "?")
-printf "%-22s %-8s %-18s %-12s %-6s %-8s %s\n" matcher.sim "$sim_result" verilator simulation - \
-  "$sim_seconds" "$(grep -h "^matcher sim: [0-9]* decisions" "$build/matcher_sim.log" | tail -n 1)"
-if [ "$sim_result" != PASS ]; then
-  grep -E "%Error|fatal|wall-clock limit" "$build/matcher_sim.log" | head -n 3 | sed 's/^/   /'
-fi
-
 port_result=$(cat "$build/port_sim.result" 2>/dev/null || echo FAIL)
-port_seconds=$(cat "$build/port_sim.seconds" 2>/dev/null || echo "?")
-printf "%-22s %-8s %-18s %-12s %-6s %-8s %s\n" port.sim "$port_result" verilator simulation - \
-  "$port_seconds" "$(grep -h "^port sim: [0-9]* traces" "$build/port_sim.log" | tail -n 1)"
-if [ "$port_result" != PASS ]; then
-  grep -E "%Error|fatal|wall-clock limit" "$build/port_sim.log" | head -n 3 | sed 's/^/   /'
-fi
 
 if [ "$failed" -ne 0 ] || [ "$sim_result" != PASS ] || [ "$port_result" != PASS ]; then
   echo "formal: $failed of ${#proofs[@]} proofs did not pass, harness simulations $sim_result and $port_result"
