@@ -2390,6 +2390,12 @@ The message model has no clock and decides and counts a header in one step.
 The two-part load does not change it, because every request reads one table
 and is counted when it reads its windows.
 
+Neither model was changed for the bandwidth regulators. A refused request is
+answered from a fault slot in the order of its key and counted under its
+epoch like a denied one, and both models choose every decision freely, so
+their faults stand for refusals. The document Protocol models gives the
+reasons and two deliberate test bugs that check them.
+
 Planted faults
 --------------
 
@@ -2435,12 +2441,17 @@ slot, two lines and four epochs. Note these limits of the commit part:
 Results
 -------
 
-The figures below come from one ``make model`` run, pinned to two cores with
-``taskset -c 6,7`` on an 8-core machine that was also running a synthesis or
-layout job. The verifiers still start one thread per core of the machine on
-which they were generated, so eight threads shared the two cores. Run time is
-the verifier alone. Generating and compiling both verifiers took about 15 s
-more, and the whole target took 179 s of wall time and 243 s of CPU time.
+The figures below come from one ``make model`` run with rumur 2025.02.02,
+pinned to one core with ``taskset -c 2`` on an 8-core machine whose other
+cores were running a layout job. The verifiers start one thread per core of
+the machine, so eight threads shared that core. Time is the verifier's own
+wall time as rumur reports it. The whole target took 317 s of wall time and
+242 s of CPU time, and generating and compiling both verifiers took about
+16 s of it. The CPU time is below the wall time, so the core was shared for
+part of the run. An earlier run on the same core, before two comments of the
+models were reworded, took 228 s of wall time and 228 s of CPU time, with the
+verifiers at 80 s and 137 s. The state and rule counts equal those of the last
+run before the regulators were added, because the models did not change.
 
 .. list-table::
    :header-rows: 1
@@ -2449,20 +2460,17 @@ more, and the whole target took 179 s of wall time and 243 s of CPU time.
      - Result
      - States
      - Rules fired
-     - Wall time
-     - CPU time
+     - Time
    * - ``arn_order.m``
      - No error found
      - 1,433,376
      - 5,760,887
-     - 56 s
-     - 85 s
+     - 109 s
    * - ``arn_pipeline.m``
      - No error found
      - 448,684
      - 1,508,412
-     - 110 s
-     - 146 s
+     - 192 s
 
 Most of the run time is the liveness check after the states have been
 explored.

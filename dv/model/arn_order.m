@@ -34,6 +34,9 @@ type
   Count: 0..RECORD_COUNT;
 
   Op: enum {READ_SPLIT, WRITE_SPLIT, ATOMIC_LOAD};
+
+  -- A regulator refusal takes the path of a malformed read or of a denied
+  -- write or atomic, so it has no decision of its own
   Decision: enum {PERMIT, DENY, MALFORMED};
   Status: enum {STATUS_OK, STATUS_POISON, STATUS_FAULT, STATUS_FABRIC_ERROR};
   RecordState: enum {RECORD_FREE, RECORD_INTAKE, RECORD_OUTSTANDING};

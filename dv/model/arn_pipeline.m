@@ -37,7 +37,7 @@ type
   OutputCount: 0..OUTPUT_DEPTH;
 
   -- READ_SPLIT: two lines, two R bursts. ATOMIC: one line, R and B.
-  -- FAULT: denied or malformed, answered from a fault slot.
+  -- FAULT: denied, malformed or refused, answered from a fault slot.
   Kind: enum {READ_SPLIT, ATOMIC, FAULT};
   Link: enum {LINK_LIST, LINK_BYPASS};
   Place: enum {IN_POOL, IN_HEAD, IN_USE};
