@@ -152,8 +152,8 @@ rm -f "$build"/coverage/*.dat
 # them starts near the end. Keep this list in the order of the run times that make test prints.
 long_tests="log_flood intake_one_line xlat_throughput throughput_full_flits throughput_key_space
   throughput throughput_one_stream throughput_one_stream_writes reg_throughput register_map
-  reg_no_overpolicing reg_conformance key_space_scale reg_isolation log_drain order_set_pressure
-  intake_random_mix log_reset"
+  reg_no_overpolicing reg_conformance key_space_scale reg_isolation reg_isolation_handshake
+  log_drain order_set_pressure intake_random_mix log_reset"
 
 echo "== $slots jobs"
 

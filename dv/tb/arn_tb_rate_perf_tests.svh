@@ -233,6 +233,8 @@ class arn_tb_rate_perf_tests;
   localparam int unsigned FaultTarget = 14;
   localparam int unsigned FaultCreditCycle = 2;
   localparam int unsigned MinimumFaults = 100;
+  localparam int unsigned HandshakeBinCycles = 5;
+  localparam int unsigned HandshakeBins = 20;
   localparam real KeptShare = 0.97;
 
   arn_tb_test test;
@@ -253,13 +255,15 @@ class arn_tb_rate_perf_tests;
     arn_tb_rate_perf_tests tests;
     found = 1'b1;
     case (test_name)
-      "reg_conformance", "reg_no_overpolicing", "reg_isolation", "reg_throughput": begin
+      "reg_conformance", "reg_no_overpolicing", "reg_isolation", "reg_isolation_handshake",
+          "reg_throughput": begin
         tests = new(owner);
         tests.start_monitors();
         case (test_name)
           "reg_conformance": tests.reg_conformance();
           "reg_no_overpolicing": tests.reg_no_overpolicing();
-          "reg_isolation": tests.reg_isolation();
+          "reg_isolation": tests.reg_isolation(1'b0);
+          "reg_isolation_handshake": tests.reg_isolation(1'b1);
           default: tests.reg_throughput();
         endcase
       end
@@ -620,7 +624,7 @@ class arn_tb_rate_perf_tests;
 
   // Denials of the other tenants with nothing earlier pending on their stream, within the
   // fault target counted from the header flit's credit, less the response flits of others
-  function void check_fault_latency();
+  function void check_fault_latency(bit check_handshake);
     arn_tb_rate_monitor monitor = monitors[IsolationPort];
     arn_tb_rate_request req;
     int unsigned judged = 0;
@@ -651,10 +655,74 @@ class arn_tb_rate_perf_tests;
     check(judged >= MinimumFaults, $sformatf(
           "only %0d denials of the other tenants on idle streams, fewer than %0d", judged,
           MinimumFaults));
+    check_handshake_latency(check_handshake);
+  endfunction
+
+  // The same denials from the handshake of their header flit to that of their response header
+  // flit, every cycle counted. Only reg_isolation_handshake holds this figure to the target.
+  function void check_handshake_latency(bit check_handshake);
+    arn_tb_rate_monitor monitor = monitors[IsolationPort];
+    arn_tb_rate_request req;
+    arn_tb_rate_request slowest;
+    int unsigned counts[HandshakeBins];
+    int unsigned judged = 0;
+    int unsigned late = 0;
+    longint unsigned latency;
+    longint waited;
+    longint unsigned worst = 0;
+    longint worst_wait = 0;
+    longint unsigned total = 0;
+    real mean;
+    string histogram = "";
+
+    // Collect the figure of every judged denial
+    foreach (monitor.requests[i]) begin
+      req = monitor.requests[i];
+      if (req.hdr.partition == HogPartition || !req.denied()) continue;
+      if (req.earlier != null && req.earlier.response_cycle >= req.credit_cycle) continue;
+      judged++;
+      latency = req.response_cycle - req.header_cycle;
+      waited = longint'(req.credit_cycle - req.header_cycle) - FaultCreditCycle;
+      total += latency;
+      if (latency > FaultTarget) late++;
+      if (latency >= worst) begin
+        worst = latency;
+        slowest = req;
+      end
+      if (waited > worst_wait) worst_wait = waited;
+      counts[(latency / HandshakeBinCycles < HandshakeBins) ? latency / HandshakeBinCycles :
+           HandshakeBins - 1]++;
+    end
+    mean = (judged == 0) ? 0.0 : real'(total) / judged;
+
+    // Report the distribution in bins of a few cycles
+    foreach (counts[b]) begin
+      if (counts[b] == 0) continue;
+      if (b == HandshakeBins - 1)
+        histogram = {histogram, $sformatf(" %0d+:%0d", b * HandshakeBinCycles, counts[b])};
+      else
+        histogram = {histogram, $sformatf(" %0d-%0d:%0d", b * HandshakeBinCycles,
+                                          (b + 1) * HandshakeBinCycles - 1, counts[b])};
+    end
+    $display("%s: %0d denials of the other tenants on idle streams, from flit handshake to response handshake with every cycle counted: at most %0d cycles, mean %.2f, %0d above %0d cycles",
+             name, judged, worst, mean, late, FaultTarget);
+    $display("%s: cycles from flit handshake to response handshake (count):%s", name, histogram);
+    $display("%s: header flits of these denials waited up to %0d cycles in the receive buffer beyond the zero-load credit lag",
+             name, worst_wait);
+    if (slowest != null)
+      $display("%s: slowest denial, source 0x%0h stream %0d: flit at %0d, credit at %0d, response at %0d",
+               name, slowest.hdr.source, slowest.hdr.stream, slowest.header_cycle,
+               slowest.credit_cycle, slowest.response_cycle);
+
+    // Hold the figure to the zero-load fault target
+    if (!check_handshake) return;
+    check(late == 0, $sformatf(
+          "%0d of %0d denials of the other tenants took more than %0d cycles from flit handshake to response handshake, the slowest %0d cycles",
+          late, judged, FaultTarget, worst));
   endfunction
 
   // One tenant floods a port far above its rate and then far above its limit
-  task reg_isolation();
+  task reg_isolation(bit check_handshake);
     bit [PART_W-1:0] partitions[$] = '{8'd1, 8'd2};
     arn_tb_flit_source source = env.sources[IsolationPort];
     region_t regions[$];
@@ -757,7 +825,7 @@ class arn_tb_rate_perf_tests;
             "partition %0d kept %.2f%% of its offered load, below %.0f%%", partitions[t],
             100.0 * kept, 100.0 * KeptShare));
     end
-    check_fault_latency();
+    check_fault_latency(check_handshake);
   endtask
 
   // Throughput target with every tenant under a regulator that never binds
