@@ -700,6 +700,11 @@ model, and they also compare their figure with the specification's number.
        ``reg_conformance`` under either rate (the phases split at the first
        decision cycle under the new rate), or has more than 32 accepted
        requests unanswered 2,000 cycles into the second phase.
+   * - ``reg_isolation_handshake`` (935)
+     - As ``reg_isolation``
+     - As ``reg_isolation``, or one of the same denials takes more than 14
+       cycles from the handshake of its header flit to that of its response
+       header flit, every cycle counted
    * - ``reg_throughput`` (934)
      - The throughput conditions on every port for 100,000 cycles, the
        traffic spread over four partitions, each under a regulator at the
@@ -720,7 +725,9 @@ the run. The fault latency of ``reg_isolation`` is counted from the credit
 pulse plus the 2 cycles that the pulse lags the handshake at zero load, and
 the cycles in which other response flits leave are not counted, as section
 Latency and throughput of the interface specification gives it for the
-isolation target.
+isolation target. ``reg_isolation_handshake`` counts it from the header
+flit's handshake with every cycle included, as that section defines latency
+at zero load.
 
 Coverage
 ========

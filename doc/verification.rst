@@ -70,6 +70,9 @@ target before anything runs. The limits were set from runs on the shared
      - 106 s, 108 s and 86 s in ``make test``, 286 s, 204 s and 257 s at a
        load of about 14
      - 900 s
+   * - ``reg_isolation_handshake``
+     - 45 s in ``make top-run`` at a load of about 10
+     - 900 s
    * - ``reg_corners`` and ``reg_registers``
      - 8 s and 11 s in ``make test``, 43 s and 56 s at a load of about 14
      - 300 s
@@ -733,6 +736,18 @@ the fault latency of ``reg_isolation`` is counted. That latency leaves out
 the cycles in which other response flits leave, because the specification
 gives the 14-cycle target at zero load.
 
+``reg_isolation`` also reports the fault latency as the requirements define
+it at zero load, from the handshake of the header flit on the request link to
+the handshake of the response header flit, with every cycle counted. It
+gives the maximum, the mean, the number of denials above 14 cycles and their
+spread in bins of 5 cycles for the same judged denials, but does not check
+this figure. ``reg_isolation_handshake`` runs the stimulus of
+``reg_isolation`` on its own seed (935) and checks it against 14 cycles. It
+fails on the RTL with regulators and is listed in ``dv/known_failures.txt``,
+because a header flit of another tenant can wait in the receive buffer behind
+those of the flooding tenant and its response can wait behind other response
+flits.
+
 .. list-table:: Regulator figures
    :header-rows: 1
    :widths: 22 38 14 26
@@ -763,6 +778,19 @@ gives the 14-cycle target at zero load.
      - Slowest denial of partitions 1 and 2 on an idle key
      - 14 cycles
      - 13 cycles over 3,837 denials (29 when every cycle is counted)
+   * - ``reg_isolation`` (933)
+     - The same denials from the header flit handshake to the response
+       header flit handshake, every cycle counted (reported only)
+     - 14 cycles
+     - Slowest 31 cycles, mean 15.07, 1,857 of 3,837 above 14. By 5-cycle
+       bin: 1,980 at 10 to 14, 1,584 at 15 to 19, 239 at 20 to 24, 31 at
+       25 to 29 and 3 at 30 to 34. The header flits waited up to 9 cycles in
+       the receive buffer beyond the zero-load lag of 2.
+   * - ``reg_isolation_handshake`` (935)
+     - As the row above, checked
+     - 14 cycles
+     - Fails. Slowest 35 cycles, mean 15.02, 1,853 of 3,917 above 14. The
+       other checks of ``reg_isolation`` pass on this seed.
    * - ``reg_isolation`` (933)
      - Accepted requests of partition 3 outstanding, from 2,000 cycles after
        LIMIT fell to 32
@@ -801,6 +829,13 @@ fourteen jobs running, they took 102, 91, 74 and 141 s.
    * - ``reg_throughput`` (934)
      - 116 s
      - 2 min 30 s
+
+The two rows of the handshake figure were measured on the RTL of commit
+0915e3c with ``make top-run TEST=reg_isolation SEED=933`` and ``make top-run
+TEST=reg_isolation_handshake SEED=935``, one at a time on one core at a load
+of about 10. They took 46 and 45 CPU seconds and 46 and 45 s of wall time.
+On that RTL ``reg_isolation`` gave the figures of every other row above
+unchanged.
 
 Deliberate test bugs
 --------------------
@@ -867,6 +902,13 @@ and had no error of its own.
    * - ``reg_throughput``
      - Every FAULT taken for a refusal
      - No refusal, on all four ports (7,225 to 7,243 refused)
+
+The handshake check of ``reg_isolation_handshake`` fails on the RTL of commit
+0915e3c, so it was shown to pass the other way. In a scratch copy of the
+testbench the denials were counted as late only above 40 cycles instead of
+14, and ``make top-run TEST=reg_isolation_handshake SEED=935`` then passed
+with every check, the slowest denial at 35 cycles as before. This is a
+deliberate test bug, and the copy is not kept.
 
 Deliberate test bugs of the regulator model
 -------------------------------------------
