@@ -110,9 +110,10 @@ elab:
 # Unit testbenches
 unit: $(addprefix unit-,$(UNITS))
 
-# Group a unit's C++ files in two for every JOBS, so that the mutant builds, which run
-# with their own job count, find the objects of make test in the compiler cache
-UNIT_GROUPS := --output-groups 2
+# Group a unit's C++ files in eight whatever JOBS is, so that the mutant builds, which run
+# with their own job count, find the objects of make test in the compiler cache. A range
+# matcher mutant then recompiles in 27 s of CPU time instead of 77 s with two groups.
+UNIT_GROUPS := --output-groups 8
 
 # Build the check pipeline without DFG, which folds the region compare at 128 regions into
 # one function of 16 MB that takes most of the compile time
@@ -138,10 +139,16 @@ unit-%: $(BUILD)/unit-%/sim
 # proportion. The split takes about 15% off the build's CPU time at the same test speed.
 TOP_SIM_FLAGS ?= -fno-dfg --output-split-cfuncs 4000
 
+# Compile the top-level C++ in 16 groups whatever JOBS is, so that a mutant build finds all
+# but the group of its changed line in the compiler cache of make test. With the default of
+# one group per job it recompiled half the model, about 250 s of CPU time instead of 90 s.
+TOP_GROUPS := --output-groups 16
+
 $(BUILD)/top/sim: $(RTL_LIST) $(CHECKER_LIST) dv/tb/tb.f $(wildcard rtl/*.sv dv/tb/*.sv dv/tb/*.svh)
 	@echo "== build top-level testbench"
 	@mkdir -p $(BUILD)/top
-	$(VERILATOR_SIM) $(TOP_SIM_FLAGS) -Mdir $(BUILD)/top -o sim -f dv/tb/tb.f > $(BUILD)/top/build.log 2>&1 \
+	$(VERILATOR_SIM) $(TOP_SIM_FLAGS) $(TOP_GROUPS) -Mdir $(BUILD)/top -o sim -f dv/tb/tb.f \
+		> $(BUILD)/top/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/top/build.log; exit 1)
 
 # Single top-level test, for example make top-run TEST=smoke SEED=3

@@ -6,13 +6,13 @@ build=$(realpath -m "${BUILD:-build}")/mutants
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 equivalent=dv/mutants/equivalent.tsv
-# Run a copy per core, but at most one per 3 GB of free memory, because each copy
-# compiles with two jobs and one compiler job can take over a gigabyte
-memory_workers=$(awk '/^MemAvailable:/ { print int($2 / 3145728) }' /proc/meminfo)
+# Run a copy per core within the memory the machine has free, less 2 GB for the rest. A copy
+# reserves what its build took at most with two compiler jobs: a top-level build holds its
+# translated design while it compiles, so five of them side by side exhaust 24 GB.
 workers=${MUTANT_JOBS:-$(nproc)}
-if [ -z "${MUTANT_JOBS:-}" ] && [ "$memory_workers" -lt "$workers" ]; then
-  workers=$(( memory_workers > 1 ? memory_workers : 1 ))
-fi
+budget=$(awk '/^MemAvailable:/ { print int($2 / 1048576) - 2 }' /proc/meminfo)
+top_memory=5
+unit_memory=3
 
 [ -f "$table" ] || { echo "no mutant table"; exit 1; }
 mkdir -p "$build/tmp"
@@ -148,18 +148,53 @@ mapfile -t ordered < <(printf '%s\n' "${rows[@]}" \
   | awk -F'\t' -v long="$long_units" 'BEGIN { count = split(long, names, " "); for (i = 1; i <= count; i++) rank[names[i]] = i }
       { print ($7 ~ /^top-/ ? 0 : ($7 in rank ? rank[$7] : 100)) "\t" NR "\t" $0 }' \
   | sort -t $'\t' -k1,1n -k2,2n | cut -f 3-)
-echo "== ${#rows[@]} mutants, $workers at a time"
+echo "== ${#rows[@]} mutants, at most $workers at a time within $budget GB"
 
 # Count compiler cache hits from here on
 if [ -n "${OBJCACHE:-}" ]; then
   ccache --zero-stats > /dev/null
 fi
 
-for row in "${ordered[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$workers" ]; do
-    wait -n
+# Free the memory of finished copies
+declare -A tree_memory=()
+reserved=0
+reap() {
+  local running pid
+  running=" $(jobs -rp | tr '\n' ' ') "
+  for pid in "${!tree_memory[@]}"; do
+    if [[ "$running" != *" $pid "* ]]; then
+      reserved=$((reserved - tree_memory[$pid]))
+      unset "tree_memory[$pid]"
+    fi
   done
-  run_tree "$build/tree-${row%%$'\t'*}" "$row" &
+}
+
+# Start the first waiting row that fits, in the order above, and wait for a copy to finish
+# when none does. A copy always starts on an idle machine, whatever it reserves.
+pending=("${ordered[@]}")
+while [ "${#pending[@]}" -gt 0 ]; do
+  reap
+  started=0
+  for index in "${!pending[@]}"; do
+    row=${pending[$index]}
+    test=${row##*$'\t'}
+    need=$unit_memory
+    [[ "$test" == top-* ]] && need=$top_memory
+    if [ "${#tree_memory[@]}" -ge "$workers" ]; then
+      break
+    fi
+    if [ "${#tree_memory[@]}" -eq 0 ] || [ $((reserved + need)) -le "$budget" ]; then
+      run_tree "$build/tree-${row%%$'\t'*}" "$row" &
+      tree_memory[$!]=$need
+      reserved=$((reserved + need))
+      unset "pending[$index]"
+      started=1
+    fi
+  done
+  pending=("${pending[@]}")
+  if [ "$started" -eq 0 ]; then
+    wait -n
+  fi
 done
 wait
 
