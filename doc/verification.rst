@@ -2041,10 +2041,16 @@ caught. A survivor must be proved equivalent by eqy
 
 Each fault is applied to its own copy, and through ccache its build compiles
 only the groups of C++ files that the changed line reaches. The faults of the
-tests with the longest builds start first (``range_matcher`` leads), so that
-the rows of one test build side by side. ``MUTANT_JOBS`` sets how many copies
-run at a time (by default one per core, but at most one per 3 GB of available
-memory). Each fault reports its build, run and proof times, and the summary
+tests with the longest builds start first (the top-level rows, then
+``range_matcher``), so that the rows of one test build side by side.
+``MUTANT_JOBS`` sets how many copies run at a time (by default one per core).
+Each copy also reserves memory out of what the machine has available at the
+start, less 2 GB: 5 GB for a top-level row and 3 GB for a unit row. A copy
+starts only when its reservation fits, the next row in order that fits going
+ahead of a top-level row that does not. A top-level build with two jobs peaks
+at about 4.3 GB (1.4 GB of Verilator holding the translated design while two
+compiler jobs of up to 1.4 GB run), so five of them side by side with the
+former grouping needed about 32 GB. Each fault reports its build, run and proof times, and the summary
 gives the number of compilations that the cache answered. A fault whose
 copy does not build is built once more alone after the others, and its first
 build log is printed, so that a machine short of memory or disk is told apart
@@ -2052,8 +2058,13 @@ from a fault that does not compile. A fault that fails both builds counts as
 failed. The mutants are built with the flags of ``make test``, so that the
 files a fault does not reach come from the compiler cache of its unit build.
 Verilator would group the generated C++ files by the number of build jobs,
-which differs between ``make test`` and the mutant copies on a two-core
-machine, so every unit build groups them in two (``--output-groups 2``).
+which differs between ``make test`` and the mutant copies, so every unit build
+groups them in eight (``--output-groups 8``) and the top-level build in 16
+(``--output-groups 16``). A top-level mutant in ``arn_port`` then rebuilds in
+about 92 CPU seconds with 39 of its 40 compilations from the cache, against
+about 250 with one group per job, and a ``range_matcher`` mutant in 27 against
+77 with two groups. The full builds cost about 8% more CPU time in more groups
+(516 against 478 CPU seconds for the top level).
 
 A survivor listed in ``dv/mutants/equivalent.tsv`` is compared with the
 design by ``dv/mutants/equiv.sh`` in the mutated module of port 0 alone,
