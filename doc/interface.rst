@@ -1340,7 +1340,7 @@ Ordering applies per port. The key of a request is its exact 18-bit
 (``source``, ``stream``) pair. Responses of ordered requests (``unordered`` =
 0) leave in request order per key. Request order is the order of the header
 flits on ``rx_flit`` and, within one flit, slot order. Every ordered request
-takes part, whether permitted, denied or malformed, and for a malformed header
+takes part, whether permitted, denied, refused or malformed, and for a malformed header
 the key and flag are taken from its fields as received.
 
 The ordering rules are:
@@ -1412,7 +1412,7 @@ the bound: with 1,024 live keys placed at random, the overflow table holds
 about nine of them on average.
 
 The table is full for a request when its set and the overflow table hold only
-other keys. A denied or malformed ordered request that finds the table full is
+other keys. A denied, refused or malformed ordered request that finds the table full is
 answered without a list, at once, and its set is marked until that response
 leaves. While the mark is set, every later request of that set that finds no
 entry of its own key waits, so a later request of the same key can never pass
@@ -1603,7 +1603,7 @@ is either translated under the new table or passed unchanged under the old
 one.
 
 Each port counts its outstanding requests per epoch. A header (permitted,
-denied or malformed) is counted in its translation cycle under the epoch of
+denied, refused or malformed) is counted in its translation cycle under the epoch of
 the table it read, and uncounted once its response header has left on
 ``tx_flit``. A response flit can carry four headers while a port uncounts two
 per cycle, so the uncount can follow the header by up to 16 cycles.
@@ -2480,7 +2480,7 @@ request is answered.
 
 A response may leave once it is complete and, for an ordered request, once
 the responses of every earlier request of its key have left. The oldest request
-of each key therefore always completes. A denied or malformed one is complete
+of each key therefore always completes. A denied, refused or malformed one is complete
 at once, and a permitted one when the fabric answers. The fabric always
 answers, for these reasons:
 
