@@ -376,16 +376,17 @@ Layout
 ``make pnr`` places and routes nine layout units, each at most 40,000 cells
 after synthesis and each at reduced sizes where its full size is larger. It
 runs them in the order of the table below, and ``make pnr-<unit>`` runs one.
-The ``regulator`` unit has not been laid out yet, so it has no row in the
-layout results.
 It is not part of CI. The cell counts are those printed by the synthesis step
 of ``make pnr-<unit>``. Every unit whose code has changed since release 1.0
 was laid out on the RTL with address translation: ``translate_small``,
 ``matcher_small``, ``table_small``, ``tracker_small`` (whose decisions carry
 the translation fields), ``bridge`` (whose queue record types moved to the
-package) and ``logger`` (192-bit entries). The figures of ``merger_small`` and
-``receive`` come from the release 1.0 RTL, because their code has changed only
-in comments since.
+package) and ``logger`` (192-bit entries). On the RTL with regulators
+``regulator``, ``table_small`` and ``tracker_small`` have been laid out. The
+figures of ``merger_small`` and ``receive`` come from the release 1.0 RTL, and
+both changed for the regulators: the merger carries each request's regulator
+to its retire event, and the receive unit returns a flit's credit as the flit
+leaves the head. Neither has been laid out on the RTL with regulators.
 
 .. list-table::
    :header-rows: 1
@@ -411,9 +412,10 @@ in comments since.
      - 26,104
    * - ``table_small``
      - ``arn_shared_table_syn``
-     - The registers, the region table and the statistics counters
-     - 8 regions, 4 windows
-     - 33,777
+     - The registers with the regulator window, the region table and the
+       statistics counters
+     - 8 regions, 4 windows, 16 regulators per port
+     - 34,690
    * - ``receive``
      - ``arn_flit_rx_syn``
      - ``arn_flit_rx`` with its receive buffer on 17 ``fakeregfile_64x64``,
@@ -600,15 +602,15 @@ a unit above 40,000 cells.
      - +1,232.3 ps
      - +36.7 ps
    * - ``table_small``
-     - 37,605
-     - 5,125
-     - 43.5%
-     - 36,517 of 36,517
+     - 38,321
+     - 5,204
+     - 43.2%
+     - 37,244 of 37,244
      - 0
-     - +534.9 ps
-     - +89.8 ps
-     - +883.0 ps
-     - +40.8 ps
+     - +521.8 ps
+     - +93.2 ps
+     - +884.6 ps
+     - +43.9 ps
    * - ``tracker_small``
      - 40,328
      - 5,503
@@ -640,6 +642,25 @@ a unit above 40,000 cells.
      - +252.6 ps
      - +1,061.9 ps
      - +142.5 ps
+   * - ``regulator``
+     - 32,452
+     - 3,967
+     - 40.1%
+     - 31,116 of 31,116
+     - 0
+     - +180.1 ps
+     - +103.5 ps
+     - +685.7 ps
+     - +48.2 ps
+
+``regulator`` holds the 16 regulators of one port at full size and meets
+every layout condition on its first run, on the RTL with regulators (commit
+189b26c), in 29 minutes, 18 of them in detailed routing, with five threads
+while testbench builds, three of them top-level, used the other three cores. It has 32,845 cells after
+synthesis, and detailed routing peaked at 10.5 GB of memory. Its worst setup
+path at WC runs from an outstanding count through the limit compare to the
+lane B accept output (``check_accept[1]``), which meets the output delay of
+the unit boundary.
 
 ``merger_small`` meets every layout condition at 30% utilization with a
 5 um halo, on its third completed run, which took 86 minutes, 57 of them in
@@ -669,12 +690,15 @@ beside unit builds, and detailed routing peaked at 11.5 GB. Its release 1.0
 run had met every condition as well, with +743.7 ps setup at WC and +33.3 ps
 hold at BC.
 
-``table_small`` meets every layout condition on the RTL with address
-translation, with 4 windows beside its 8 regions, in 26 minutes, 16 of them in
-detailed routing, on eight cores beside unit builds. It has 33,777 cells after
-synthesis, and detailed routing peaked at 13.6 GB of memory. Its release 1.0
-run, without windows, had met every condition as well, with +586.0 ps setup
-at WC and +47.9 ps hold at BC.
+``table_small`` meets every layout condition on the RTL with regulators
+(commit 189b26c), whose register file holds the regulator window and the
+REFUSED counters, in 36 minutes, 26 of them in detailed routing, with five
+threads while testbench builds and simulations used the other three cores. It has 34,690
+cells after synthesis, and detailed routing peaked at 12.7 GB of memory. Its
+run on the RTL with address translation, with 33,777 cells after synthesis,
+had met every condition as well, with +534.9 ps setup at WC and +40.8 ps hold
+at BC, and its release 1.0 run, without windows, with +586.0 ps setup at WC
+and +47.9 ps hold at BC.
 
 ``tracker_small`` meets every layout condition on the RTL with regulators
 (commit 9198ef9), whose records carry the regulator of each request and whose

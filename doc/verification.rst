@@ -1757,7 +1757,8 @@ These faults are not part of ``.ci/run``, so no row comes from the run of
 the proof table. The rows were measured on three states of the RTL:
 
 - The tracker and merger rows were run on the release 1.0 RTL (commit
-  b06347b). Those units and their proofs have changed only in comments since.
+  b06347b). Both units have changed since, to carry each request's regulator,
+  and these rows have not been run on the RTL with regulators.
 - The port and matcher rows, and the lowered response bound below the table,
   were run on the RTL of commit 07dd877, which already has the translation
   stage. The range matcher (its next-page bits) and the bridge (its queue

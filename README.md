@@ -102,8 +102,8 @@ The figures below were measured on the RTL with address translation, with transl
 | Worst setup slack of the regulators of one port, as above, on the RTL of commit 67bf973 | 300 ps or more | +328.1 ps (32,845 cells, 2,026 flops, worst endpoints LEVEL flops behind the fan-out of the register write strobe) | `make synth-regulator` |
 | Worst setup slack of one port, as above, on the RTL with regulators and 2,048 fault slots (commit 66c3869) | 300 ps or more | +327.1 ps (741,290 cells, the regulators 37,872 and the translation stage 55,450 of them, worst endpoints the regulators' registered BURST less RATE behind the register window) | `make synth-port` |
 | Layout of the units whose code changed since release 1.0, on the RTL with translation | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `translate_small`, `matcher_small`, `table_small`, `tracker_small`, `bridge` and `logger` meet every condition, each timed at each corner alone, with worst slacks over the six of +323.3 ps setup and +77.4 ps hold at WC and +883.0 ps setup and +32.7 ps hold at BC | `make pnr-translate_small`, `make pnr-matcher_small`, `make pnr-table_small`, `make pnr-tracker_small`, `make pnr-bridge`, `make pnr-logger` |
-| Layout of `tracker_small` on the RTL with regulators (commit 9198ef9) | as above | meets every condition, with +392.9 ps setup and +81.6 ps hold at WC and +1,170.8 ps setup and +40.6 ps hold at BC. The regulator unit, `merger_small` with 2,048 fault slots and `table_small` with the regulator window have not been laid out on the RTL with regulators | `make pnr-tracker_small` |
-| Layout of the other units, release 1.0 RTL | as above | `merger_small` and `receive`, whose code has changed only in comments since, meet every condition, with worst slacks over the two of +348.5 ps setup and +83.0 ps hold at WC and +1,018.0 ps setup and +32.4 ps hold at BC (each unit in the implementation guide) | `make pnr-merger_small`, `make pnr-receive` |
+| Layout of the units laid out again on the RTL with regulators: `tracker_small` (commit 9198ef9), `regulator` at full size and `table_small` with the regulator window (both commit 189b26c) | as above | all three meet every condition. `regulator` +180.1 ps setup and +103.5 ps hold at WC, +685.7 ps and +48.2 ps at BC. `table_small` +521.8 ps and +93.2 ps at WC, +884.6 ps and +43.9 ps at BC. `tracker_small` +392.9 ps and +81.6 ps at WC, +1,170.8 ps and +40.6 ps at BC | `make pnr-regulator`, `make pnr-table_small`, `make pnr-tracker_small` |
+| Layout of `merger_small` and `receive`, release 1.0 RTL | as above | both meet every condition, with worst slacks over the two of +348.5 ps setup and +83.0 ps hold at WC and +1,018.0 ps setup and +32.4 ps hold at BC (each unit in the implementation guide). Both changed for the regulators and have not been laid out on that RTL | `make pnr-merger_small`, `make pnr-receive` |
 | Line coverage of the shipped RTL, RTL with regulators (commit bd9d146) | 90% | 99.3% (2,408 of 2,424 lines) | `make coverage` |
 | Branch coverage of the shipped RTL, as above | 90% | 97.7% (749 of 767 branches) | `make coverage` |
 | Cover points of the test plan, as above | every bin hit or listed with its reason | 266 of 266 bins hit, the regulator bins among them | `make coverage` |
@@ -130,7 +130,7 @@ The checks of five translation tests were rewritten after that run. Each test wa
 
 Each line is a limit of the block or of its verification as built, or work still open, with the reason it stands.
 
-- Release 1.2 is not marked. On the RTL with regulators only `tracker_small` has been laid out and only the port and the regulators have been synthesized at full size. The regulator unit, `merger_small` with 2,048 fault slots and `table_small` with the regulator window still need layouts, the shared units, the merger, the range matcher and the logger need `make synth` on that RTL, the port needs it again after the per-regulator check (its figure of +327.1 ps is from commit 66c3869, whose worst path ran through the BURST less RATE registers that the check removed), and `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` (with `reg_ports`) and `make top-macros` have not been run on it.
+- Release 1.2 is not marked. On the RTL with regulators `tracker_small`, `regulator` and `table_small` have been laid out and only the port and the regulators have been synthesized at full size. `merger_small` and `receive`, which both changed for the regulators, still need layouts, the shared units, the merger, the range matcher and the logger need `make synth` on that RTL, the port needs it again after the per-regulator check (its figure of +327.1 ps is from commit 66c3869, whose worst path ran through the BURST less RATE registers that the check removed), and `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` (with `reg_ports`) and `make top-macros` have not been run on it.
 - Detailed routing of `logger` needs more memory than the 24 GB of the machine it was run on. With eight threads it was stopped by the out-of-memory killer at 24.3 GB, and `make pnr-logger` completed only from its saved global route, with four threads and 8 GB of swap space added (implementation guide, section Layout).
 - A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds. For the same reason AR or AW of the third or fourth header is valid at cycle 10, which leaves no cycle of the 10-cycle target for a further stage (`make test`, `latency` and `xlat_stage_timing`).
 - The test command takes 74 min 5 s on two cores (commit bd9d146), and `.ci/run` 74 min 8 s, within the 75-minute limit of the requirements by 52 s, and the mutant step is 40 min 3 s of it. The table grew from 52 to 76 rows with the regulators, five rows rebuild part of the top-level testbench (M54, M86, M88, M91 and M92, 230 to 280 CPU seconds each), most other rows take 40 to 160 CPU seconds each to build through the compiler cache (the regulator unit rows 5 to 40), and five rows are proved by eqy. The test step grew from 18 min 1 s to 24 min 9 s with the regulator tests and formal from 5 min 16 s to 7 min 3 s. No attempt has yet been made to cut the mutant step, which leaves no room on two cores for the tests of later features.
