@@ -344,6 +344,13 @@ force in that cycle, in loaded runs as well as at zero load.
        permitted read, permitted write, denied or refused request, no
        refusal leaves ahead of an older request of its tag, or no held read
        is passed by an ungoverned response with its header fields
+   * - ``repeated_rtags_twins`` (22)
+     - ``repeated_rtags`` with an ungoverned unordered twin of each held read,
+       at the same address and under the same tag, whose response and data
+       flits are the same as the held read's, and LIMIT 2 on the held reads'
+       regulator
+     - As ``repeated_rtags``, or no read of OUTSTANDING drops an open case of
+       the regulator model, or no decision depends on open cases
    * - ``wide_fields`` (45)
      - Regions at indices 42, 85, 99 and 127 on pages at the top of the
        40-bit page space, across the carry from BASE_LO to BASE_HI and at

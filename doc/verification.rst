@@ -662,10 +662,11 @@ The checks of the model are listed below.
    * - Response of any other request
      - It carries reason RATE
    * - Read of a regulator register
-     - PRDATA differs from the value the model holds in the setup cycle, or
-       PSLVERR is high
+     - PRDATA differs from the value that every open case holds in the setup
+       cycle, or PSLVERR is high
    * - Write of a regulator register
-     - PSLVERR differs from the rule for PARTITION and BURST
+     - PSLVERR differs from the rule for PARTITION and BURST in every open
+       case
    * - Credit pulses
      - A pulse comes with no flit held, a header flit's pulse comes less than
        two cycles after its handshake, or its headers differ from the ones
@@ -673,10 +674,15 @@ The checks of the model are listed below.
    * - Decision cycles
      - More than two headers of a port share a decision cycle
    * - Retirement
-     - A retiring header is not the one the response sink took, or it fits
-       two outstanding requests that count against different regulators
+     - A retiring header is not the one the response sink took, no open case
+       holds a request that it fits with OUTSTANDING above zero, or a port
+       would hold more than 4,096 cases
+   * - Open cases
+     - The data flits of a response, or the outcome that the ports show for a
+       ``RATE_EITHER`` decision, fit no open case
    * - End of the test
-     - An accepted request has not retired, or OUTSTANDING is not zero
+     - An accepted request has not retired, a case is still open, or
+       OUTSTANDING is not zero
    * - Statistics
      - The REFUSED total at idle differs from the refusals of the model, or
        ACCEPTED is not the sum of the four decision kinds
@@ -685,22 +691,48 @@ A retiring OK or FABRIC_ERROR header lowers OUTSTANDING of the regulator that
 accepted its request. Requests that share their requester tag can give the
 same header, and an unordered one can leave ahead of an older ordered request
 of its key, so the model does not take the oldest request with the header's
-fields. It takes the request that the scoreboard matched to the header when
-the response sink took it, by the ordering rules and the fabric responses
-seen so far. That match is made at the clock edge of the handshake, so the
-model counts the retirement at the next edge, before it keeps the state of
-that cycle, which gives the same state as counting it in the update. The
-data flits of a read can show that its header answered another request than
-the one the header was matched to, and the model then puts the retired one
-back and retires the other. A header that fits another outstanding request
-that counts against another regulator, or against none, fails the test,
-because the model cannot tell which of the two retired until the data flits
-are in. That takes two requests with the same source,
-``rtag``, stream and opcode whose responses are complete at the same time.
+fields. It takes the requests that the scoreboard found the header to fit
+when the response sink took it, by the ordering rules and the fabric
+responses seen so far. It adds the requests with the header's fields that an
+earlier open retire may have left behind, and those that the scoreboard gave
+to an earlier header while the model retired another. That match is made at the clock edge of the
+handshake, so the model counts the retirement at the next edge, before it
+keeps the state of that cycle, which gives the same state as counting it in
+the update.
+
+The response does not carry the partition, so a header that fits two
+requests counted against different regulators, or against one and none,
+leaves the retire open. The model then keeps one case for each way the open
+retires can have gone, each with its own regulator state, and every case
+must explain what the ports show:
+
+* A read of a regulator register must return the value of some case, and a
+  write must get the PSLVERR of some case.
+* The data flits of the response must fit the request that the case retired
+  for it. They are compared only with the requests that the header fitted
+  when it left, because another request of its tag can complete while they
+  follow.
+* A decision that the cases judge differently is marked ``RATE_EITHER``. It
+  counts as accepted once its AXI request is seen, as refused once the AXI
+  request of a later request passes it over, and otherwise as its response
+  shows, and that outcome must be the one of some case.
+
+Each of these drops the cases that do not explain it, and the test fails when
+none is left. Cases that reach the same state with the same requests retired
+are merged, and a retire or decision that every case agrees on is settled.
+A port may
+hold at most 4,096 cases, and the test fails beyond that.
+
 ``repeated_rtags`` holds one read of each round under a regulator, behind
 unordered requests of its tag that leave first, and refuses one request of
-each round. The REFUSED events at the statistics boundary are checked only in
-total and in each cycle's sum, not by their cycle.
+each round. Its seeds 1 to 16 and 47 pass in ``make top-run``. In seeds 1,
+10, 14 and 15, which failed before the model kept cases, the data flits of a
+read drop a case. ``repeated_rtags_twins`` gives each held read an ungoverned
+twin under its tag with the same response and data flits, and sets LIMIT 2,
+so that a case stays open until the other twin retires, a read of
+OUTSTANDING drops it or a decision depends on it. The REFUSED events at the
+statistics boundary are checked only in total and in each cycle's sum, not by
+their cycle.
 
 The scoreboard matches a refusal to a refused request of its tag only, and a
 refused request to its refusal only. A refusal can leave ahead of an older
@@ -939,6 +971,33 @@ the first row at cycle 215. The rows were run on the RTL of commit 0bbde60.
        permits, or that no request of that table may issue, in the loaded
        traffic (325 and 520 failed). In ``xlat_commit`` the zero-load probes
        fail as well.
+
+The open cases of the model were shown to fail on two deliberate test bugs in
+a scratch copy of the testbench, each switched on by a plusarg of that copy
+only, with the RTL of this repository. The twin rows ran the scratch copy's
+version of ``repeated_rtags`` with twins and LIMIT 2, which is the stimulus of
+``repeated_rtags_twins``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Deliberate test bug
+     - Test (seeds)
+     - Result
+   * - The data flits of a response keep exactly the cases that they rule
+       out
+     - ``repeated_rtags`` (1, 10, 14, 15, 47), with twins (1, 2, 3, 10, 47)
+     - Every run failed (1 to 47 errors), first on data flits that fit no
+       open case
+   * - A case that retires a regulated request of an open retire leaves
+       OUTSTANDING as it is
+     - ``repeated_rtags`` (1, 10, 14, 15, 47), with twins (1, 2, 3, 10, 47)
+     - Seven runs failed (8 to 60 errors) on reads of OUTSTANDING one high.
+       ``repeated_rtags`` seeds 1 and 47 and the twin run of seed 2 passed.
+       The bug changes a count only when such a retire ends on the
+       regulated request, and these three runs were not traced to show that
+       none did
 
 Coverage
 ========

@@ -35,6 +35,7 @@
       "order_full_churn": order_full_churn();
       "unordered_bypass": unordered_bypass();
       "repeated_rtags": repeated_rtags();
+      "repeated_rtags_twins": repeated_rtags(1'b1);
       default: found = 1'b0;
     endcase
   endtask
@@ -1275,6 +1276,7 @@
   localparam bit [SRC_W-1:0] RepeatSource = 12'h030;
   localparam bit [PART_W-1:0] RepeatRefused = 8'd1;
   localparam bit [PART_W-1:0] RepeatGoverned = 8'd2;
+  localparam int unsigned RepeatTwinLimit = 2;
 
   // One request of a random kind in its own line. Region 0 grants every access on pages 0x500
   // to 0x50F, region 1 reads only on 0x510 to 0x51F, and no region holds 0x520 to 0x52F.
@@ -1322,12 +1324,15 @@
     return req;
   endfunction
 
-  task repeated_rtags();
+  // With twins, every held read has an ungoverned twin at its address under its tag, whose
+  // response and data are the same, and its regulator refuses beyond RepeatTwinLimit
+  task repeated_rtags(bit twins = 1'b0);
     region_t regions[$];
     arn_tb_flit_source source = env.sources[0];
     arn_tb_request round[$];
     arn_tb_request flit[$];
     arn_tb_request req;
+    arn_tb_request twin;
     arn_tb_request first;
     arn_tb_request second;
     int unsigned line = 0;
@@ -1360,7 +1365,7 @@
     env.apb.write(regulator_address(0, 0, REGULATOR_CONTROL), {16'b0, RepeatRefused, 8'h01});
     env.apb.write(regulator_address(0, 1, REGULATOR_RATE), 32'h1FFFF);
     env.apb.write(regulator_address(0, 1, REGULATOR_BURST), 1000);
-    env.apb.write(regulator_address(0, 1, REGULATOR_LIMIT), 2047);
+    env.apb.write(regulator_address(0, 1, REGULATOR_LIMIT), twins ? RepeatTwinLimit : 2047);
     env.apb.write(regulator_address(0, 1, REGULATOR_CONTROL), {16'b0, RepeatGoverned, 8'h01});
 
     // Send each round under one of a few tags, so rounds overlap on a tag
@@ -1375,6 +1380,14 @@
         if (round[i].is_read() && round[i].expected_reason == RSN_NONE) begin
           env.memories[0].extra_latency[round[i].hdr.addr] = random_range(100, 400);
           round[i].hdr.partition = RepeatGoverned;
+          if (twins) begin
+            round[i].expected_reason = -1;
+            twin = source.build(OP_READ, round[i].hdr.addr, round[i].hdr.length, RepeatSource,
+                                round[i].hdr.stream, 1'b1);
+            twin.hdr.rtag = round[i].hdr.rtag;
+            twin.expected_reason = RSN_NONE;
+            round.insert(i + 1, twin);
+          end
           break;
         end
 
@@ -1455,4 +1468,10 @@
     check(refused_early != 0 && governed_passed != 0, $sformatf(
           "%0d refusals answered ahead of an older request of their tag and %0d governed reads passed by a response with their header fields, expected some of each",
           refused_early, governed_passed));
+
+    // Check that twins left cases open for a read of OUTSTANDING and for a decision
+    if (twins)
+      check(env.rate_model.narrowed[NARROW_READ] != 0 && env.rate_model.decisions_opened != 0,
+            $sformatf("twins: %0d reads of OUTSTANDING dropped cases and %0d decisions depended on open cases, expected some of each",
+                      env.rate_model.narrowed[NARROW_READ], env.rate_model.decisions_opened));
   endtask

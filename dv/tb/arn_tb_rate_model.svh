@@ -10,6 +10,16 @@ localparam bit [15:0] REGULATOR_LEVEL = 16'h10;
 localparam bit [15:0] REGULATOR_OUTSTANDING = 16'h14;
 localparam bit [15:0] REGULATOR_REFUSALS = 16'h18;
 localparam longint unsigned LEVEL_ONE = 1 << LEVEL_FRAC_W;
+localparam int unsigned MAX_RATE_BRANCHES = 4096;
+
+// What removed open cases of the regulator model
+typedef enum int unsigned {
+  NARROW_READ,
+  NARROW_WRITE,
+  NARROW_DATA,
+  NARROW_DECISION,
+  NARROW_KINDS
+} narrow_kind_e;
 
 // Kept for every regulator of every port
 typedef struct packed {
@@ -62,16 +72,90 @@ function automatic int unsigned request_cost(arn_tb_request req);
   return is_atomic(req.hdr.opcode) ? 1 : req.lines;
 endfunction
 
+// One case of the regulator model, a way that the open retires and decisions of a port can
+// have gone
+class arn_tb_rate_branch;
+  regulator_state_t regulators[NUM_REGULATORS];
+  regulator_state_t held[4][NUM_REGULATORS];
+  arn_tb_request picks[$];
+  rate_outcome_e outcomes[int unsigned];
+
+  // Per-cycle sums of the decisions
+  int unsigned cost[NUM_REGULATORS];
+  int unsigned taken[NUM_REGULATORS];
+  int unsigned refused[NUM_REGULATORS];
+  int unsigned refused_before[NUM_REGULATORS];
+
+  function arn_tb_rate_branch copy();
+    arn_tb_rate_branch other = new();
+    other.regulators = regulators;
+    other.held = held;
+    other.picks = picks;
+    other.outcomes = outcomes;
+    other.cost = cost;
+    other.taken = taken;
+    other.refused = refused;
+    other.refused_before = refused_before;
+    return other;
+  endfunction
+
+  function int pick_index(arn_tb_request req);
+    foreach (picks[i]) if (picks[i] == req) return i;
+    return -1;
+  endfunction
+
+  function rate_outcome_e outcome(arn_tb_request req);
+    if (req.rate_outcome == RATE_EITHER && outcomes.exists(req.seq)) return outcomes[req.seq];
+    return req.rate_outcome;
+  endfunction
+
+  // Regulator whose OUTSTANDING a retire of req lowers, -1 for none, -2 when req was refused
+  function int counted_by(arn_tb_request req);
+    case (outcome(req))
+      RATE_ACCEPTED: return req.regulator;
+      RATE_REFUSED: return -2;
+      default: return -1;
+    endcase
+  endfunction
+
+  // Whether two branches lead to the same checks from cycle on
+  function bit same_as(arn_tb_rate_branch other, longint unsigned cycle);
+    if (picks.size() != other.picks.size() || outcomes.num() != other.outcomes.num()) return 1'b0;
+    foreach (regulators[r])
+      if (regulators[r] != other.regulators[r] || held[cycle%4][r] != other.held[cycle%4][r] ||
+          refused_before[r] != other.refused_before[r])
+        return 1'b0;
+    foreach (picks[i]) if (other.pick_index(picks[i]) < 0) return 1'b0;
+    foreach (outcomes[seq])
+      if (!other.outcomes.exists(seq) || other.outcomes[seq] != outcomes[seq]) return 1'b0;
+    return 1'b1;
+  endfunction
+endclass
+
+// A retiring response header that fits requests counted in different places
+class arn_tb_rate_retire;
+  arn_tb_left_header left;
+  arn_tb_request candidates[$];
+  longint unsigned cycle;
+  bit resolved;
+endclass
+
 class arn_tb_rate_model;
   arn_tb_model model;
   arn_tb_scoreboard sb;
   int unsigned num_regulators;
 
+  // State of every port's first branch, for the tests and the cover points
   regulator_bank_t regulators;
 
-  // State held in each of the last cycles, for reads that sample their setup cycle
+  // The same in each of the last cycles, for reads that sample their setup cycle
   regulator_bank_t held[4];
   longint unsigned held_cycle[4];
+
+  // Branches of each port, one unless a retire or a decision is still open
+  arn_tb_rate_branch branches[NUM_PORTS][$];
+  arn_tb_rate_retire open_retires[NUM_PORTS][$];
+  arn_tb_request unsettled[NUM_PORTS][$];
 
   // Flits taken on rx_flit awaiting their credit pulse, and headers awaiting their flit's pulse
   rx_flit_t rx_flits[NUM_PORTS][$];
@@ -91,9 +175,6 @@ class arn_tb_rate_model;
   rsp_hdr_t retiring[NUM_PORTS][$];
   int unsigned tx_data_left[NUM_PORTS];
 
-  // Refusals of the cycle before, which reach REFUSALS one cycle late
-  int unsigned refused_before[NUM_PORTS][NUM_REGULATORS];
-
   // Requests accepted in this cycle, for the cover points of writes
   int unsigned taken_now[NUM_PORTS][NUM_REGULATORS];
 
@@ -109,6 +190,10 @@ class arn_tb_rate_model;
   longint unsigned retired_requests[NUM_PORTS];
   int unsigned writes_refused;
   int unsigned reads_checked;
+  int unsigned retires_opened;
+  int unsigned decisions_opened;
+  int unsigned narrowed[NARROW_KINDS];
+  int unsigned branch_peak;
 
   // Reads of a port whose value differs from the same word of another port, settings and state
   int unsigned reads_unlike[NUM_PORTS][NUM_PORTS][2];
@@ -123,12 +208,22 @@ class arn_tb_rate_model;
   endfunction
 
   function void reset_state();
+    arn_tb_rate_branch branch;
     foreach (regulators[p, r]) begin
       regulators[p][r] = regulator_reset_value();
-      refused_before[p][r] = 0;
       accepted_requests[p][r] = 0;
       accepted_beats[p][r] = 0;
       refused_requests[p][r] = 0;
+    end
+    foreach (branches[p]) begin
+      branch = new();
+      branch.regulators = regulators[p];
+      foreach (branch.held[c]) branch.held[c] = regulators[p];
+      foreach (branch.refused_before[r]) branch.refused_before[r] = 0;
+      branches[p].delete();
+      branches[p].push_back(branch);
+      open_retires[p].delete();
+      unsettled[p].delete();
     end
     foreach (rx_flits[p]) begin
       rx_flits[p].delete();
@@ -142,7 +237,6 @@ class arn_tb_rate_model;
       if (sb != null) begin
         sb.left_headers[p].delete();
         sb.left_unanswered[p].delete();
-        sb.left_recount[p].delete();
       end
       tx_data_left[p] = 0;
       ungoverned_requests[p] = 0;
@@ -152,16 +246,7 @@ class arn_tb_rate_model;
     history_index = (sb != null) ? sb.history.size() : 0;
   endfunction
 
-  // Value of a regulator register held in a cycle, or 0 for reserved and unmapped words
-  function bit [31:0] register_value(bit [15:0] addr, longint unsigned cycle);
-    regulator_state_t state;
-    int unsigned port = (addr - REG_REGULATOR_BASE) / 16'h200;
-    int unsigned index = ((addr - REG_REGULATOR_BASE) % 16'h200) / 16'h20;
-    bit [15:0] offset = addr % 16'h20;
-    if (index >= num_regulators) return '0;
-    if (held_cycle[cycle%4] != cycle)
-      report_error($sformatf("regulator model holds no state for cycle %0d", cycle));
-    state = held[cycle%4][port][index];
+  function bit [31:0] field_value(regulator_state_t state, bit [15:0] offset);
     case (offset)
       REGULATOR_CONTROL: return {16'b0, state.partition, 7'b0, state.enable};
       REGULATOR_RATE: return 32'(state.rate);
@@ -174,9 +259,23 @@ class arn_tb_rate_model;
     endcase
   endfunction
 
+  // Value of a regulator register held in a cycle by a branch, or by the first branch when none
+  // is given, and 0 for reserved and unmapped words
+  function bit [31:0] register_value(bit [15:0] addr, longint unsigned cycle,
+                                     arn_tb_rate_branch branch = null);
+    int unsigned port = (addr - REG_REGULATOR_BASE) / 16'h200;
+    int unsigned index = ((addr - REG_REGULATOR_BASE) % 16'h200) / 16'h20;
+    if (index >= num_regulators) return '0;
+    if (held_cycle[cycle%4] != cycle)
+      report_error($sformatf("regulator model holds no state for cycle %0d", cycle));
+    if (branch != null) return field_value(branch.held[cycle%4][index], addr % 16'h20);
+    return field_value(held[cycle%4][port][index], addr % 16'h20);
+  endfunction
+
   // Value a read with its access phase in cycle access_cycle must return
-  function bit [31:0] expected_read(bit [15:0] addr, longint unsigned access_cycle);
-    return register_value(addr & 16'hFFFC, access_cycle - 1);
+  function bit [31:0] expected_read(bit [15:0] addr, longint unsigned access_cycle,
+                                    arn_tb_rate_branch branch = null);
+    return register_value(addr & 16'hFFFC, access_cycle - 1, branch);
   endfunction
 
   function regulator_state_t state_of(int unsigned port, int unsigned index);
@@ -192,19 +291,19 @@ class arn_tb_rate_model;
 
   // One clock cycle, in the order the specification applies its rules
   function void step(longint unsigned cycle);
-    int unsigned cost[NUM_PORTS][NUM_REGULATORS];
-    int unsigned taken[NUM_PORTS][NUM_REGULATORS];
-    int unsigned refused[NUM_PORTS][NUM_REGULATORS];
     apb_seen_t access;
-    bit write_accepted;
-    regulator_state_t written;
+    int unsigned port;
 
     // Count the retirements of the cycle before, now that the response sink has matched them
     if (cfg_vif.mon.rst_n === 1'b1)
       foreach (retiring[p]) begin
-        recount(p);
+        observe_outcomes(p);
         count_retired(p, cycle - 1);
+        resolve_retires(p);
+        settle(p, cycle - 1);
       end
+    foreach (branches[p]) foreach (branches[p][b]) branches[p][b].held[cycle%4] = branches[p][b].regulators;
+    mirror();
     held[cycle%4] = regulators;
     held_cycle[cycle%4] = cycle;
     if (cfg_vif.mon.rst_n !== 1'b1) begin
@@ -212,11 +311,7 @@ class arn_tb_rate_model;
       return;
     end
 
-    foreach (cost[p, r]) begin
-      cost[p][r] = 0;
-      taken[p][r] = 0;
-      refused[p][r] = 0;
-    end
+    foreach (branches[p]) foreach (branches[p][b]) clear_sums(branches[p][b]);
     pull_requests();
     sample_apb(cycle, access);
     foreach (write_now[p]) write_now[p] = 1'b0;
@@ -231,25 +326,42 @@ class arn_tb_rate_model;
                                link_vifs[p].mon.cycle, cycle));
       take_rx(p, cycle);
       look_up(p, cycle);
-      decide(p, cycle, cost[p], taken[p], refused[p]);
+      decide(p, cycle);
       retire(p);
     end
 
     // Update every regulator at the end of the cycle
-    foreach (regulators[p, r]) update(p, r, cost[p][r], taken[p][r]);
-    taken_now = taken;
+    foreach (branches[p]) foreach (branches[p][b]) update(p, branches[p][b]);
+    foreach (taken_now[p]) taken_now[p] = branches[p][0].taken;
 
     // A write acts on the updated state
     if (access.cycle == cycle) begin
-      if (access.write && is_regulator_address(access.addr)) apply_write(access);
+      if (access.write && is_regulator_address(access.addr)) begin
+        port = (access.addr - REG_REGULATOR_BASE) / 16'h200;
+        foreach (branches[port][b]) apply_write(branches[port][b], access, b == 0);
+      end
       if (access.write && access.addr == REG_STATS_CLEAR && access.wdata[0]) begin
-        foreach (regulators[p, r]) begin
-          if (regulators[p][r].refusals != 0) coverage.on_regulator(COV_RATE_CLEAR);
-          regulators[p][r].refusals = '0;
+        foreach (branches[p]) foreach (branches[p][b]) foreach (branches[p][b].regulators[r]) begin
+          if (b == 0 && branches[p][b].regulators[r].refusals != 0)
+            coverage.on_regulator(COV_RATE_CLEAR);
+          branches[p][b].regulators[r].refusals = '0;
         end
       end
     end
-    refused_before = refused;
+    foreach (branches[p]) foreach (branches[p][b]) branches[p][b].refused_before = branches[p][b].refused;
+    mirror();
+  endfunction
+
+  function void mirror();
+    foreach (regulators[p]) regulators[p] = branches[p][0].regulators;
+  endfunction
+
+  function void clear_sums(arn_tb_rate_branch branch);
+    foreach (branch.cost[r]) begin
+      branch.cost[r] = 0;
+      branch.taken[r] = 0;
+      branch.refused[r] = 0;
+    end
   endfunction
 
   // Headers handed over by the flit sources, in request order per port
@@ -261,10 +373,24 @@ class arn_tb_rate_model;
     end
   endfunction
 
+  // Keep the branches of a port that explain what the port showed. When none does, the check
+  // fails and every branch is kept, so that one error does not hide the checks behind it.
+  function bit narrow(int unsigned port, narrow_kind_e kind, bit keep[$], string message);
+    arn_tb_rate_branch kept[$];
+    foreach (branches[port][b]) if (keep[b]) kept.push_back(branches[port][b]);
+    check(kept.size() != 0, message);
+    if (kept.size() == 0) return 1'b0;
+    if (kept.size() < branches[port].size()) narrowed[kind]++;
+    branches[port] = kept;
+    return 1'b1;
+  endfunction
+
   // APB access phase of this cycle, checked for regulator reads and refused writes
   function void sample_apb(longint unsigned cycle, output apb_seen_t access);
     bit [31:0] expected;
     bit refuse;
+    bit keep[$];
+    int unsigned port;
     access = '{write: 1'b0, addr: '0, wdata: '0, strobe: '0, rdata: '0, slverr: 1'b0, cycle: 0};
     if (!(cfg_vif.mon.psel && cfg_vif.mon.penable && cfg_vif.mon.pready)) return;
     access.write = cfg_vif.mon.pwrite;
@@ -276,21 +402,29 @@ class arn_tb_rate_model;
     access.cycle = cycle;
     if (keep_accesses) accesses.push_back(access);
     if (!is_regulator_address(access.addr)) return;
+    port = (access.addr - REG_REGULATOR_BASE) / 16'h200;
 
-    // Reads return the value held in their setup cycle
+    // Reads return the value held in their setup cycle, in one of the branches
     if (!access.write) begin
       expected = expected_read(access.addr, cycle);
       reads_checked++;
       count_unlike(access.addr, cycle, expected);
-      check(access.rdata == expected && !access.slverr, $sformatf(
-            "read of 0x%04h at cycle %0d returned 0x%08h (PSLVERR %0d), regulator model gives 0x%08h",
-            access.addr, cycle, access.rdata, access.slverr, expected));
+      foreach (branches[port][b])
+        keep.push_back(access.rdata == expected_read(access.addr, cycle, branches[port][b]) &&
+                       !access.slverr);
+      void'(narrow(port, NARROW_READ, keep, $sformatf(
+            "read of 0x%04h at cycle %0d returned 0x%08h (PSLVERR %0d), regulator model gives 0x%08h%s",
+            access.addr, cycle, access.rdata, access.slverr, expected,
+            branches[port].size() > 1 ? $sformatf(" in the first of %0d open cases", branches[port].size()) : "")));
       return;
     end
-    refuse = write_refused(access, cycle);
-    check(access.slverr == refuse, $sformatf(
-          "write of 0x%08h strobe 0x%0h to 0x%04h at cycle %0d answered with PSLVERR %0d, regulator model gives %0d",
-          access.wdata, access.strobe, access.addr, cycle, access.slverr, refuse));
+    foreach (branches[port][b])
+      keep.push_back(access.slverr == write_refused(branches[port][b], access, cycle, b == 0));
+    refuse = write_refused(branches[port][0], access, cycle, 1'b0);
+    void'(narrow(port, NARROW_WRITE, keep, $sformatf(
+          "write of 0x%08h strobe 0x%0h to 0x%04h at cycle %0d answered with PSLVERR %0d, regulator model gives %0d%s",
+          access.wdata, access.strobe, access.addr, cycle, access.slverr, refuse,
+          branches[port].size() > 1 ? $sformatf(" in the first of %0d open cases", branches[port].size()) : "")));
   endfunction
 
   // Count the other ports whose same word holds another value, so a test can tell whether a
@@ -313,43 +447,43 @@ class arn_tb_rate_model;
   endfunction
 
   // A PARTITION change with requests outstanding, or a BURST below 3, is refused
-  function bit write_refused(apb_seen_t access, longint unsigned cycle);
-    int unsigned port = (access.addr - REG_REGULATOR_BASE) / 16'h200;
+  function bit write_refused(arn_tb_rate_branch branch, apb_seen_t access, longint unsigned cycle,
+                             bit sample);
     int unsigned index = ((access.addr - REG_REGULATOR_BASE) % 16'h200) / 16'h20;
     bit [15:0] offset = access.addr % 16'h20;
     regulator_state_t state;
     bit [31:0] word;
     if (index >= num_regulators) return 1'b0;
-    state = held[cycle%4][port][index];
-    word = merged_word(access, register_value(access.addr, cycle));
+    state = branch.held[cycle%4][index];
+    word = merged_word(access, register_value(access.addr, cycle, branch));
     if (offset == REGULATOR_CONTROL && word[15:8] != state.partition && state.outstanding != 0) begin
-      coverage.on_regulator(COV_RATE_PARTITION_REFUSED);
+      if (sample) coverage.on_regulator(COV_RATE_PARTITION_REFUSED);
       return 1'b1;
     end
     if (offset == REGULATOR_BURST && word[BURST_W-1:0] < MIN_BURST) begin
-      coverage.on_regulator(COV_RATE_BURST_REFUSED);
+      if (sample) coverage.on_regulator(COV_RATE_BURST_REFUSED);
       return 1'b1;
     end
     return 1'b0;
   endfunction
 
-  function void apply_write(apb_seen_t access);
+  function void apply_write(arn_tb_rate_branch branch, apb_seen_t access, bit sample);
     int unsigned port = (access.addr - REG_REGULATOR_BASE) / 16'h200;
     int unsigned index = ((access.addr - REG_REGULATOR_BASE) % 16'h200) / 16'h20;
     bit [15:0] offset = access.addr % 16'h20;
     regulator_state_t state;
     bit [31:0] word;
-    if (index >= num_regulators || write_refused(access, access.cycle)) begin
-      if (index < num_regulators) writes_refused++;
+    if (index >= num_regulators || write_refused(branch, access, access.cycle, sample)) begin
+      if (index < num_regulators && sample) writes_refused++;
       return;
     end
-    state = regulators[port][index];
-    word = merged_word(access, register_value(access.addr, access.cycle));
+    state = branch.regulators[index];
+    word = merged_word(access, register_value(access.addr, access.cycle, branch));
     case (offset)
       REGULATOR_CONTROL: begin
         if (word[0] && !state.enable) begin
           state.level = LEVEL_W'(longint'(state.burst) * LEVEL_ONE);
-          coverage.on_regulator(COV_RATE_ENABLE_LEVEL);
+          if (sample) coverage.on_regulator(COV_RATE_ENABLE_LEVEL);
         end
         state.enable = word[0];
         state.partition = word[15:8];
@@ -359,14 +493,14 @@ class arn_tb_rate_model;
         state.burst = word[BURST_W-1:0];
         if (state.level > longint'(state.burst) * LEVEL_ONE) begin
           state.level = LEVEL_W'(longint'(state.burst) * LEVEL_ONE);
-          coverage.on_regulator(COV_RATE_BURST_CLAMP);
-          if (taken_now[port][index] == 2) coverage.on_regulator(COV_RATE_BURST_CLAMP_PAIR);
+          if (sample) coverage.on_regulator(COV_RATE_BURST_CLAMP);
+          if (sample && taken_now[port][index] == 2) coverage.on_regulator(COV_RATE_BURST_CLAMP_PAIR);
         end
       end
       REGULATOR_LIMIT: state.limit = word[LIMIT_W-1:0];
       default: ;
     endcase
-    regulators[port][index] = state;
+    branch.regulators[index] = state;
   endfunction
 
   // Framing of rx_flit and the credit pulses that fix every header's timing
@@ -458,15 +592,15 @@ class arn_tb_rate_model;
   endfunction
 
   // Check the headers decided in this cycle, lane A first
-  function void decide(int unsigned port, longint unsigned cycle,
-                       ref int unsigned cost[NUM_REGULATORS], ref int unsigned taken[NUM_REGULATORS],
-                       ref int unsigned refused[NUM_REGULATORS]);
+  function void decide(int unsigned port, longint unsigned cycle);
     arn_tb_request lanes[$];
     arn_tb_request req;
+    arn_tb_rate_branch first;
+    rate_outcome_e outcomes[$];
     regulator_state_t state;
-    longint unsigned level;
     longint unsigned need;
     bit alone_fits;
+    bit agreed;
     while (decisions[port].size() != 0 && decisions[port][0].decision_cycle <= cycle) begin
       req = decisions[port].pop_front();
       check(req.decision_cycle == cycle, $sformatf("port %0d: decision of %s due at %0d missed",
@@ -494,15 +628,33 @@ class arn_tb_rate_model;
         continue;
       end
 
+      // Judge the request in every branch
+      outcomes.delete();
+      agreed = 1'b1;
+      foreach (branches[port][b]) begin
+        outcomes.push_back(judge(branches[port][b], req));
+        if (outcomes[b] != outcomes[0]) agreed = 1'b0;
+      end
+
+      // An outcome that the branches disagree on waits for the response or the AXI request
+      if (!agreed) begin
+        req.rate_outcome = RATE_EITHER;
+        foreach (branches[port][b]) branches[port][b].outcomes[req.seq] = outcomes[b];
+        unretired[port].push_back(req);
+        unsettled[port].push_back(req);
+        decisions_opened++;
+        $display("[%0d] port %0d: regulator %0d decision of %s depends on %0d open cases",
+                 cycle, port, req.regulator, req.describe(), branches[port].size());
+        continue;
+      end
+
       // Lane B sees what lane A took from its regulator in this cycle
-      state = regulators[port][req.regulator];
+      first = branches[port][0];
+      state = first.regulators[req.regulator];
       need = longint'(request_cost(req)) * LEVEL_ONE;
-      level = state.level - longint'(cost[req.regulator]) * LEVEL_ONE;
       alone_fits = state.level >= need && state.outstanding < state.limit;
-      if (level >= need && longint'(state.outstanding) + taken[req.regulator] < state.limit) begin
-        req.rate_outcome = RATE_ACCEPTED;
-        cost[req.regulator] += request_cost(req);
-        taken[req.regulator]++;
+      req.rate_outcome = outcomes[0];
+      if (req.rate_outcome == RATE_ACCEPTED) begin
         unretired[port].push_back(req);
         accepted_requests[port][req.regulator]++;
         accepted_beats[port][req.regulator] += request_cost(req);
@@ -513,8 +665,6 @@ class arn_tb_rate_model;
             lanes[0].regulator == req.regulator)
           coverage.on_regulator(COV_RATE_A_REFUSED_B_ACCEPTED);
       end else begin
-        req.rate_outcome = RATE_REFUSED;
-        refused[req.regulator]++;
         refused_requests[port][req.regulator]++;
         req.issue_ruled_out = 1'b1;
         sb.remove_waiting(port, req);
@@ -524,13 +674,27 @@ class arn_tb_rate_model;
         else coverage.on_regulator(COV_RATE_REFUSED_LIMIT);
         if (state.rate == 0) coverage.on_regulator(COV_RATE_ZERO_RATE);
       end
-      if (!regulators[port][req.regulator].enable ||
-          regulators[port][req.regulator].partition != req.hdr.partition)
+      if (!state.enable || state.partition != req.hdr.partition)
         coverage.on_regulator(COV_RATE_STALE_LOOKUP);
       if (write_now[port] && write_offset_now[port] inside {REGULATOR_RATE, REGULATOR_BURST,
                                                               REGULATOR_LIMIT})
         coverage.on_regulator(COV_RATE_WRITE_AT_DECISION);
     end
+  endfunction
+
+  // Outcome of a governed request in one branch, with what lane A took in this cycle, and its
+  // share of the cycle's sums
+  function rate_outcome_e judge(arn_tb_rate_branch branch, arn_tb_request req);
+    regulator_state_t state = branch.regulators[req.regulator];
+    longint unsigned need = longint'(request_cost(req)) * LEVEL_ONE;
+    longint unsigned level = state.level - longint'(branch.cost[req.regulator]) * LEVEL_ONE;
+    if (level >= need && longint'(state.outstanding) + branch.taken[req.regulator] < state.limit) begin
+      branch.cost[req.regulator] += request_cost(req);
+      branch.taken[req.regulator]++;
+      return RATE_ACCEPTED;
+    end
+    branch.refused[req.regulator]++;
+    return RATE_REFUSED;
   endfunction
 
   // Response headers retire two per cycle, oldest first, counting a flit leaving in this cycle
@@ -554,48 +718,80 @@ class arn_tb_rate_model;
     end
   endfunction
 
-  // Whether two permitted requests count against the same regulator until they retire
-  function bit same_count(arn_tb_request a, arn_tb_request b);
-    if (a.rate_outcome != RATE_ACCEPTED || b.rate_outcome != RATE_ACCEPTED)
-      return a.rate_outcome != RATE_ACCEPTED && b.rate_outcome != RATE_ACCEPTED;
-    return a.regulator == b.regulator;
-  endfunction
-
   function int unretired_index(int unsigned port, arn_tb_request req);
     foreach (unretired[port][i]) if (unretired[port][i] == req) return i;
     return -1;
   endfunction
 
-  // The data flits of a response can show that its header answered another request than the
-  // one retired for it. Put that one back and retire the other instead.
-  function void recount(int unsigned port);
-    arn_tb_left_header left;
-    int index;
-    while (sb.left_recount[port].size() != 0) begin
-      left = sb.left_recount[port].pop_front();
-      index = unretired_index(port, left.answered);
-      if (index < 0 || unretired_index(port, left.counted) >= 0) continue;
-      unretired[port].delete(index);
-      unretired[port].push_back(left.counted);
-      if (left.counted.rate_outcome == RATE_ACCEPTED)
-        regulators[port][left.counted.regulator].outstanding++;
-      if (left.answered.rate_outcome == RATE_ACCEPTED)
-        regulators[port][left.answered.regulator].outstanding--;
-      left.answered.rate_retire_cycle = left.counted.rate_retire_cycle;
-      left.counted.rate_retire_cycle = 0;
-      left.counted = left.answered;
+  function bit holds(arn_tb_request list[$], arn_tb_request req);
+    foreach (list[i]) if (list[i] == req) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A decision that the branches disagree on is settled by its AXI request, by an AXI request
+  // of a later permitted request that passed it over, or by its response
+  function void observe_outcomes(int unsigned port);
+    rate_outcome_e seen;
+    arn_tb_request req;
+    bit keep[$];
+    for (int i = 0; i < unsettled[port].size(); i++) begin
+      req = unsettled[port][i];
+      if (req.bursts_issued != 0) seen = RATE_ACCEPTED;
+      else if (req.issue_ruled_out) seen = RATE_REFUSED;
+      else if (!req.responded) continue;
+      else if (req.response.status == ST_FAULT && req.response.reason == RSN_RATE) seen = RATE_REFUSED;
+      else seen = RATE_ACCEPTED;
+      keep.delete();
+      foreach (branches[port][b]) keep.push_back(branches[port][b].outcome(req) == seen);
+      void'(narrow(port, NARROW_DECISION, keep, $sformatf(
+            "port %0d: regulator %0d %s %s, which no open case of the regulator model gives",
+            port, req.regulator, seen == RATE_ACCEPTED ? "accepted" : "refused", req.describe())));
     end
   endfunction
 
-  // Retire the headers that left in cycle, by the requests the scoreboard matched them to.
-  // Requests that share their requester tag with another outstanding request can give the same
-  // header, and the oldest with the header's fields need not be the one answered, so the match
-  // is taken from the scoreboard, which knows the ordering rules and the fabric responses.
+  // Requests that a retiring header can have answered: those the scoreboard found fitting when
+  // the header left, those that an open retire may have left behind, and those that the
+  // scoreboard gave an earlier header with the same fields while the model retired another
+  function void retire_candidates(int unsigned port, arn_tb_left_header left, longint unsigned cycle,
+                                  ref arn_tb_request candidates[$]);
+    line_t no_data[$];
+    candidates.delete();
+    foreach (left.fitting[i])
+      if (unretired_index(port, left.fitting[i]) >= 0) candidates.push_back(left.fitting[i]);
+    foreach (unretired[port][i])
+      if (unretired[port][i].responded && !holds(candidates, unretired[port][i]) &&
+          unretired[port][i].response_cycle < cycle &&
+          unretired[port][i].hdr.source == left.rsp.source && unretired[port][i].hdr.rtag == left.rsp.rtag &&
+          sb.response_fits(unretired[port][i], left.rsp, 1'b0, no_data, cycle))
+        candidates.push_back(unretired[port][i]);
+    if (candidates.size() == 0 && left.pick != null && unretired_index(port, left.pick) >= 0)
+      candidates.push_back(left.pick);
+    if (candidates.size() == 0)
+      foreach (unretired[port][i])
+        if (candidates.size() == 0 && unretired[port][i].hdr.source == left.rsp.source &&
+            unretired[port][i].hdr.rtag == left.rsp.rtag && unretired[port][i].hdr.stream == left.rsp.stream &&
+            unretired[port][i].hdr.opcode == left.rsp.opcode)
+          candidates.push_back(unretired[port][i]);
+    foreach (open_retires[port][o])
+      foreach (open_retires[port][o].candidates[i])
+        if (!holds(candidates, open_retires[port][o].candidates[i]) &&
+            unretired_index(port, open_retires[port][o].candidates[i]) >= 0 &&
+            sb.response_fits(open_retires[port][o].candidates[i], left.rsp, 1'b0, no_data, cycle))
+          candidates.push_back(open_retires[port][o].candidates[i]);
+  endfunction
+
+  // Retire the headers that left in cycle. Requests that share their requester tag can give the
+  // same header, so every branch is split on each request that the header fits and that the
+  // branch still holds. The branches come together again once later retires, data flits,
+  // register reads or decisions leave one way.
   function void count_retired(int unsigned port, longint unsigned cycle);
     rsp_hdr_t rsp;
     arn_tb_left_header left;
-    arn_tb_request req;
-    int index;
+    arn_tb_rate_retire open;
+    arn_tb_rate_branch grown[$];
+    arn_tb_rate_branch child;
+    string names;
+    int where;
     while (retiring[port].size() != 0) begin
       rsp = retiring[port].pop_front();
       if (sb.left_headers[port].size() == 0) begin
@@ -608,59 +804,175 @@ class arn_tb_rate_model;
             "port %0d: response header retired at cycle %0d (src 0x%0h rtag 0x%0h) is not the one the response sink took (src 0x%0h rtag 0x%0h)",
             port, cycle, rsp.source, rsp.rtag, left.rsp.source, left.rsp.rtag));
       if (!(rsp.status inside {ST_OK, ST_FABRIC_ERROR})) continue;
+      open = new();
+      open.left = left;
+      open.cycle = cycle;
+      retire_candidates(port, left, cycle, open.candidates);
+      if (open.candidates.size() == 0) continue;
 
-      // Take the scoreboard's match, with the data flits when they are in, else the oldest
-      // request with the header's fields
-      if (left.answered != null) index = unretired_index(port, left.answered);
-      else index = (left.pick != null) ? unretired_index(port, left.pick) : -1;
-      if (index < 0)
-        foreach (unretired[port][i])
-          if (index < 0 && unretired[port][i].hdr.source == rsp.source &&
-              unretired[port][i].hdr.rtag == rsp.rtag && unretired[port][i].hdr.stream == rsp.stream &&
-              unretired[port][i].hdr.opcode == rsp.opcode)
-            index = i;
-      if (index < 0) continue;
-      req = unretired[port][index];
-
-      // Another request that the header fits and that counts elsewhere leaves the count open
-      foreach (left.fitting[i])
-        if (left.fitting[i] != req && unretired_index(port, left.fitting[i]) >= 0 &&
-            !same_count(left.fitting[i], req))
-          report_error($sformatf(
-                       "port %0d: response header at cycle %0d fits %s and %s, which count against different regulators, so the regulator model cannot tell which retired",
-                       port, cycle, req.describe(), left.fitting[i].describe()));
-      unretired[port].delete(index);
-      left.counted = req;
-      req.rate_retire_cycle = cycle;
-      if (req.rate_outcome != RATE_ACCEPTED) continue;
-      if (regulators[port][req.regulator].outstanding == 0) begin
-        report_error($sformatf("port %0d regulator %0d: %s retired with none outstanding", port,
-                               req.regulator, req.describe()));
+      // Split every branch on the candidates it holds
+      grown.delete();
+      foreach (branches[port][b])
+        foreach (open.candidates[i]) begin
+          where = branches[port][b].counted_by(open.candidates[i]);
+          if (branches[port][b].pick_index(open.candidates[i]) >= 0 || where == -2) continue;
+          if (where >= 0 && branches[port][b].regulators[where].outstanding == 0) continue;
+          child = branches[port][b].copy();
+          child.picks.push_back(open.candidates[i]);
+          if (where >= 0) child.regulators[where].outstanding--;
+          grown.push_back(child);
+        end
+      if (grown.size() == 0) begin
+        names = "";
+        foreach (open.candidates[i])
+          names = {names, (i == 0) ? "" : ", ", open.candidates[i].describe(), $sformatf(
+                   " (regulator %0d)", open.candidates[i].rate_outcome == RATE_ACCEPTED ?
+                   open.candidates[i].regulator : -1)};
+        report_error($sformatf("port %0d: response header at cycle %0d retired with none outstanding for %s",
+                               port, cycle, names));
         continue;
       end
-      regulators[port][req.regulator].outstanding--;
-      if (held_cycle[cycle%4] == cycle && !held[cycle%4][port][req.regulator].enable)
-        coverage.on_regulator(COV_RATE_RETIRE_DISABLED);
+      if (grown.size() > MAX_RATE_BRANCHES) begin
+        report_error($sformatf("port %0d: regulator model would hold %0d open cases at cycle %0d, more than %0d",
+                               port, grown.size(), cycle, MAX_RATE_BRANCHES));
+        continue;
+      end
+      branches[port] = grown;
+      open_retires[port].push_back(open);
+      if (grown.size() > 1) retires_opened++;
+      if (grown.size() > branch_peak) branch_peak = grown.size();
     end
   endfunction
 
-  function void update(int unsigned port, int unsigned index, int unsigned cost,
-                       int unsigned taken);
-    regulator_state_t state = regulators[port][index];
-    longint level = longint'(state.level) - longint'(cost) * LEVEL_ONE + longint'(state.rate);
-    longint cap = longint'(state.burst) * LEVEL_ONE;
-    if (level > cap) level = cap;
-    if (level < 0) report_error($sformatf("port %0d regulator %0d level below zero", port, index));
-    state.level = LEVEL_W'(level);
-    state.outstanding = OUTSTANDING_W'(longint'(state.outstanding) + taken);
-    state.refusals += refused_before[port][index];
-    regulators[port][index] = state;
+  // Once the data flits of an open retire are in, keep the branches whose pick they fit. A
+  // branch that gave the fitting request to another open retire trades the two picks, and one
+  // that holds it with the same count takes it instead, because neither changes its state.
+  function void resolve_retires(int unsigned port);
+    arn_tb_rate_retire open;
+    arn_tb_request fits[$];
+    arn_tb_request pick;
+    arn_tb_rate_branch branch;
+    bit keep[$];
+    int other;
+    foreach (open_retires[port][e]) begin
+      open = open_retires[port][e];
+      if (open.resolved || !open.left.data_in) continue;
+      open.resolved = 1'b1;
+
+      // One branch has nothing to choose, and the scoreboard checks the data flits
+      if (branches[port].size() == 1) continue;
+      fits.delete();
+      foreach (open.candidates[i])
+        if (sb.response_fits(open.candidates[i], open.left.rsp, 1'b1, open.left.data, open.cycle))
+          fits.push_back(open.candidates[i]);
+      if (fits.size() == 0) continue;
+      keep.delete();
+      foreach (branches[port][b]) begin
+        branch = branches[port][b];
+        pick = branch.picks[e];
+        keep.push_back(holds(fits, pick));
+        foreach (fits[f]) begin
+          if (keep[b]) break;
+          other = branch.pick_index(fits[f]);
+          if (other >= 0 && holds(open_retires[port][other].candidates, pick)) begin
+            branch.picks[other] = pick;
+            branch.picks[e] = fits[f];
+            keep[b] = 1'b1;
+          end else if (other < 0 && unretired_index(port, fits[f]) >= 0 &&
+                       branch.counted_by(fits[f]) == branch.counted_by(pick)) begin
+            branch.picks[e] = fits[f];
+            keep[b] = 1'b1;
+          end
+        end
+      end
+      void'(narrow(port, NARROW_DATA, keep, $sformatf(
+            "port %0d: data flits of the response header retired at cycle %0d fit %s, which no open case of the regulator model retired",
+            port, open.cycle, fits[0].describe())));
+    end
+  endfunction
+
+  // Merge the branches that lead to the same checks, and settle every retire and decision that
+  // all branches agree on
+  function void settle(int unsigned port, longint unsigned cycle);
+    bit agreed;
+    if (branches[port].size() == 1 && open_retires[port].size() == 0 && unsettled[port].size() == 0)
+      return;
+    for (int b = 0; b < branches[port].size(); b++)
+      for (int c = branches[port].size() - 1; c > b; c--)
+        if (branches[port][b].same_as(branches[port][c], cycle)) branches[port].delete(c);
+
+    for (int e = 0; e < open_retires[port].size();) begin
+      agreed = 1'b1;
+      foreach (branches[port][b])
+        if (branches[port][b].picks[e] != branches[port][0].picks[e]) agreed = 1'b0;
+      if (agreed || branches[port].size() == 1) settle_retire(port, e);
+      else e++;
+    end
+
+    for (int i = 0; i < unsettled[port].size();) begin
+      agreed = 1'b1;
+      foreach (branches[port][b])
+        if (branches[port][b].outcome(unsettled[port][i]) != branches[port][0].outcome(unsettled[port][i]))
+          agreed = 1'b0;
+      if (agreed) settle_outcome(port, i);
+      else i++;
+    end
+  endfunction
+
+  function void settle_retire(int unsigned port, int unsigned e);
+    arn_tb_rate_retire open = open_retires[port][e];
+    arn_tb_request req = branches[port][0].picks[e];
+    int index = unretired_index(port, req);
+    if (index >= 0) unretired[port].delete(index);
+    req.rate_retire_cycle = open.cycle;
+    if (branches[port][0].counted_by(req) >= 0 && held_cycle[open.cycle%4] == open.cycle &&
+        !held[open.cycle%4][port][req.regulator].enable)
+      coverage.on_regulator(COV_RATE_RETIRE_DISABLED);
+    open_retires[port].delete(e);
+    foreach (branches[port][b]) branches[port][b].picks.delete(e);
+  endfunction
+
+  function void settle_outcome(int unsigned port, int unsigned i);
+    arn_tb_request req = unsettled[port][i];
+    rate_outcome_e outcome = branches[port][0].outcome(req);
+    int index;
+    unsettled[port].delete(i);
+    foreach (branches[port][b]) branches[port][b].outcomes.delete(req.seq);
+    req.rate_outcome = outcome;
+    if (outcome == RATE_ACCEPTED) begin
+      accepted_requests[port][req.regulator]++;
+      accepted_beats[port][req.regulator] += request_cost(req);
+      return;
+    end
+    refused_requests[port][req.regulator]++;
+    index = unretired_index(port, req);
+    if (index >= 0) unretired[port].delete(index);
+    req.issue_ruled_out = 1'b1;
+    sb.remove_waiting(port, req);
+  endfunction
+
+  function void update(int unsigned port, arn_tb_rate_branch branch);
+    regulator_state_t state;
+    longint level;
+    longint cap;
+    foreach (branch.regulators[index]) begin
+      state = branch.regulators[index];
+      level = longint'(state.level) - longint'(branch.cost[index]) * LEVEL_ONE + longint'(state.rate);
+      cap = longint'(state.burst) * LEVEL_ONE;
+      if (level > cap) level = cap;
+      if (level < 0) report_error($sformatf("port %0d regulator %0d level below zero", port, index));
+      state.level = LEVEL_W'(level);
+      state.outstanding = OUTSTANDING_W'(longint'(state.outstanding) + branch.taken[index]);
+      state.refusals += branch.refused_before[index];
+      branch.regulators[index] = state;
+    end
   endfunction
 
   // Whether every accepted request has retired and every header was decided
   function bit settled(int unsigned port);
     return unretired[port].size() == 0 && retiring[port].size() == 0 && lookups[port].size() == 0 &&
-        decisions[port].size() == 0 && arrivals[port].size() == 0;
+        decisions[port].size() == 0 && arrivals[port].size() == 0 && branches[port].size() == 1 &&
+        open_retires[port].size() == 0 && unsettled[port].size() == 0;
   endfunction
 
   function void final_check();
@@ -668,8 +980,9 @@ class arn_tb_rate_model;
     int unsigned refused_total = 0;
     foreach (regulators[p]) begin
       check(settled(p), $sformatf(
-            "port %0d: regulator model holds %0d unretired requests, %0d lookups, %0d decisions and %0d headers at the end",
-            p, unretired[p].size(), lookups[p].size(), decisions[p].size(), arrivals[p].size()));
+            "port %0d: regulator model holds %0d unretired requests, %0d lookups, %0d decisions, %0d headers and %0d open cases at the end",
+            p, unretired[p].size(), lookups[p].size(), decisions[p].size(), arrivals[p].size(),
+            branches[p].size()));
       foreach (regulators[p][r]) begin
         check(regulators[p][r].outstanding == 0, $sformatf(
               "port %0d regulator %0d: OUTSTANDING %0d in the model at the end", p, r,
@@ -680,5 +993,8 @@ class arn_tb_rate_model;
     end
     $display("[%0d] regulator model: %0d accepted, %0d refused, %0d register reads checked, %0d writes refused",
              cfg_vif.cycle, accepted_total, refused_total, reads_checked, writes_refused);
+    $display("[%0d] regulator model: %0d retires and %0d decisions left open, peak of %0d open cases, cases dropped by %0d register reads, %0d writes, %0d data flits and %0d decisions",
+             cfg_vif.cycle, retires_opened, decisions_opened, branch_peak, narrowed[NARROW_READ],
+             narrowed[NARROW_WRITE], narrowed[NARROW_DATA], narrowed[NARROW_DECISION]);
   endfunction
 endclass

@@ -11,12 +11,14 @@ typedef struct {
   bit [PAGE_W-1:0] page;
 } decision_t;
 
-// Regulator outcome of a request, known from its decision cycle on
+// Regulator outcome of a request, known from its decision cycle on unless the regulator model
+// holds cases that judge it differently (RATE_EITHER)
 typedef enum int unsigned {
   RATE_PENDING,
   RATE_UNGOVERNED,
   RATE_ACCEPTED,
-  RATE_REFUSED
+  RATE_REFUSED,
+  RATE_EITHER
 } rate_outcome_e;
 
 typedef struct {

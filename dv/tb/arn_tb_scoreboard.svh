@@ -29,8 +29,8 @@ class arn_tb_left_header;
   rsp_hdr_t rsp;
   arn_tb_request pick;
   arn_tb_request fitting[$];
-  arn_tb_request answered;
-  arn_tb_request counted;
+  line_t data[$];
+  bit data_in;
 endclass
 
 class arn_tb_scoreboard;
@@ -81,11 +81,10 @@ class arn_tb_scoreboard;
   arn_tb_request alike_answered[NUM_PORTS][$];
   arn_tb_request alike_waiting[NUM_PORTS][$];
 
-  // Response headers in the order they left, until the regulator model retires them, the same
-  // until their data flits are in, and those retired by a header pick that the data flits undid
+  // Response headers in the order they left, until the regulator model retires them, and the
+  // same until their data flits are in
   arn_tb_left_header left_headers[NUM_PORTS][$];
   arn_tb_left_header left_unanswered[NUM_PORTS][$];
-  arn_tb_left_header left_recount[NUM_PORTS][$];
 
   int unsigned twins_moved;
   int unsigned ids_traded;
@@ -116,7 +115,6 @@ class arn_tb_scoreboard;
       alike_waiting[p].delete();
       left_headers[p].delete();
       left_unanswered[p].delete();
-      left_recount[p].delete();
     end
     history.delete();
     done_seen.delete();
@@ -333,8 +331,9 @@ class arn_tb_scoreboard;
         found.fabric_page = page;
         break;
       end
+      // A request that the regulator model may have refused is refused when passed over
       if (req.bursts_issued == 0) begin
-        if (must_permit(req))
+        if (must_permit(req) && req.rate_outcome != RATE_EITHER)
           report_error($sformatf("port %0d: %s at 0x%0h overtook permitted %s", port,
                                  is_write ? "AW" : "AR", addr.addr, req.describe()));
         else req.issue_ruled_out = 1'b1;
@@ -833,7 +832,7 @@ class arn_tb_scoreboard;
     matched = 1'b0;
     have_first = 1'b0;
     check_regulated(port, req, rsp);
-    if (req.rate_outcome == RATE_REFUSED) begin
+    if (answered_refused(req, rsp)) begin
       first_expected = refusal_header(req);
       have_first = 1'b1;
       matched = rsp == first_expected;
@@ -924,6 +923,12 @@ class arn_tb_scoreboard;
     return rsp;
   endfunction
 
+  // A request that the regulator model may have refused takes the outcome its response shows
+  function bit answered_refused(arn_tb_request req, rsp_hdr_t rsp);
+    if (req.rate_outcome == RATE_EITHER) return rsp.status == ST_FAULT && rsp.reason == RSN_RATE;
+    return req.rate_outcome == RATE_REFUSED;
+  endfunction
+
   // Compare a response with the regulator outcome of its decision cycle
   function void check_regulated(int unsigned port, arn_tb_request req, rsp_hdr_t rsp);
     if (req.rate_outcome == RATE_PENDING) begin
@@ -931,7 +936,7 @@ class arn_tb_scoreboard;
                              port, req.describe()));
       return;
     end
-    if (req.rate_outcome == RATE_REFUSED) begin
+    if (answered_refused(req, rsp)) begin
       check(rsp.status == ST_FAULT && rsp.reason == RSN_RATE && rsp.dcount == 0, $sformatf(
             "port %0d: %s refused by regulator %0d at cycle %0d, answered status %0d reason %0d dcount %0d",
             port, req.describe(), req.regulator, req.decision_cycle, rsp.status, rsp.reason,
@@ -983,6 +988,8 @@ class arn_tb_scoreboard;
     // A refused request fits its refusal only, which has no data
     if (req.rate_outcome == RATE_REFUSED)
       return rsp == refusal_header(req) && (!with_data || data.size() == 0);
+    if (req.rate_outcome == RATE_EITHER && rsp == refusal_header(req))
+      return !with_data || data.size() == 0;
     if (req.bursts_issued != 0 && !(req.fabric_done() && req.bursts_written == req.b_expected))
       return 1'b0;
     candidate_versions(req, versions);
@@ -1058,10 +1065,10 @@ class arn_tb_scoreboard;
     req = pick_answered(port, rsp, 1'b1, data, cycle, fitting);
     if (req == null) return null;
 
-    // Tell the regulator model when it retired another request for this header
+    // Hand the data flits to the regulator model
     if (left != null) begin
-      left.answered = req;
-      if (left.counted != null && left.counted != req) left_recount[port].push_back(left);
+      left.data = data;
+      left.data_in = 1'b1;
     end
 
     // Give the header's pick its AXI ID back when the data flits name another request

@@ -168,7 +168,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - `throughput_key_space` reaches at most 251 requests in flight and 7 active keys in one set at the 400-cycle latency (`make top-run TEST=throughput_key_space SEED=813` on the RTL with translation). The overflow table at the port's sized load is exercised only by `key_space_scale`, over 30,000 cycles instead of 100,000 to save test time.
 - A decision that waits for an order-list entry cannot be seen at the ports. `key_space_scale` only reports, from the testbench's own count of tags and read lines per the specification, that every cycle without link credit fell where tags or read lines were close to running out, and it does not check this.
 - The build of the `rsp_merger` unit testbench reached the former 900 s unit limit in a three-job `make test` of commit d2026f5 on the shared machine at a load average of 13 to 25, while the top-level build beside it took 1,194 s. Run again at a load of about 5, it built, partly from the compiler cache, and passed in 101 s. The unit limit is now 1,800 s, and a `make test` on a machine loaded further can still fail this way.
-- The regulator model lowers OUTSTANDING for a retiring OK or FABRIC_ERROR header by the request that the scoreboard matched to it when it left. When the header also fits another outstanding request with the same source, `rtag`, stream and opcode whose response is complete, and the two count against different regulators, the model cannot tell which one retired, because the response does not carry the partition, and it fails the test with a message that says so. The data flits of a read settle the match a few cycles later, but OUTSTANDING of the two regulators is then uncertain in between, so the test still fails. `repeated_rtags` seed 47 never reaches this case and passes with one held read of each round under a regulator, 14 of them passed by such a response, but seeds 1, 10, 14 and 15 of the seeds 1 to 16 tried fail on it, with no other error.
+- When a retiring response header fits requests that count against different regulators, the regulator model keeps one case for each and drops the cases that the ports contradict (verification guide, section Regulator model). In the tests of `dv/tb/tests.txt` only `repeated_rtags_twins` seed 22 drops a case by a read of OUTSTANDING or has a decision that depends on open cases, once each, and that decision was settled when its cases merged. No test drops a case by the PSLVERR of a write or by the outcome that the ports show for such a decision. In 75 runs of a scratch copy of `repeated_rtags_twins` with LIMIT 1 to 4 or none, 5 decisions depended on open cases and 4 were settled by the ports, and every run passed.
 - The statistics model predicts the RESPONSES and FABRIC_ERROR events at each port's boundary from the response flits and the R and B handshakes that the testbench sees. The decision events (ACCEPTED to MALFORMED) are taken from that boundary inside the block, because decisions cannot be seen at the ports, so their timing is checked only from the boundary to the registers and their totals against the model once the port is idle.
 - The testbench's register model treats an access at a byte offset as unmapped. Only the byte offset walk of `register_map`, which applies each write at its word address in the model, checks that PADDR[1:0] are ignored.
 - The drop counters saturate at 2^32 - 1 and the statistics counters wrap at 32 bits, which no top-level test reaches. The `viol_logger` unit testbench saturates 5-bit drop counters and the `stats` unit testbench wraps 6-bit counters instead.
