@@ -811,7 +811,7 @@ own. The test ``reg_ports`` of ``make gate-smoke`` fails when the traffic of
 a port is governed by the regulators written for another port, or when a
 register access reaches the regulators of another port.
 
-.. list-table:: Netlist (``make gate-netlist``)
+.. list-table:: Netlist (``make gate-netlist``, RTL with regulators, commit f9b269a)
    :header-rows: 1
    :widths: 46 18 18 18
 
@@ -820,16 +820,16 @@ register access reaches the regulators of another port.
      - Flops
      - Register files
    * - ``arn_port``, each of four
-     - 100,635
-     - 21,007
+     - 104,751
+     - 21,631
      - 33
    * - ``arn_firewall`` outside the ports
-     - 42,667
-     - 9,694
+     - 43,496
+     - 9,833
      - 48
    * - Whole top
-     - 445,207
-     - 93,722
+     - 462,500
+     - 96,357
      - 180
 
 Two netlists are written. ``arn_firewall.v`` holds the cells.
@@ -929,7 +929,7 @@ The build differs from the RTL build in these points:
 
 The testbench's own checks are unchanged.
 
-.. list-table:: Gate-level runs on the RTL with translation, on eight cores beside one testbench build
+.. list-table:: Gate-level runs on the RTL with regulators (commit f9b269a), on three cores beside a two-core CI run
    :header-rows: 1
    :widths: 34 40 26
 
@@ -937,25 +937,29 @@ The testbench's own checks are unchanged.
      - Wall time
      - Result
    * - ``make gate-netlist``
-     - 2 min 22 s
-     - 445,207 cells
+     - 2 min 42 s
+     - 462,500 cells
    * - ``make gate-xcheck``
-     - 1 min 55 s
+     - 1 min 50 s
      - 43 outputs known in each of 200 cycles
-   * - ``make gate-smoke``, build
-     - 3 min 32 s
-     - Built
+   * - ``make gate-smoke``, build and the three tests
+     - 3 min 56 s
+     - Built, each test under 6 s
    * - ``make gate-smoke``, ``smoke``
-     - 3 s
-     - Passed, 6,331 checks, 300 of 300 requests answered
+     - Under 6 s
+     - Passed, 7,910 checks, 300 of 300 requests answered
    * - ``make gate-smoke``, ``xlat_ports``
-     - 3 s
-     - Passed, 15,204 checks, 1,200 of 1,200 requests answered
+     - Under 6 s
+     - Passed, 21,860 checks, 1,200 of 1,200 requests answered
    * - ``make gate-smoke``, ``reg_ports``
-     - Not run
-     - Not run on a netlist yet
+     - Under 6 s
+     - Passed, 42,788 checks, 1,600 of 1,600 requests answered, 289
+       accepted and 316 refused by the regulators, 1,240 regulator reads
+       checked
 
-No step took more than 4.3 GB of memory.
+No step took more than 4.5 GB of memory. On the RTL with translation the
+netlist had 445,207 cells, and ``smoke`` and ``xlat_ports`` passed with 6,331
+and 15,204 checks.
 
 Each check was shown to fail once on a deliberate test bug, on the netlist of
 an earlier RTL. Run against a

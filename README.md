@@ -109,9 +109,9 @@ The figures below were measured on the RTL with address translation, with transl
 | Cover points of the test plan, as above | every bin hit or listed with its reason | 266 of 266 bins hit, the regulator bins among them | `make coverage` |
 | Proofs at 8 regions, 4 windows and 8 tags | every proof passes | 20 proofs pass at commit 789c224, and the matcher and port harness simulations beside them: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision through the translation stage on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound (every cycle counted at zero load, and idle link cycles counted under backpressure) on the merger bounded at 10 to 16 cycles, no denied request or its data on AXI on the bridge by k-induction and its burst order bounded at 10, the four port proofs bounded at 11 to 16 with two regulators, refusals included, and the three cover tasks. The whole target took 10 min 52 s and 1,108 CPU seconds with two jobs on a shared 8-core machine. | `make formal` |
 | Bandwidth regulator proof at 2 regulators | every proof passes | `rate.regulator` passes by k-induction at depth 1 (levels within 0 and BURST, lane B never accepted on a level that lane A emptied, outstanding counts exact without wrapping) and `rate.reach` reaches its four covers by step 4 of 8, in 2 s of wall time each at commit 789c224 | `make formal` (`rate.regulator`, `rate.reach`) |
-| Top-level tests `smoke`, `random` and `latency` on the register file models | every run passes | 3 of 3 passed (5,411, 73,711 and 334 checks), with the same latency as the default build (9, 10 and 12 cycles) | `make top-macros` |
-| Control outputs of the proof-size netlist after reset from X | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
-| Top-level tests `smoke`, `xlat_ports` and `reg_ports` on the proof-size netlist | every run passes | `smoke` passed with 6,331 checks and 300 of 300 requests answered, `xlat_ports` with 15,204 checks and 1,200 of 1,200 requests answered on four ports with translation enabled per port. `reg_ports` was added after that run and has not been run on a netlist. | `make gate-smoke` |
+| Top-level tests `smoke`, `random` and `latency` on the register file models, RTL with regulators (commit f9b269a) | every run passes | 3 of 3 passed (6,979, 104,096 and 497 checks), with the same latency as the default build (9, 10 and 12 cycles) | `make top-macros` |
+| Control outputs of the proof-size netlist after reset from X, as above | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
+| Top-level tests `smoke`, `xlat_ports` and `reg_ports` on the proof-size netlist, as above | every run passes | `smoke` passed with 7,910 checks and 300 of 300 requests answered, `xlat_ports` with 21,860 checks and 1,200 of 1,200 requests answered on four ports with translation enabled per port, and `reg_ports` with 42,788 checks and 1,600 of 1,600 requests answered, 316 of them refused by the regulators of their own port | `make gate-smoke` |
 | Run time of the test command | 30 minutes on eight cores, within 75 minutes on two | 74 min 5 s for the test command and 74 min 8 s for the whole of `.ci/run`, pinned to two cores (`taskset -c 0,1`) on commit bd9d146, the RTL with regulators, on a fresh clone with an empty HOME and no other run on the machine, within the two-core limit by 52 s (Known issues). Every step passed: 99 tests, 22 proofs and both harness simulations, coverage as above, 69 of 76 mutants killed, 5 proved equivalent by eqy and 2 waived. The eight-core time has not been measured on the RTL with regulators. On the RTL with translation it was 16 min 9 s (commit ebd00cd), and the two-core time 51 min 37 s (commit 17c5884) | `.ci/run` |
 
 The two-core run of commit bd9d146 took 1 min 38 s for lint (74 CPU seconds of it in `make draws`), 24 min 9 s for test, 1 min 6 s for elab, 6 s for coverage, 7 min 3 s for formal and 40 min 3 s for mutants. The two-core run of commit 17c5884, on the RTL with translation, took 31 s for lint, 18 min 1 s for test, 49 s for elab, 5 s for coverage, 5 min 16 s for formal and 26 min 52 s for mutants, and the eight-core run of commit ebd00cd took 24 s for lint, 5 min 29 s for test, 47 s for elab, 4 s for coverage, 1 min 38 s for formal and 7 min 45 s for mutants. In the two-core run of commit 745b807, on the RTL with translation and two fewer top-level tests, the top-level build took 409 CPU seconds, the ten unit testbenches 701 s (the check pipeline 177 s of them) and the 75 top-level runs 1,044 s, of which the ten longest took 794 s, and the mutant step spent 4,606 CPU seconds building its 52 copies through the compiler cache, 128 s running them and 1,690 s in the four eqy proofs. Before the testbench and build changes of that RTL, lint, test and elab alone took about 7,200 CPU seconds and 28 minutes on eight cores. The AXI memory model and the scoreboard then spent 40 to 65% of a long top-level test searching lists that grow with the requests in flight, and the check-pipeline unit testbench took 484 CPU seconds to build. A long top-level test now simulates about 1,250 cycles per CPU second (`throughput`, seed 30), about half of it in the RTL model. Line and covergroup coverage add about 40% to a run. These last figures were measured test by test on a shared machine.
@@ -130,7 +130,7 @@ The checks of five translation tests were rewritten after that run. Each test wa
 
 Each line is a limit of the block or of its verification as built, or work still open, with the reason it stands.
 
-- Release 1.2 is not marked. On the RTL with regulators `tracker_small`, `regulator` and `table_small` have been laid out and only the port and the regulators have been synthesized at full size. `merger_small` and `receive`, which both changed for the regulators, still need layouts, the shared units, the merger, the range matcher and the logger need `make synth` on that RTL, the port needs it again after the per-regulator check (its figure of +327.1 ps is from commit 66c3869, whose worst path ran through the BURST less RATE registers that the check removed), and `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` (with `reg_ports`) and `make top-macros` have not been run on it.
+- Release 1.2 is not marked. On the RTL with regulators `tracker_small`, `regulator` and `table_small` have been laid out and only the port and the regulators have been synthesized at full size. `merger_small` and `receive`, which both changed for the regulators, still need layouts, the shared units, the merger, the range matcher and the logger need `make synth` on that RTL, the port needs it again after the per-regulator check (its figure of +327.1 ps is from commit 66c3869, whose worst path ran through the BURST less RATE registers that the check removed). `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` (with `reg_ports`) and `make top-macros` pass on it (commit f9b269a).
 - Detailed routing of `logger` needs more memory than the 24 GB of the machine it was run on. With eight threads it was stopped by the out-of-memory killer at 24.3 GB, and `make pnr-logger` completed only from its saved global route, with four threads and 8 GB of swap space added (implementation guide, section Layout).
 - A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds. For the same reason AR or AW of the third or fourth header is valid at cycle 10, which leaves no cycle of the 10-cycle target for a further stage (`make test`, `latency` and `xlat_stage_timing`).
 - The test command takes 74 min 5 s on two cores (commit bd9d146), and `.ci/run` 74 min 8 s, within the 75-minute limit of the requirements by 52 s, and the mutant step is 40 min 3 s of it. The table grew from 52 to 76 rows with the regulators, five rows rebuild part of the top-level testbench (M54, M86, M88, M91 and M92, 230 to 280 CPU seconds each), most other rows take 40 to 160 CPU seconds each to build through the compiler cache (the regulator unit rows 5 to 40), and five rows are proved by eqy. The test step grew from 18 min 1 s to 24 min 9 s with the regulator tests and formal from 5 min 16 s to 7 min 3 s. No attempt has yet been made to cut the mutant step, which leaves no room on two cores for the tests of later features.
@@ -173,7 +173,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - The testbench's register model treats an access at a byte offset as unmapped. Only the byte offset walk of `register_map`, which applies each write at its word address in the model, checks that PADDR[1:0] are ignored.
 - The drop counters saturate at 2^32 - 1 and the statistics counters wrap at 32 bits, which no top-level test reaches. The `viol_logger` unit testbench saturates 5-bit drop counters and the `stats` unit testbench wraps 6-bit counters instead.
 - `make gate-smoke` runs three tests on one seed each in two-state Verilator, so it sees no X, and reset from X is checked only by `make gate-xcheck`. Both stay outside CI, because they need the ASAP7 platform and Icarus Verilog, which `.ci/run` does not install.
-- The gate-level netlist runs all four ports on the module of port 0 with the identity bus and the translation enables rotated (`syn/gate.tcl`). That the ports differ only in these two selects rests on the RTL, where `PortIndex` has no other use, not on an equivalence proof. The ports' elaborated RTLIL was compared with internal names masked only once, outside any make target, on an RTL before release 1.0 that had no translation. The test `xlat_ports` was added to `make gate-smoke` to catch a wrong rotation. It failed on three RTL copies with a planted wrong select, and it passes on the netlist, on the RTL at the netlist sizes and at full size, where `make test` runs it. It checks only these two selects, so a further table member selected by `PortIndex` would go unnoticed until it is added to the rotated members of the script. The regulator window is steered to the ports in `arn_firewall`, outside the port, and `reg_ports` was added to `make gate-smoke` to catch a port whose traffic or register accesses reach the regulators of another port. It failed on three RTL copies with a wrong regulator window select and passes on the RTL at the netlist sizes and at full size. It has not been run on a netlist yet.
+- The gate-level netlist runs all four ports on the module of port 0 with the identity bus and the translation enables rotated (`syn/gate.tcl`). That the ports differ only in these two selects rests on the RTL, where `PortIndex` has no other use, not on an equivalence proof. The ports' elaborated RTLIL was compared with internal names masked only once, outside any make target, on an RTL before release 1.0 that had no translation. The test `xlat_ports` was added to `make gate-smoke` to catch a wrong rotation. It failed on three RTL copies with a planted wrong select, and it passes on the netlist, on the RTL at the netlist sizes and at full size, where `make test` runs it. It checks only these two selects, so a further table member selected by `PortIndex` would go unnoticed until it is added to the rotated members of the script. The regulator window is steered to the ports in `arn_firewall`, outside the port, and `reg_ports` was added to `make gate-smoke` to catch a port whose traffic or register accesses reach the regulators of another port. It failed on three RTL copies with a wrong regulator window select and passes on the RTL at the netlist sizes, at full size and on the netlist (commit f9b269a).
 - The regulator proof shows only that nothing is accepted beyond the level or the count. It does not show that an allowed request is accepted, and it leaves out REFUSALS, lookups and read data, which only the `rate_regulator` unit testbench and the top-level tests check.
 - The tracker and matcher proof harnesses hold their own copies of the tracker's output record and the matcher's carry, and read the design's registers through them. A field added to either record must be added to the copy in the same place. A copy out of step is not caught at elaboration, because the cast between unequal widths is accepted and `read_slang` does not take `$bits` of a hierarchical reference. The `record_layout` assertion of each harness compares the copy with the design's record field by field and fails at step 0 instead, but only for the records it names (the tracker's stage record, the matcher's carry and group winner).
 - The top-level testbench works only with receive buffers of the full 64 flits, because its link holds that many credits. It cannot run the top at the proof size, so the gate-level netlist keeps full-depth receive buffers.
