@@ -7,8 +7,9 @@ table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 equivalent=dv/mutants/equivalent.tsv
 # Run a copy per core within the memory the machine has free, less 2 GB for the rest. A copy
-# reserves what its build took at most with two compiler jobs: a top-level build holds its
-# translated design while it compiles, so five of them side by side exhaust 24 GB.
+# reserves a bound on its build with two compiler jobs. A top-level build holds its translated
+# design while it compiles, and five of them side by side needed about 32 GB before the C++ was
+# compiled in fixed groups.
 workers=${MUTANT_JOBS:-$(nproc)}
 budget=$(awk '/^MemAvailable:/ { print int($2 / 1048576) - 2 }' /proc/meminfo)
 top_memory=5
