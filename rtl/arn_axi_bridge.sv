@@ -5,8 +5,8 @@ module arn_axi_bridge
 #(
     parameter int unsigned NumTags = NUM_TAGS,
     parameter int unsigned WdbDepth = WDB_DEPTH,
-    parameter int unsigned ArDepth = 16,
-    parameter int unsigned AwDepth = 16,
+    parameter int unsigned ArDepth = NumTags,
+    parameter int unsigned AwDepth = NumTags,
     // Size the disposition queue for a full write data buffer of one-line records, one flit of
     // headers whose data is still to come and the pair kept free for the tracker. A smaller queue
     // makes decisions, and the faults behind them, wait for W beats.
@@ -47,6 +47,7 @@ module arn_axi_bridge
   logic [TagW-1:0] ar_head_id;
   bridge_burst_t ar_head;
   logic ar_empty;
+  logic ar_queue_room;
   logic ar_room;
   logic ar_valid_q;
   logic ar_second;
@@ -58,6 +59,7 @@ module arn_axi_bridge
   logic [TagW-1:0] aw_head_id;
   bridge_write_t aw_head;
   logic aw_empty;
+  logic aw_queue_room;
   logic aw_room;
   logic aw_valid_q;
   logic aw_second;
@@ -143,11 +145,15 @@ module arn_axi_bridge
     end
   end
 
-  // Take records with room
+  // Take records with room. An address queue of NumTags entries never refuses a record, because
+  // every queued record holds its own tag until its response leaves. Its room flag is left out
+  // so that no decision waits on ARREADY or AWREADY.
+  assign ar_room = (ArDepth >= NumTags) || ar_queue_room;
+  assign aw_room = (AwDepth >= NumTags) || aw_queue_room;
   assign issue.ready = rst_n && ar_room && aw_room && write_room;
 
   // Queue read bursts
-  arn_bridge_queue #(
+  arn_bridge_addr_queue #(
       .Width(ArEntryW),
       .Depth(ArDepth)
   ) ar_queue (
@@ -158,7 +164,7 @@ module arn_axi_bridge
       .pop(ar_pop),
       .head(ar_head_entry),
       .empty(ar_empty),
-      .room_for_two(ar_room)
+      .room_for_two(ar_queue_room)
   );
 
   assign {ar_head_id, ar_head} = ar_head_entry;
@@ -204,7 +210,7 @@ module arn_axi_bridge
   assign axi.arprot  = AXI_PROT_DEFAULT;
 
   // Queue write bursts
-  arn_bridge_queue #(
+  arn_bridge_addr_queue #(
       .Width(AwEntryW),
       .Depth(AwDepth)
   ) aw_queue (
@@ -215,7 +221,7 @@ module arn_axi_bridge
       .pop(aw_pop),
       .head(aw_head_entry),
       .empty(aw_empty),
-      .room_for_two(aw_room)
+      .room_for_two(aw_queue_room)
   );
 
   assign {aw_head_id, aw_head} = aw_head_entry;

@@ -8,7 +8,9 @@ module arn_bridge_wdata
     parameter int unsigned AwDepth = 16,
     localparam int unsigned WdbPtrW = (WdbDepth > 1) ? $clog2(WdbDepth) : 1,
     localparam int unsigned WdbCountW = $clog2(WdbDepth + 1),
-    localparam int unsigned AwCountW = $clog2(AwDepth + 1)
+    localparam int unsigned AwCountW = $clog2(AwDepth + 1),
+    // A write waits for its data only while it holds a disposition record
+    localparam int unsigned PendingDepth = DispositionDepth
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,7 +41,7 @@ module arn_bridge_wdata
   // Flit counts are compared as signed distances. Size them for the widest gap, which is a full
   // buffer of flits ahead of their records or the flits of every queued record still to come.
   localparam int unsigned FlitCountW = $clog2(
-      WdbDepth + MAX_LINES * DispositionDepth + AwDepth
+      WdbDepth + MAX_LINES * DispositionDepth + PendingDepth
   ) + 2;
   localparam int unsigned LineBytes = FLIT_BYTES;
 
@@ -231,7 +233,7 @@ module arn_bridge_wdata
 
   arn_bridge_queue #(
       .Width(FlitCountW),
-      .Depth(AwDepth)
+      .Depth(PendingDepth)
   ) pending_queue (
       .clk(clk),
       .rst_n(rst_n),

@@ -1,5 +1,6 @@
 rtl/arn_addr_translate_checker.sv
 rtl/arn_axi_bridge_checker.sv
+rtl/arn_bridge_addr_queue_checker.sv
 rtl/arn_bridge_inputs_checker.sv
 rtl/arn_bridge_queue_checker.sv
 rtl/arn_fifo_checker.sv

@@ -34,6 +34,7 @@ rtl/arn_tracker_out_stage.sv
 rtl/arn_tracker_tag_state.sv
 rtl/arn_req_tracker.sv
 rtl/arn_bridge_queue.sv
+rtl/arn_bridge_addr_queue.sv
 rtl/arn_bridge_wdata.sv
 rtl/arn_axi_bridge.sv
 rtl/arn_merger_event_lane.sv

@@ -9,6 +9,8 @@ rtl/arn_fifo_checker.sv
 rtl/arn_ram_1r1w.sv
 rtl/arn_bridge_queue.sv
 rtl/arn_bridge_queue_checker.sv
+rtl/arn_bridge_addr_queue.sv
+rtl/arn_bridge_addr_queue_checker.sv
 rtl/arn_bridge_wdata.sv
 rtl/arn_axi_bridge.sv
 rtl/arn_axi_bridge_checker.sv

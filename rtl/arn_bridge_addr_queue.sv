@@ -1,0 +1,185 @@
+// Deep bridge address queue
+
+module arn_bridge_addr_queue #(
+    parameter int unsigned Width = 8,
+    parameter int unsigned Depth = 16,
+    parameter int unsigned FrontDepth = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [1:0] push,
+    input logic [1:0][Width-1:0] push_data,
+
+    input logic pop,
+    output logic [Width-1:0] head,
+    output logic empty,
+    output logic room_for_two
+);
+
+  localparam bit HasBack = Depth > FrontDepth;
+  localparam int unsigned FrontSize = HasBack ? FrontDepth : Depth;
+  localparam int unsigned NumBanks = 2;
+  localparam int unsigned BankDepth = Depth / NumBanks;
+  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned FrontCountW = $clog2(FrontSize + 1);
+  localparam int unsigned PosW = (Depth > 1) ? $clog2(Depth) : 1;
+
+  logic [1:0] front_push;
+  logic [1:0][Width-1:0] front_push_data;
+
+  // Waive the state that only a back store uses. Without one it is tied off for the checker,
+  // and with one the front's own room flag gives way to the front count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic front_room;
+  logic [CountW-1:0] held;
+  logic [FrontCountW-1:0] front_count;
+  logic [CountW-1:0] back_count;
+  logic [PosW-1:0] back_write_pos;
+  logic [PosW-1:0] back_read_pos;
+  logic [1:0] back_writes;
+  logic transfer;
+  logic in_flight;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  if (Depth < NumBanks || (Depth & (Depth - 1)) != 0) begin : gen_depth_check
+    $error("arn_bridge_addr_queue: Depth must be a power of two of at least two");
+  end
+
+  // Front queue
+  arn_bridge_queue #(
+      .Width(Width),
+      .Depth(FrontSize)
+  ) front (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(front_push),
+      .push_data(front_push_data),
+      .pop(pop),
+      .head(head),
+      .empty(empty),
+      .room_for_two(front_room)
+  );
+
+  if (HasBack) begin : gen_back
+    localparam int unsigned BankAddrW = $clog2(BankDepth);
+
+    logic [1:0] push_count;
+    logic front_fits;
+    logic direct;
+    logic [Width-1:0] first_data;
+    logic [BankAddrW-1:0] second_addr;
+    logic [NumBanks-1:0] bank_write;
+    logic [NumBanks-1:0][BankAddrW-1:0] bank_write_addr;
+    logic [NumBanks-1:0][Width-1:0] bank_write_data;
+    logic [NumBanks-1:0] bank_read;
+    logic [NumBanks-1:0][Width-1:0] bank_read_data;
+    logic read_bank_held;
+
+    // Check front room for this cycle's pushes
+    assign push_count = 2'(push[0]) + 2'(push[1]);
+    assign front_fits = (front_count <= FrontCountW'(FrontSize - 2))
+        || (front_count == FrontCountW'(FrontSize - 1) && !(&push));
+
+    // Bypass the back only behind every older entry
+    assign direct = (back_count == '0) && !in_flight && front_fits;
+    assign back_writes = direct ? 2'd0 : push_count;
+
+    // Place back entries by position parity
+    assign first_data = push[0] ? push_data[0] : push_data[1];
+    assign second_addr = back_write_pos[PosW-1:1] + BankAddrW'(back_write_pos[0]);
+
+    always_comb begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (back_write_pos[0] == bank[0]) begin
+          bank_write[bank] = back_writes != 2'd0;
+          bank_write_addr[bank] = back_write_pos[PosW-1:1];
+          bank_write_data[bank] = first_data;
+        end else begin
+          bank_write[bank] = back_writes == 2'd2;
+          bank_write_addr[bank] = second_addr;
+          bank_write_data[bank] = push_data[1];
+        end
+        bank_read[bank] = transfer && (back_read_pos[0] == bank[0]);
+      end
+    end
+
+    // Move the oldest back entry forward. The read counts the transfer already in flight, so
+    // that the front has a place for the word when it arrives a cycle later.
+    assign transfer = (back_count != '0) && (32'(front_count) + 32'(in_flight) < FrontSize);
+
+    // Back store banks. A transfer never reads the word that is written in its cycle, because
+    // a write lands at most Depth - 1 places past the read position. The wrapper and the macro
+    // models would return the old word.
+    for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
+      arn_ram_1r1w #(
+          .Width(Width),
+          .Depth(BankDepth)
+      ) store (
+          .clk(clk),
+          .write_enable(bank_write[bank]),
+          .write_addr(bank_write_addr[bank]),
+          .write_data(bank_write_data[bank]),
+          .read_enable(bank_read[bank]),
+          .read_addr(back_read_pos[PosW-1:1]),
+          .read_data(bank_read_data[bank])
+      );
+    end
+
+    always_ff @(posedge clk) begin
+      if (transfer) begin
+        read_bank_held <= back_read_pos[0];
+      end
+    end
+
+    // Feed the front from the transfer or the pushes
+    always_comb begin
+      if (in_flight) begin
+        front_push = 2'b01;
+        front_push_data[0] = bank_read_data[read_bank_held];
+      end else begin
+        front_push = direct ? push : 2'b00;
+        front_push_data[0] = push_data[0];
+      end
+      front_push_data[1] = push_data[1];
+    end
+
+    // Track counts and positions
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held <= '0;
+        front_count <= '0;
+        back_count <= '0;
+        back_write_pos <= '0;
+        back_read_pos <= '0;
+        in_flight <= 1'b0;
+      end else begin
+        held <= held + CountW'(push_count) - CountW'(pop);
+        front_count <= front_count + FrontCountW'(front_push[0]) + FrontCountW'(front_push[1])
+            - FrontCountW'(pop);
+        back_count <= back_count + CountW'(back_writes) - CountW'(transfer);
+        back_write_pos <= back_write_pos + PosW'(back_writes);
+        back_read_pos <= back_read_pos + PosW'(transfer);
+        in_flight <= transfer;
+      end
+    end
+
+    assign room_for_two = held <= CountW'(Depth - 2);
+  end else begin : gen_direct
+    // Pass pushes to the front
+    assign front_push = push;
+    assign front_push_data = push_data;
+    assign room_for_two = front_room;
+
+    // Tie off the back store state
+    assign held = '0;
+    assign front_count = '0;
+    assign back_count = '0;
+    assign back_write_pos = '0;
+    assign back_read_pos = '0;
+    assign back_writes = '0;
+    assign transfer = 1'b0;
+    assign in_flight = 1'b0;
+  end
+
+endmodule
