@@ -5,8 +5,10 @@ module arn_axi_bridge
 #(
     parameter int unsigned NumTags = NUM_TAGS,
     parameter int unsigned WdbDepth = WDB_DEPTH,
-    parameter int unsigned ArDepth = NumTags,
-    parameter int unsigned AwDepth = NumTags,
+    // Hold the burst of every tag, because a queued burst holds its tag until its response
+    // leaves. Room for two is asked while all tags but one can be queued, hence two more.
+    parameter int unsigned ArDepth = NumTags + 2,
+    parameter int unsigned AwDepth = NumTags + 2,
     // Size the disposition queue for a full write data buffer of one-line records, one flit of
     // headers whose data is still to come and the pair kept free for the tracker. A smaller queue
     // makes decisions, and the faults behind them, wait for W beats.
@@ -47,7 +49,6 @@ module arn_axi_bridge
   logic [TagW-1:0] ar_head_id;
   bridge_burst_t ar_head;
   logic ar_empty;
-  logic ar_queue_room;
   logic ar_room;
   logic ar_valid_q;
   logic ar_second;
@@ -59,7 +60,6 @@ module arn_axi_bridge
   logic [TagW-1:0] aw_head_id;
   bridge_write_t aw_head;
   logic aw_empty;
-  logic aw_queue_room;
   logic aw_room;
   logic aw_valid_q;
   logic aw_second;
@@ -145,11 +145,7 @@ module arn_axi_bridge
     end
   end
 
-  // Take records with room. An address queue of NumTags entries never refuses a record, because
-  // every queued record holds its own tag until its response leaves. Its room flag is left out
-  // so that no decision waits on ARREADY or AWREADY.
-  assign ar_room = (ArDepth >= NumTags) || ar_queue_room;
-  assign aw_room = (AwDepth >= NumTags) || aw_queue_room;
+  // Take records with room
   assign issue.ready = rst_n && ar_room && aw_room && write_room;
 
   // Queue read bursts
@@ -164,7 +160,7 @@ module arn_axi_bridge
       .pop(ar_pop),
       .head(ar_head_entry),
       .empty(ar_empty),
-      .room_for_two(ar_queue_room)
+      .room_for_two(ar_room)
   );
 
   assign {ar_head_id, ar_head} = ar_head_entry;
@@ -221,7 +217,7 @@ module arn_axi_bridge
       .pop(aw_pop),
       .head(aw_head_entry),
       .empty(aw_empty),
-      .room_for_two(aw_queue_room)
+      .room_for_two(aw_room)
   );
 
   assign {aw_head_id, aw_head} = aw_head_entry;

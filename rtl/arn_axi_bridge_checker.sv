@@ -4,10 +4,8 @@ module arn_axi_bridge_checker
   import arn_pkg::*;
 #(
     parameter int unsigned TagW = 10,
-    parameter int unsigned NumTags = 1 << TagW,
     parameter int unsigned WdbDepth = WDB_DEPTH,
-    parameter int unsigned ArDepth = NumTags,
-    parameter int unsigned AwDepth = NumTags,
+    parameter int unsigned AwDepth = 16,
     localparam int unsigned WdbCountW = $clog2(WdbDepth + 1),
     localparam int unsigned WdbPtrW = (WdbDepth > 1) ? $clog2(WdbDepth) : 1,
     localparam int unsigned AwCountW = $clog2(AwDepth + 1)
@@ -20,8 +18,6 @@ module arn_axi_bridge_checker
     input logic [1:0] issue_permit,
     input req_t [1:0] issue_req,
     input logic issue_ready,
-    input logic ar_room,
-    input logic aw_room,
 
     // Write data input
     input logic data_valid,
@@ -128,17 +124,6 @@ module arn_axi_bridge_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) (|issue_valid) |-> issue_ready)
   else $error("arn_axi_bridge: record issued without room");
-
-  // Check that address queues of every tag never refuse a record
-  if (ArDepth >= NumTags) begin : gen_ar_for_every_tag
-    assert property (@(posedge clk) disable iff (!rst_n) ar_room)
-    else $error("arn_axi_bridge: AR queue of every tag refused a record");
-  end
-
-  if (AwDepth >= NumTags) begin : gen_aw_for_every_tag
-    assert property (@(posedge clk) disable iff (!rst_n) aw_room)
-    else $error("arn_axi_bridge: AW queue of every tag refused a record");
-  end
 
   for (genvar lane = 0; lane < 2; lane++) begin : gen_issue_lane
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -326,9 +311,7 @@ endmodule
 
 bind arn_axi_bridge arn_axi_bridge_checker #(
     .TagW(TagW),
-    .NumTags(NumTags),
     .WdbDepth(WdbDepth),
-    .ArDepth(ArDepth),
     .AwDepth(AwDepth)
 ) checker_inst (
     .clk(clk),
@@ -337,8 +320,6 @@ bind arn_axi_bridge arn_axi_bridge_checker #(
     .issue_permit(issue.permit),
     .issue_req(issue.req),
     .issue_ready(issue.ready),
-    .ar_room(ar_room),
-    .aw_room(aw_room),
     .data_valid(data_in.valid),
     .data_ready(data_in.ready),
     .arvalid(axi.arvalid),

@@ -3,7 +3,7 @@
 module arn_bridge_addr_queue #(
     parameter int unsigned Width = 8,
     parameter int unsigned Depth = 16,
-    parameter int unsigned FrontDepth = 8
+    parameter int unsigned FrontDepth = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,11 +19,15 @@ module arn_bridge_addr_queue #(
 
   localparam bit HasBack = Depth > FrontDepth;
   localparam int unsigned FrontSize = HasBack ? FrontDepth : Depth;
+  // While the back holds entries, the front and the transfer in flight hold at least
+  // FrontDepth - 2, so a back of Depth - FrontDepth + 4 always has room for two.
+  localparam int unsigned BackDepth = HasBack ? 2 ** $clog2(Depth - FrontDepth + 4) : 2;
   localparam int unsigned NumBanks = 2;
-  localparam int unsigned BankDepth = Depth / NumBanks;
+  localparam int unsigned BankDepth = BackDepth / NumBanks;
   localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned BackCountW = $clog2(BackDepth + 1);
   localparam int unsigned FrontCountW = $clog2(FrontSize + 1);
-  localparam int unsigned PosW = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned PosW = $clog2(BackDepth);
 
   logic [1:0] front_push;
   logic [1:0][Width-1:0] front_push_data;
@@ -34,7 +38,7 @@ module arn_bridge_addr_queue #(
   logic front_room;
   logic [CountW-1:0] held;
   logic [FrontCountW-1:0] front_count;
-  logic [CountW-1:0] back_count;
+  logic [BackCountW-1:0] back_count;
   logic [PosW-1:0] back_write_pos;
   logic [PosW-1:0] back_read_pos;
   logic [1:0] back_writes;
@@ -42,8 +46,8 @@ module arn_bridge_addr_queue #(
   logic in_flight;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  if (Depth < NumBanks || (Depth & (Depth - 1)) != 0) begin : gen_depth_check
-    $error("arn_bridge_addr_queue: Depth must be a power of two of at least two");
+  if (Depth < NumBanks || Depth % NumBanks != 0 || FrontDepth % NumBanks != 0) begin : gen_depth_check
+    $error("arn_bridge_addr_queue: Depth and FrontDepth must be nonzero multiples of two");
   end
 
   // Front queue
@@ -109,8 +113,8 @@ module arn_bridge_addr_queue #(
     assign transfer = (back_count != '0) && (32'(front_count) + 32'(in_flight) < FrontSize);
 
     // Back store banks. A transfer never reads the word that is written in its cycle, because
-    // a write lands at most Depth - 1 places past the read position. The wrapper and the macro
-    // models would return the old word.
+    // the back keeps room for two and a write lands at most BackDepth - 1 places past the read
+    // position. The wrapper and the macro models would return the old word.
     for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
       arn_ram_1r1w #(
           .Width(Width),
@@ -157,14 +161,14 @@ module arn_bridge_addr_queue #(
         held <= held + CountW'(push_count) - CountW'(pop);
         front_count <= front_count + FrontCountW'(front_push[0]) + FrontCountW'(front_push[1])
             - FrontCountW'(pop);
-        back_count <= back_count + CountW'(back_writes) - CountW'(transfer);
+        back_count <= back_count + BackCountW'(back_writes) - BackCountW'(transfer);
         back_write_pos <= back_write_pos + PosW'(back_writes);
         back_read_pos <= back_read_pos + PosW'(transfer);
         in_flight <= transfer;
       end
     end
 
-    assign room_for_two = held <= CountW'(Depth - 2);
+    assign room_for_two = (held <= CountW'(Depth - 2)) && (back_count <= BackCountW'(BackDepth - 2));
   end else begin : gen_direct
     // Pass pushes to the front
     assign front_push = push;

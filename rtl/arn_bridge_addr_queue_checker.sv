@@ -2,12 +2,14 @@
 
 module arn_bridge_addr_queue_checker #(
     parameter int unsigned Depth = 16,
-    parameter int unsigned FrontDepth = 8,
+    parameter int unsigned FrontDepth = 16,
     localparam bit HasBack = Depth > FrontDepth,
     localparam int unsigned FrontSize = HasBack ? FrontDepth : Depth,
+    localparam int unsigned BackDepth = HasBack ? 2 ** $clog2(Depth - FrontDepth + 4) : 2,
     localparam int unsigned CountW = $clog2(Depth + 1),
+    localparam int unsigned BackCountW = $clog2(BackDepth + 1),
     localparam int unsigned FrontCountW = $clog2(FrontSize + 1),
-    localparam int unsigned PosW = (Depth > 1) ? $clog2(Depth) : 1
+    localparam int unsigned PosW = $clog2(BackDepth)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,7 +19,7 @@ module arn_bridge_addr_queue_checker #(
     input logic [1:0] front_push,
     input logic [CountW-1:0] held,
     input logic [FrontCountW-1:0] front_count,
-    input logic [CountW-1:0] back_count,
+    input logic [BackCountW-1:0] back_count,
     input logic [PosW-1:0] back_write_pos,
     input logic [PosW-1:0] back_read_pos,
     input logic [1:0] back_writes,
@@ -51,7 +53,7 @@ module arn_bridge_addr_queue_checker #(
     else $error("arn_bridge_addr_queue: entry count is not front, transfer and back");
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        back_count <= CountW'(Depth)
+        back_count <= BackCountW'(BackDepth)
         && back_write_pos == back_read_pos + PosW'(back_count))
     else $error("arn_bridge_addr_queue: back count does not match its positions");
 

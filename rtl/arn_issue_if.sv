@@ -12,7 +12,7 @@ interface arn_issue_if
   logic [1:0][TagW-1:0] tag;
   req_t [1:0] req;
 
-  // Room for two records in every queue that can refuse one
+  // Two free records per queue
   logic ready;
 
   modport source(output valid, output permit, output tag, output req, input ready);

@@ -42,6 +42,7 @@ module arn_port_checker
     input logic [1:0] issue_valid,
     input logic [1:0] issue_permit,
     input logic [1:0][TagW-1:0] issue_tag,
+    input logic issue_ready,
     input logic arvalid,
     input logic arready,
     input logic [TagW-1:0] arid,
@@ -496,6 +497,12 @@ module arn_port_checker
     else $error("arn_port: lane %0d permitted issue without its tag allocation", lane);
   end
 
+  // Check that the bridge takes every record. Its address queues hold the burst of every tag, and
+  // its disposition queue holds more records than the link can frame ahead of a full write data
+  // buffer, so no decision waits for an AXI channel.
+  assert property (@(posedge clk) disable iff (!rst_n) issue_ready)
+  else $error("arn_port: bridge refused a record");
+
 endmodule
 
 bind arn_port arn_port_checker #(
@@ -532,6 +539,7 @@ bind arn_port arn_port_checker #(
     .issue_valid(issue.valid),
     .issue_permit(issue.permit),
     .issue_tag(issue.tag),
+    .issue_ready(issue.ready),
     .arvalid(axi.arvalid),
     .arready(axi.arready),
     .arid(axi.arid),
