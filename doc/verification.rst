@@ -304,8 +304,10 @@ change, found the same draws as in the translations that ``make draws`` makes.
        and fault-slot exhaustion, backpressure and random traffic
    * - ``axi_bridge``
      - Zero-load latency, throughput, atomics, AW held until the write's data
-       is in the buffer, AW stalls, random traffic with slow fabric and slow
-       data, and reset in mid-traffic
+       is in the buffer, AW stalls, every tag in flight behind a held ARREADY
+       or AWREADY and under random address backpressure with denied records
+       between them (issue ready must stay high), random traffic with slow
+       fabric and slow data, and reset in mid-traffic
    * - ``rsp_merger``
      - Order lists, appends and lookups in consecutive cycles, a full set and
        a full overflow table, the single-key drain rate, the parity banks of

@@ -14,6 +14,9 @@ package tb_axi_bridge_pkg;
   // Every dropped flit carries this word on top, and no forwarded flit does
   localparam logic [31:0] DropMark = 32'hD5_0D_D5_0D;
 
+  // Cycles a tag round waits for one header flit of records to be taken
+  localparam int unsigned TagRoundWait = 400;
+
   typedef enum int {
     KIND_READ,
     KIND_WRITE,
@@ -67,6 +70,7 @@ package tb_axi_bridge_pkg;
     req_t req;
     flit_t flits[$];
     longint unsigned data_end;
+    int unsigned responses;
     longint issue_cycle = -1;
     longint ar_latency = -1;
     longint aw_latency = -1;
@@ -325,13 +329,23 @@ package tb_axi_bridge_pkg;
       bursts.push_back(burst);
     endfunction
 
+    // Count one RLAST per read burst, one B per write burst and both for a loading atomic
     function void add(bridge_record record);
+      int unsigned bursts_before;
       if (!record.permit) begin
         return;
       end
       case (record.req.opcode)
-        OP_READ:  add_bursts(record, ar_expected, 1'b0);
-        OP_WRITE: add_bursts(record, aw_expected, 1'b1);
+        OP_READ: begin
+          bursts_before = ar_expected.size();
+          add_bursts(record, ar_expected, 1'b0);
+          record.responses = ar_expected.size() - bursts_before;
+        end
+        OP_WRITE: begin
+          bursts_before = aw_expected.size();
+          add_bursts(record, aw_expected, 1'b1);
+          record.responses = aw_expected.size() - bursts_before;
+        end
         default: begin
           burst_item burst = new();
           beat_item beat = new();
@@ -349,6 +363,7 @@ package tb_axi_bridge_pkg;
             burst.size++;
           end
           burst.atop = atomic_top(record.req.opcode, record.req.amo);
+          record.responses = (record.req.opcode == OP_ATOMIC_STORE) ? 1 : 2;
           aw_expected.push_back(burst);
           beat.record = record;
           beat.data   = record.flits[0];
@@ -397,20 +412,41 @@ package tb_axi_bridge_pkg;
     int unsigned pair_pct = 50;
     int unsigned sent;
     int unsigned stalled_cycles;
+    int unsigned busy[];
+    int unsigned reused_tags;
+    int unsigned taken;
+    int unsigned ready_low_cycles;
+    int first_low_taken = -1;
 
-    function new(virtual arn_issue_if #(.TagW(TagW)) vif);
+    function new(virtual arn_issue_if #(.TagW(TagW)) vif, int unsigned num_tags);
       this.vif = vif;
+      busy = new[num_tags];
     endfunction
 
     function void clear();
       pending.delete();
       sent = 0;
+      foreach (busy[tag]) begin
+        busy[tag] = 0;
+      end
+    endfunction
+
+    function void watch_ready();
+      taken = 0;
+      ready_low_cycles = 0;
+      first_low_taken = -1;
     endfunction
 
     function void drive(bit in_reset);
       vif.valid = '0;
       vif.permit = '0;
       sent = 0;
+      if (!in_reset && !vif.ready) begin
+        ready_low_cycles++;
+        if (first_low_taken < 0) begin
+          first_low_taken = taken;
+        end
+      end
       if (!in_reset && pending.size() != 0 && !vif.ready) begin
         stalled_cycles++;
       end
@@ -436,6 +472,11 @@ package tb_axi_bridge_pkg;
       repeat (sent) begin
         bridge_record record = pending.pop_front();
         record.issue_cycle = cycle;
+        if (record.permit) begin
+          reused_tags += (busy[record.tag] != 0);
+          busy[record.tag] += record.responses;
+        end
+        taken++;
       end
     endfunction
   endclass
@@ -492,7 +533,9 @@ package tb_axi_bridge_pkg;
     int unsigned w_ready_pct = 70;
     int unsigned r_pct = 40;
     int unsigned b_pct = 40;
+    bit ar_hold;
     bit aw_hold;
+    int unsigned finished_id[$];
 
     int unsigned read_id[$];
     int unsigned read_beats[$];
@@ -511,7 +554,9 @@ package tb_axi_bridge_pkg;
       read_beats.delete();
       write_id.delete();
       b_id.delete();
+      finished_id.delete();
       w_bursts = 0;
+      ar_hold  = 0;
       aw_hold  = 0;
       r_pick   = -1;
       b_pick   = -1;
@@ -522,7 +567,7 @@ package tb_axi_bridge_pkg;
     endfunction
 
     function void drive(bit in_reset);
-      vif.arready = !in_reset && $urandom_range(99) < ar_ready_pct;
+      vif.arready = !in_reset && !ar_hold && $urandom_range(99) < ar_ready_pct;
       vif.awready = !in_reset && !aw_hold && $urandom_range(99) < aw_ready_pct;
       vif.wready = !in_reset && $urandom_range(99) < w_ready_pct;
 
@@ -578,11 +623,13 @@ package tb_axi_bridge_pkg;
       if (r_pick >= 0 && vif.rready) begin
         read_beats[r_pick]--;
         if (read_beats[r_pick] == 0) begin
+          finished_id.push_back(read_id[r_pick]);
           read_id.delete(r_pick);
           read_beats.delete(r_pick);
         end
       end
       if (b_pick >= 0 && vif.bready) begin
+        finished_id.push_back(b_id[b_pick]);
         b_id.delete(b_pick);
       end
     endfunction
@@ -890,7 +937,7 @@ package tb_axi_bridge_pkg;
       generator = new(NumTags);
       model = new();
       board = new(name);
-      issue = new(issue_vif);
+      issue = new(issue_vif, NumTags);
       data = new(data_vif);
       subordinate = new(axi_vif);
       monitor = new(axi_vif, rsp_vif, model, board, data);
@@ -925,6 +972,14 @@ package tb_axi_bridge_pkg;
       data.observe();
       issue.observe(cycle);
       subordinate.observe();
+
+      // Free the tags whose last response has come back
+      while (subordinate.finished_id.size() != 0) begin
+        int unsigned tag = subordinate.finished_id.pop_front();
+        if (issue.busy[tag] != 0) begin
+          issue.busy[tag]--;
+        end
+      end
     endtask
 
     task run_cycles(int unsigned count);
@@ -1165,6 +1220,7 @@ package tb_axi_bridge_pkg;
     task aw_stall_phase();
       int unsigned writes_before;
       int unsigned beats_before;
+      int unsigned permitted = 0;
       note("AWREADY held low for 1000 cycles");
       set_readiness(80, 0, 60);
       subordinate.aw_hold = 1;
@@ -1172,11 +1228,14 @@ package tb_axi_bridge_pkg;
       data.rate_pct = 60;
       writes_before = monitor.aw_count;
       beats_before = monitor.w_count;
-      for (int index = 0; index < 12; index++) begin
+      // Stop short of the tag count, because every permitted record holds its tag
+      for (int index = 0; index < 12 && permitted + 2 <= NumTags; index++) begin
         queue_record(generator.make(index % 3 == 0 ? KIND_ATOMIC : KIND_WRITE));
+        permitted++;
         if (index % 4 == 1) begin
           queue_record(generator.make(KIND_DENIED));
           queue_record(generator.make(KIND_READ));
+          permitted++;
         end
       end
       run_cycles(1000);
@@ -1224,6 +1283,177 @@ package tb_axi_bridge_pkg;
            "%0d of %0d records taken with WREADY low", records - issue.pending.size(), records));
       set_readiness(100, 100, 40);
       drain("write data buffer full", 3000);
+    endtask
+
+    // Draw one record of a tag round. A denied record always carries data, because the tracker
+    // keeps denied reads from the bridge.
+    function bridge_record tag_round_record(int unsigned read_pct, int unsigned atomic_pct,
+                                            int unsigned denied_pct);
+      if ($urandom_range(99) < denied_pct) begin
+        return generator.make(KIND_DENIED);
+      end
+      if ($urandom_range(99) < read_pct) begin
+        return generator.make(KIND_READ);
+      end
+      if ($urandom_range(99) < atomic_pct) begin
+        return generator.make(KIND_ATOMIC);
+      end
+      return generator.make(KIND_WRITE);
+    endfunction
+
+    // Issue records until every tag is in flight. Queue them one header flit at a time, and the
+    // next only once the data of the last has entered, because the tracker never runs further
+    // ahead of the data than that.
+    task fill_tags(string label, int unsigned read_pct, int unsigned atomic_pct,
+                   int unsigned denied_pct, output int unsigned reads, output int unsigned splits);
+      int unsigned  permitted = 0;
+      int unsigned  waited;
+      bridge_record record;
+      reads  = 0;
+      splits = 0;
+      forever begin
+        waited = 0;
+        while ((issue.pending.size() != 0 || data.flits.size() != 0) && waited < TagRoundWait) begin
+          step();
+          waited++;
+        end
+        if (waited == TagRoundWait || permitted == NumTags) begin
+          break;
+        end
+        for (int slot = 0; slot < SLOTS_PER_FLIT && permitted < NumTags; slot++) begin
+          record = tag_round_record(read_pct, atomic_pct, denied_pct);
+          if (record.permit) begin
+            permitted++;
+            if (record.req.opcode == OP_READ) begin
+              reads++;
+              splits += record.req.straddle;
+            end
+          end
+          queue_record(record);
+        end
+      end
+      board.check(issue.pending.size() == 0, $sformatf(
+                  "%s: %0d records still waiting after %0d cycles, issue ready low for %0d cycles",
+                  label,
+                  issue.pending.size(),
+                  waited,
+                  issue.ready_low_cycles
+                  ));
+    endtask
+
+    function int unsigned tags_in_flight();
+      int unsigned count = 0;
+      foreach (issue.busy[tag]) begin
+        count += (issue.busy[tag] != 0);
+      end
+      return count;
+    endfunction
+
+    function void check_ready(string label);
+      board.check(issue.ready_low_cycles == 0, $sformatf(
+                  "%s: issue ready low for %0d cycles, first after %0d records",
+                  label,
+                  issue.ready_low_cycles,
+                  issue.first_low_taken
+                  ));
+    endfunction
+
+    // Hold ARREADY or AWREADY low until every tag is in flight, then release it
+    task tag_hold_round(string label, bit write);
+      int unsigned reads;
+      int unsigned splits;
+      int unsigned bursts_before;
+      int unsigned beats_before;
+      note($sformatf(
+           "%s: %s held low while all %0d tags are issued",
+           label,
+           write ? "AWREADY" : "ARREADY",
+           NumTags
+           ));
+      set_readiness(100, 100, 100);
+      subordinate.ar_hold = !write;
+      subordinate.aw_hold = write;
+      issue.rate_pct = 100;
+      issue.pair_pct = 100;
+      data.rate_pct = 100;
+      issue.watch_ready();
+      bursts_before = write ? monitor.aw_count : monitor.ar_count;
+      beats_before  = monitor.w_count;
+      fill_tags(label, write ? 0 : 100, write ? 40 : 0, 0, reads, splits);
+      run_cycles(20);
+
+      // Check the held channel with every tag in flight
+      board.check(tags_in_flight() == NumTags, $sformatf(
+                  "%s: %0d of %0d tags in flight", label, tags_in_flight(), NumTags));
+      board.check((write ? monitor.aw_count : monitor.ar_count) == bursts_before, $sformatf(
+                  "%s: address taken while its ready was low", label));
+      if (write) begin
+        board.check(model.w_expected.size() == 0 && data.flits.size() == 0, $sformatf(
+                    "%s: W waited on AWREADY, %0d beats sent, %0d still expected",
+                    label,
+                    monitor.w_count - beats_before,
+                    model.w_expected.size()
+                    ));
+        note($sformatf(
+             "%s: %0d W beats sent with AWREADY low", label, monitor.w_count - beats_before));
+      end else begin
+        note($sformatf("%s: %0d reads, %0d of them split at a page", label, reads, splits));
+      end
+      check_ready(label);
+      note($sformatf(
+           "%s: %0d of %0d tags in flight, issue ready low for %0d cycles",
+           label,
+           tags_in_flight(),
+           NumTags,
+           issue.ready_low_cycles
+           ));
+
+      // Release the channel and check every burst against the model
+      subordinate.ar_hold = 0;
+      subordinate.aw_hold = 0;
+      drain(label, 20 * NumTags + 2000);
+      note($sformatf(
+           "%s: %0d bursts checked after the release",
+           label,
+           (write ? monitor.aw_count : monitor.ar_count) - bursts_before
+           ));
+    endtask
+
+    // Issue every tag under random address backpressure with denied records in between
+    task tag_mixed_round(string label);
+      int unsigned reads;
+      int unsigned splits;
+      int unsigned ready_pct = $urandom_range(40, 10);
+      note($sformatf("%s: all %0d tags with ARREADY and AWREADY at %0d%%", label, NumTags, ready_pct
+           ));
+      set_readiness(ready_pct, ready_pct, 70);
+      issue.rate_pct = 80;
+      issue.pair_pct = 50;
+      data.rate_pct  = 90;
+      issue.watch_ready();
+      fill_tags(label, 40, 40, 25, reads, splits);
+      drain(label, 40 * NumTags + 2000);
+      check_ready(label);
+      note($sformatf(
+           "%s: %0d reads, %0d of them split, issue ready low for %0d cycles",
+           label,
+           reads,
+           splits,
+           issue.ready_low_cycles
+           ));
+    endtask
+
+    // Two rounds of each, so that the address queues wrap
+    task every_tag_phase();
+      for (int round = 1; round <= 2; round++) begin
+        tag_hold_round($sformatf("AR hold round %0d", round), 1'b0);
+      end
+      for (int round = 1; round <= 2; round++) begin
+        tag_hold_round($sformatf("AW hold round %0d", round), 1'b1);
+      end
+      for (int round = 1; round <= 2; round++) begin
+        tag_mixed_round($sformatf("mixed tag round %0d", round));
+      end
     endtask
 
     task random_phase(string label, int unsigned records, int unsigned ready_pct,
@@ -1286,6 +1516,7 @@ package tb_axi_bridge_pkg;
       data_hold_phase();
       aw_stall_phase();
       wdb_full_phase();
+      every_tag_phase();
       random_phase("mixed", 12000, 70, 70);
       random_phase("slow fabric", 3000, 25, 90);
       random_phase("slow data", 3000, 95, 20);
@@ -1302,6 +1533,7 @@ package tb_axi_bridge_pkg;
            monitor.min_aw_latency
            ));
       note($sformatf("issue held off by a full queue in %0d cycles", issue.stalled_cycles));
+      note($sformatf("%0d permitted records issued on a tag still in flight", issue.reused_tags));
     endtask
   endclass
 
