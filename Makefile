@@ -208,6 +208,7 @@ SYN_TOP_range_matcher := arn_range_matcher_syn
 SYN_TOP_rsp_merger := arn_rsp_merger_syn
 SYN_TOP_logger := arn_viol_logger_syn
 SYN_TOP_regulator := arn_rate_regulator_syn
+SYN_SUMMARY_port := --round-trip
 
 synth: $(addprefix synth-,$(SYN_UNITS))
 
@@ -225,7 +226,8 @@ synth-%:
 		LIB_FILES="$(SYN_LIBS)" REPORT_DIR=$(SYN_WORK)/sta/$* PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
 		openroad -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta/$*/sta.log 2>&1 || (cat $(SYN_WORK)/sta/$*/sta.log; exit 1)
 	@cat $(SYN_WORK)/sta/$*/sta.log
-	python3 syn/summary.py $(SYN_WORK)/reports/asap7/$*/base/synth_stat.txt $(SYN_WORK)/sta/$*/sta.log
+	python3 syn/summary.py $(SYN_WORK)/reports/asap7/$*/base/synth_stat.txt $(SYN_WORK)/sta/$*/sta.log \
+		$(SYN_SUMMARY_$*)
 
 # Layout of each unit at reduced size on ASAP7, outside CI
 PNR_UNITS := merger_small logger table_small receive matcher_small tracker_small bridge translate_small \

@@ -124,7 +124,12 @@ gives cells and area per module. They are mapped with ABC's area script
 (``ABC_AREA``), and the range matcher, the logger and the regulators with the
 speed script.
 The timing reports (``paths.txt`` and ``endpoints.txt``) are written to
-``build/syn/sta/<unit>``.
+``build/syn/sta/<unit>``. For the port, ``round_trip.txt`` in the same folder
+holds the worst path that leaves the range matcher, passes the regulators and
+returns to the matcher in the decision cycle, followed by the worst such path
+through ``check_valid``, and ``make synth-port`` prints both slacks. The
+script fails when it cannot find the matcher, the regulators or the check
+nets in the netlist.
 
 ``syn/sta.tcl`` times each netlist at the slow corner twice, as it leaves
 synthesis and after OpenROAD's ``repair_design -pre_placement`` has buffered

@@ -42,7 +42,9 @@ def read_slack(path):
     wns = re.search(r"^worst slack\s+(?:max\s+)?(-?[\d.]+)", text, flags=re.M)
     tns = re.search(r"^tns\s+(?:max\s+)?(-?[\d.]+)", text, flags=re.M)
     failing = re.search(r"^failing endpoints: (\d+)", text, flags=re.M)
-    return [match.group(1) if match else "?" for match in (raw, wns, tns, failing)]
+    round_trip = re.search(r"^round trip worst slack (-?[\d.]+)", text, flags=re.M)
+    round_valid = re.search(r"^round trip through check_valid worst slack (-?[\d.]+)", text, flags=re.M)
+    return [match.group(1) if match else "?" for match in (raw, wns, tns, failing, round_trip, round_valid)]
 
 
 def read_endpoints(path):
@@ -64,17 +66,21 @@ def read_endpoints(path):
 
 def main():
     stat_path, sta_path = sys.argv[1:3]
+    round_trip_wanted = "--round-trip" in sys.argv[3:]
     endpoints_path = os.path.join(os.path.dirname(sta_path), "endpoints.txt")
     cells, total, area, modules = read_stat(stat_path)
     flops = sum(count for name, count in cells.items() if name.startswith(FLOP_PREFIXES))
     macros = {name: count for name, count in cells.items() if name.startswith("fake")}
-    raw, wns, tns, failing = read_slack(sta_path)
+    raw, wns, tns, failing, round_trip, round_valid = read_slack(sta_path)
     endpoints = read_endpoints(endpoints_path)
 
     # Print the unit totals
     print(f"worst slack      {wns} ps with high-fanout nets buffered, {raw} ps as synthesized")
     print(f"total slack      {tns} ps")
     print(f"failing ends     {failing}")
+    if round_trip_wanted:
+        print(f"round trip       {round_trip} ps from the matcher through the regulators and back,"
+              f" {round_valid} ps through check_valid")
     print(f"cells            {total}")
     print(f"flops            {flops}")
     print(f"register files   {sum(macros.values())}")
@@ -97,6 +103,8 @@ def main():
     # Fail when a figure could not be read
     if "?" in (raw, wns, tns, failing) or total is None or area is None:
         sys.exit("summary: a figure is missing from the synthesis or timing report")
+    if round_trip_wanted and "?" in (round_trip, round_valid):
+        sys.exit("summary: no round trip slack in the timing report")
     if len(endpoints) < 10:
         sys.exit(f"summary: {len(endpoints)} endpoints in {endpoints_path}, ten expected")
     if abs(endpoints[0][0] - float(wns)) > 0.1:
