@@ -1445,7 +1445,8 @@ outstanding transaction of a port has its own ID across AR and AW, except the
 two bursts of a split request, which share one. A tag is reused only after the
 response of its previous request has left on ``tx_flit``. Reads issue in
 decision order on AR, and writes and atomics in decision order on AW. The
-order between AR and AW is free.
+second burst of a split request directly follows its first, on AR and on AW.
+The order between AR and AW is free.
 
 Reads and writes
 ----------------
@@ -1456,7 +1457,7 @@ the port, and the header address otherwise. Below, ``addr`` is that address.
 A READ or WRITE that straddles a page is split into two bursts with the same
 ID. The first burst has ``addr`` and the lines up to the end of the first
 page, and the second has the base address of the next page and the remaining
-lines. The first burst is issued before the second.
+lines.
 
 .. list-table::
    :header-rows: 1
@@ -1551,16 +1552,17 @@ Link flow control and credits
 The request link uses both valid/ready and credits. ``rx_ready`` is high
 whenever the port's 64-entry receive buffer has a free entry and the block is
 out of reset, and a flit is accepted in a cycle with ``rx_valid`` and
-``rx_ready`` both high. After reset the link layer holds ``RxDepth`` (64)
-credits and spends one per accepted flit. ``rx_credit_return`` pulses high for
-one cycle for each flit that leaves the head of the receive buffer, at most
-once per cycle, in the cycle after it leaves. Every accepted flit is returned
-by exactly one pulse, in flit order, whether it is a header flit, a data flit
-or dropped data. A header flit leaves the head when the unpacker takes it, so
-its pulse also fixes the decision cycles of its headers (see `Decision
-cycle`_). A data flit leaves the head when the write data buffer takes it or
-it is dropped. A link layer that sends only while it holds
-a credit never finds ``rx_ready`` low.
+``rx_ready`` both high. While ``rx_valid`` is high and ``rx_ready`` low, the
+link layer keeps ``rx_valid`` high and ``rx_flit`` stable. After reset the
+link layer holds ``RxDepth`` (64) credits and spends one per accepted flit.
+``rx_credit_return`` pulses high for one cycle for each flit that leaves the
+head of the receive buffer, at most once per cycle, in the cycle after it
+leaves. Every accepted flit is returned by exactly one pulse, in flit order,
+whether it is a header flit, a data flit or dropped data. A header flit leaves
+the head when the unpacker takes it, so its pulse also fixes the decision
+cycles of its headers (see `Decision cycle`_). A data flit leaves the head
+when the write data buffer takes it or it is dropped. A link layer that sends
+only while it holds a credit never finds ``rx_ready`` low.
 
 The response link is standard valid/ready. While ``tx_valid`` is high and
 ``tx_ready`` low, ``tx_valid`` stays high and ``tx_flit`` stays stable. The
@@ -1633,10 +1635,10 @@ The status seen by software is as follows:
 PENDING, COMMIT_DONE and the COMMIT refusal follow the responses with a lag of
 at most 24 cycles. Neither PENDING nor COMMIT_DONE shows an epoch as drained
 before the cycle after its last response header leaves, and COMMIT_DONE is set
-no later than 24 cycles after it (8 cycles after the access cycle when nothing
-of an older epoch is outstanding). A COMMIT must be refused while a request of
-the next epoch is outstanding, may be refused within 24 cycles after the last
-such response left, and must be accepted otherwise.
+no later than 24 cycles after it or 8 cycles after the access cycle, whichever
+is later. A COMMIT must be refused while a request of the next epoch is
+outstanding, may be refused within 24 cycles after the last such response
+left, and must be accepted otherwise.
 
 Reset
 =====
@@ -1964,8 +1966,8 @@ is also captured in the FIRST registers, which keep it until the next clear.
 Log timing
 ~~~~~~~~~~
 
-A port places its violation records at its boundary in the cycle after the
-decision (cycle 7 for the first pair of a header flit at zero load). The
+A port places each violation record at its boundary two cycles after its
+decision cycle (cycle 7 for the first pair of a header flit at zero load). The
 rules below count from that cycle, called *t* for a record, and from the
 cycle of an APB access phase, called *c*. A read whose setup phase is in cycle
 *k* returns the register value held in cycle *k*, and a write takes effect at
@@ -2125,25 +2127,25 @@ A write to STATS_CLEAR (0x0380, WO) with bit 0 set clears every counter of
 every port.
 
 Each port places its statistics events at its boundary one cycle after they
-occur. Decisions are counted in the cycle after the decision. A fabric error is
-at the boundary three cycles after the cycle in which the request's last
-fabric response (the R beat with RLAST or the B, whichever comes later) is
-taken, because R and B are registered on entry and the request's state is
-updated from the registered beat. Response headers are counted as they retire.
-In every cycle the two oldest headers that have left on ``tx_flit`` and not yet
-retired retire, counting those whose flit leaves in that cycle, so a flit of
-three or four headers retires over two cycles. A response header is at the
-boundary in the cycle after it retires. An event at
+occur. A decision's event is at the boundary two cycles after its decision
+cycle. A fabric error is at the boundary three cycles after the cycle in which
+the request's last fabric response (the R beat with RLAST or the B, whichever
+comes later) is taken, because R and B are registered on entry and the
+request's state is updated from the registered beat. Response headers are
+counted as they retire. In every cycle the two oldest headers that have left
+on ``tx_flit`` and not yet retired retire, counting those whose flit leaves in
+that cycle, so a flit of three or four headers retires over two cycles. A
+response header is at the boundary in the cycle after it retires. An event at
 the boundary in cycle *t* is added at the end of cycle *t* + 1, so a read with
 its setup phase in cycle *k* returns the events at the boundary up to cycle
 *k* - 2. A read in the cycle that a counter changes returns the value before
 the change. STATS_CLEAR in cycle *c* clears the counters at the end of cycle
 *c*, discards every event at the boundary before cycle *c*, and keeps every
-event from cycle *c* on, so the counters afterwards hold exactly the events
-at the boundary from cycle *c* on. ACCEPTED is always PERMITTED + DENIED +
-MALFORMED + REFUSED once the port is idle. A refused request counts as
-neither PERMITTED nor DENIED, and its decision event is at the boundary in
-the same cycle as it would be for a denied one.
+event from cycle *c* on, so the counters afterwards hold exactly the events at
+the boundary from cycle *c* on. ACCEPTED is always PERMITTED + DENIED +
+MALFORMED + REFUSED once the port is idle. A refused request counts as neither
+PERMITTED nor DENIED, and its decision event is at the boundary in the same
+cycle as it would be for a denied one.
 
 Violation log entry
 ===================
@@ -2272,16 +2274,17 @@ The block must meet these targets.
    * - Isolation
      - On a port where one tenant offers up to 1.5 requests per cycle, at most
        one per cycle on each of its ordered streams, far above its rate or its
-       limit of outstanding reads, the other tenants of that port keep at
-       least 97% of their offered load over 100,000 cycles under the AXI
-       model of the throughput target, and their faults still meet 14 cycles.
+       limit of outstanding reads, and two other tenants offer the throughput
+       mix at up to 0.1 requests per cycle each, these two keep at least 97%
+       of their offered load over 100,000 cycles under the AXI model of the
+       throughput target, and their faults still meet 14 cycles.
 
 The other targets hold unchanged with regulators enabled, also at the
 largest RATE. Under the isolation load a header flit can wait in the receive
 buffer behind those of the flooding tenant, so there the fault latency is
 counted from the credit pulse of the header flit less its zero-load lag of 2
-cycles (see `Decision cycle`_), and the cycles in which other response flits
-leave are not counted.
+cycles (see `Decision cycle`_). The cycles in which other response flits leave
+are not counted, and neither are those with ``tx_ready`` low.
 
 For throughput, request flits are offered and response flits taken at 0.81
 flits per cycle per port (50 GB/s at 480 MHz). The AXI subordinate raises
@@ -2303,7 +2306,9 @@ The AW of a write also waits for the write's own data (see `Channel
 rules`_), so a write whose data flits come after those of other headers of its
 flit is not presented before the cycle after its last data flit's handshake.
 With many data flits ahead of it, for example behind three three-line writes,
-that is later than the stage budget below.
+that is later than the stage budget below. At zero load its AW is valid by the
+later of its stage-budget cycle and 2 cycles after the credit pulse of its last
+data flit.
 
 The stage budget below applies to the first pair of slots (0 and 1) of a
 header flit. The second pair (2 and 3) runs one cycle behind. The translation
@@ -2503,14 +2508,18 @@ A complete response does not wait on an idle link. Once a request is the
 oldest one outstanding on its port, every data flit it declares has been
 accepted and, for a permitted request, every R beat and B response it expects
 has arrived, the port leaves ``tx_valid`` low in at most 12 cycles with
-``tx_ready`` high before it hands over that response header flit. The 12
-cycles are the zero-load path of a lone fault from its header flit handshake
-to ``tx_valid`` (see `Latency and throughput`_), which is the longest that a
-complete response can still spend in the pipeline. Cycles in which another
-flit leaves are not counted, because data flits of older responses and
-responses of other keys may leave first. ``make formal`` checks the bound for
-malformed and permitted requests within the depth of its response proof, and
-the bound is reached there, since a bound of 11 fails.
+``tx_ready`` high before it hands over that response header flit. The count
+starts no earlier than 2 cycles before the credit pulse of the request's
+header flit, because that flit can wait in the receive buffer behind data
+flits, also behind those of requests that have already been answered. Cycles
+in which another flit leaves are not counted, because data flits of older
+responses and responses of other keys may leave first. The 12 cycles are the
+zero-load path of a lone fault from its header flit handshake to ``tx_valid``
+(see `Latency and throughput`_), in which the credit pulse comes 2 cycles
+after the handshake. ``make formal`` checks the bound for malformed and
+permitted requests, counted from the header flit's handshake, within the
+depth of its response proof. The bound is reached there, since a bound of 11
+fails.
 
 The port stops taking requests, in decision order, when the next decided
 request needs a tag, read lines, a fault slot or an order-list way and none is
