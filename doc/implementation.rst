@@ -512,9 +512,9 @@ shorten others. Note these when you read the results.
   128 in eight groups of 16.
 - The tracker keeps its two lanes, its decision queue of 16 and its output
   stage. Its tag, fault-slot and read-line indices are 5 bits wide instead of
-  10, so the per-tag counters are read by response tag through 5 multiplexer
-  levels instead of 10. Its read-line free list and the line sets of its tag
-  state are flops, where the full size puts them in register files.
+  10, 11 and 10, so the per-tag counters are read by response tag through 5
+  multiplexer levels instead of 10. Its read-line free list and the line sets
+  of its tag state are flops, where the full size puts them in register files.
 - The translation unit keeps the per-window compare of page, partition and
   straddle for both lanes, but picks the lowest hit among 16 windows instead
   of 64. Its lowest-hit chain therefore takes 4 doubling steps instead of 6,

@@ -65,7 +65,7 @@ make lint test elab coverage formal mutants
 
 `BUILD` sets the build folder (`build` by default) and `JOBS` the number of parallel jobs (every core by default). `COVERAGE=0` builds the simulators without coverage, and `MUTANT_JOBS` sets the number of mutant copies that run at a time. Lint waivers and their reasons are in `rtl/lint_waivers.vlt`, coverage exclusions in `dv/coverage/exclusions.txt`, runs that are expected to fail in `dv/known_failures.txt`, and the wall-clock limit of each run of `make test` in `dv/time_limits.txt`.
 
-The block is laid out unit by unit, from one flow configuration (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). The logger, the receive path, the AXI5 bridge of one port and the regulators of one port are placed at full size (the regulators have not been laid out yet), and the response merger (8 tags, 2 order-list sets of 2 ways), the registers with the region table and statistics (8 regions and 4 windows), the range matcher (16 regions), the translation stage (16 windows) and the request tracker (32 tags) at reduced sizes. The Arnsberg-FW implementation guide gives every unit with its sizes.
+The block is laid out unit by unit, from one flow configuration (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). The logger, the receive path, the AXI5 bridge of one port and the regulators of one port are placed at full size, and the response merger (8 tags, 2 order-list sets of 2 ways), the registers with the region table and statistics (8 regions and 4 windows), the range matcher (16 regions), the translation stage (16 windows) and the request tracker (32 tags) at reduced sizes. The Arnsberg-FW implementation guide gives every unit with its sizes.
 
 ## Measured results
 
@@ -94,7 +94,7 @@ The figures below were measured on the RTL with address translation, with transl
 | Flit to response valid for a refusal with nothing pending, and to AR or AW valid for an accepted request, in every slot (RTL with regulators, commit 0915e3c) | 14 and 10 cycles | refusals 12 cycles alone and 13 as the third or fourth header, accepted requests 9 cycles alone and 10 as the third or fourth header | `make test` (`reg_latency`) |
 | Regulator conformance, accepted beats of each regulator in every window of a 100,000-cycle run of the throughput mix, 16 regulators over 4 ports (commit 0915e3c) | at most RATE x T / 2^16 + BURST | every regulator within its bound, the closest by 0.01 beats (port 0, RATE 655, BURST 3: 658 beats in cycles 390 to 65,926 against 658.01) | `make test` (`reg_conformance`) |
 | No over-policing, one tenant per port offered 3.9 to 9.7 times its rate with a BURST of 6 beats (commit 0915e3c) | 97% of RATE x T / 2^16 | 100.01% to 100.05% on the four ports | `make test` (`reg_no_overpolicing`) |
-| Isolation, one tenant of port 0 offering 1.36 requests per cycle far above its rate and then above a LIMIT of 32 with long reads, two other tenants on the mission's AXI model (commit 0915e3c) | 97% of offered load for the others, their faults within 14 cycles | 100.00% for both, none of their 19,485 requests refused. Their 3,837 denials on idle streams took at most 13 cycles counted as the specification gives it under this load, from the credit pulse less 2 cycles and without the cycles in which other response flits leave, and at most 29 cycles from the same start with every cycle included. From the header flit's handshake to that of the response header flit with every cycle included, 1,857 of them took more than 14 cycles, the slowest 31 and the mean 15.07, and `reg_isolation_handshake` fails on this figure (Known issues) | `make test` (`reg_isolation`), and `make top-run TEST=reg_isolation SEED=933` for the figure from the handshake |
+| Isolation, one tenant of port 0 offering 1.36 to 1.37 requests per cycle far above its rate and then above a LIMIT of 32 with long reads, two other tenants offering the throughput mix at about 0.1 requests per cycle each, the mission's AXI model (commit 0915e3c) | 97% of offered load for the others, their faults within 14 cycles | 100.00% for both, none of their 19,485 requests refused. Their 3,837 denials on idle streams took at most 13 cycles counted as the specification gives it under this load, from the credit pulse less 2 cycles and without the cycles in which other response flits leave, and at most 29 cycles from the same start with every cycle included. From the header flit's handshake to that of the response header flit with every cycle included, 1,857 of them took more than 14 cycles, the slowest 31 and the mean 15.07, and `reg_isolation_handshake` fails on this figure (Known issues) | `make test` (`reg_isolation`), and `make top-run TEST=reg_isolation SEED=933` for the figure from the handshake |
 | Mission throughput with every tenant under a regulator at the largest RATE and a LIMIT that never binds (commit 0915e3c) | 97% of offered load | 100.00% on every port, no request refused | `make test` (`reg_throughput`) |
 | Worst setup slack of the range matcher after synthesis and buffering, slow corner | 300 ps or more (wire allowance) | +976.8 ps | `make synth-range_matcher` |
 | Worst setup slack of the response merger, as above | 300 ps or more | +392.9 ps | `make synth-merger` |
@@ -139,7 +139,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - The regulator rows outside `arn_rate_regulator.sv` (M85 to M92) were drawn from the port, the matcher, the merger and the register file, and none of the tracker's three candidate lines was drawn. The regulator window steering of `arn_firewall.sv` was not drawn from. Four of the rows run against top-level regulator tests, because the port has no unit testbench and the `range_matcher` unit testbench governs no request.
 - Rows M85 to M92 add about 430 CPU seconds to `make mutants`, of which the top-level builds of M86, M88, M91 and M92 take about 330 (eight-core run of commit 4030185). Before the top-level C++ was compiled in fixed groups they took about 1,690 and 1,000.
 - No row of the mutant table is a translation fault caught by a top-level translation test. M61 and M62 are caught by the `range_matcher` unit testbench, and M56 is proved equivalent. Planted faults in scratch copies have been caught by `xlat_corners`, `xlat_ports`, `xlat_commit`, `xlat_stage_timing` and `xlat_flood`, outside the mutant table.
-- The isolation target asks that the other tenants' faults still meet 14 cycles, which the requirements define from the flit's handshake at zero load. Under the isolation flood a header flit of another tenant can wait in the receive buffer behind the flooding tenant's flits, and its response waits on the response link behind the response flits of others. The specification counts this target from the credit pulse of the header flit less its zero-load lag of 2 cycles, without the cycles in which other response flits leave, and `reg_isolation` meets it at 13 cycles. Counted from the same start with every cycle included, the slowest of its 3,837 judged denials took 29 cycles. Counted from the header flit's handshake to the handshake of the response header flit, which adds the wait in the receive buffer, 1,857 of the 3,837 took more than 14 cycles, the slowest 31 cycles and the mean 15.07, and the header flits waited up to 9 cycles in the receive buffer beyond the lag of 2 (`make top-run TEST=reg_isolation SEED=933`, RTL of commit 0915e3c). The test `reg_isolation_handshake` runs the stimulus of `reg_isolation` on its own seed and holds this figure to 14 cycles. It fails, with 1,853 of 3,917 judged denials late, the slowest at 35 cycles and the mean at 15.02 (`make top-run TEST=reg_isolation_handshake SEED=935`), so it is listed in `dv/known_failures.txt`. `reg_isolation` still reports this figure without checking it.
+- The isolation target asks that the other tenants' faults still meet 14 cycles, which the requirements define from the flit's handshake at zero load. Under the isolation flood a header flit of another tenant can wait in the receive buffer behind the flooding tenant's flits, and its response waits on the response link behind the response flits of others. The specification counts this target from the credit pulse of the header flit less its zero-load lag of 2 cycles, without the cycles in which other response flits leave, and `reg_isolation` meets it at 13 cycles. That test offers the load that the target states. The flooding tenant sends 1.36 to 1.37 requests per cycle, and the two other tenants send the throughput mix at about 0.1 requests per cycle each (19,485 requests together in 100,000 cycles), one request in every second header flit beside three reads of the flooding tenant. Counted from the same start with every cycle included, the slowest of its 3,837 judged denials took 29 cycles. Counted from the header flit's handshake to the handshake of the response header flit, which adds the wait in the receive buffer, 1,857 of the 3,837 took more than 14 cycles, the slowest 31 cycles and the mean 15.07, and the header flits waited up to 9 cycles in the receive buffer beyond the lag of 2 (`make top-run TEST=reg_isolation SEED=933`, RTL of commit 0915e3c). The test `reg_isolation_handshake` runs the stimulus of `reg_isolation` on its own seed and holds this figure to 14 cycles. It fails, with 1,853 of 3,917 judged denials late, the slowest at 35 cycles and the mean at 15.02 (`make top-run TEST=reg_isolation_handshake SEED=935`), so it is listed in `dv/known_failures.txt`. `reg_isolation` still reports this figure without checking it. No test of the project offers the other tenants a different load, so these figures have not been measured at any other load.
 - `make draws` compares the draws within each function that Verilator writes, not the order in which the scheduler calls those functions. Two processes that draw on the same edge and are written to different functions could therefore draw in another order without coverage and go unreported. The `rsp_merger` testbench had such a pair in one function, and it now drives both from one process (verification guide, section Running the tests).
 - Three case statements of the top-level testbench draw in their case expression (two in `malformed_request` of the flit source and one in `registers`). Verilator 5.052 draws again for every arm it compares, in both builds, so the arms are not equally likely. With four arms the shares are 25%, 19%, 14% and 42%, with three 33%, 22% and 44%. They were kept to leave the stimulus of the fixed seeds unchanged.
 - When two outstanding requests of one source and tag would get identical responses and both hold AXI IDs, the scoreboard cannot tell which one the block answered, and it trades their IDs when the block reuses the ID it still holds. No test reaches the trade at 1,024 tags (`repeated_rtags` seed 47 traded none), so this path of the scoreboard is unexercised.
@@ -154,7 +154,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - When the order-list set of a key and all 32 overflow entries hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port's decisions until an entry frees. Faults on idle keys of such a set are then answered one at a time three or four cycles apart, so a fault queued behind another can take more than 14 cycles (`order_full_churn` allows 4 cycles more for each fault queued ahead). This is a stall and not a hang, because an entry frees as soon as the last answer of one of those keys leaves.
 - A pair that waits in the merger's lookup stage, for an order-list entry or behind a set mark, looks up only every second cycle, because the rows it read miss the decisions of its failed lookup and its sets must be read again. Such a stall lasts up to one cycle longer than the wait.
 - When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, because the data flit at the head of the receive buffer holds back the header flits behind it (`wdb_full_faults`).
-- A permitted write whose data flits follow those of other headers in its flit has AW valid only after its own last data flit, because AW waits for the write's data. Behind three three-line writes, AW is valid 14 cycles after the header flit, past the 10-cycle target, and 4 cycles after the write's own last data flit (`make test`, `write_behind_data` seed 43, in the two-core run of commit 17c5884 on the RTL with translation). That test checks only that AW follows the data, because the specification gives no bound for this case, and the latency target is measured only on reads behind denied writes (`latency`).
+- A permitted write whose data flits follow those of other headers in its flit has AW valid only after its own last data flit, because AW waits for the write's data. Behind three three-line writes, AW is valid 14 cycles after the header flit, past the 10-cycle target, and 4 cycles after the write's own last data flit (`make test`, `write_behind_data` seed 43, in the two-core run of commit 17c5884 on the RTL with translation). That test checks only that AW follows the data and prints the latency, so the zero-load bound that the specification gives for this case is not checked, and the latency target is measured only on reads behind denied writes (`latency`).
 - The merger proofs and the bridge burst order proof are bounded (10 to 16 cycles), not unbounded, at 8 tags with order-list sets of one way and bridge queues of two, because deeper or larger runs did not finish within minutes. The bridge permit and drop proofs hold without a bound by k-induction, but only with queues of two. The port proofs see only the first requests to reach AXI and the first response flits, with header slots 0 and 1, at most six requests per trace and addresses in 16 pages. None of the bridge proofs checks W strobes, WLAST or the R and B path, and the merger proofs start from zeroed RAMs, so they do not show that the merger is independent of the initial RAM contents. The verification guide lists what each proof leaves out.
 - From the header flit on, the fault-path bound is checked on a whole port only by the port response proof, within its depth of 16 and for malformed requests, permitted ones and those that their regulator must refuse. It leaves out other well-formed denied requests, because telling them apart needs the access decision that only the deny proof carries. For those the bound rests on the merger proofs and the top-level latency tests.
 - The merger proof of the fault bound with every cycle counted (`merger.fault`) has the link always ready and no data flits, and stops at depth 15 because step 16 did not finish within 10 minutes. It takes a tag's done no earlier than 3 cycles after its allocation, the smallest gap the specification allows, which `arn_merger_inputs_checker` asserts in the top-level tests. Under link backpressure and with data flits the bound is proved only in idle link cycles (`merger.fault_idle`).
