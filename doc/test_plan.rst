@@ -479,8 +479,9 @@ force in that cycle, in loaded runs as well as at zero load.
        rounds), every data flit back to back
      - The write's data flit is not behind the others, AWVALID is not after
        its last data flit, or more than its one AW and W beat reach AXI. The
-       cycles from the flit to AWVALID are printed and not judged, because
-       the interface specification gives no bound for this case.
+       cycles from the flit to AWVALID are printed and not judged against
+       the zero-load bound that the interface specification gives for this
+       case.
    * - ``reg_corners`` (920)
      - Port 0 with one region per partition. Two three-line reads on one
        regulator with the level for one, lane A refused for its level beside

@@ -612,7 +612,7 @@
 
   // A permitted one-line write in slot 3 behind three denied writes of one to three lines, with
   // every data flit back to back. Its AW must wait for its own data flit, which comes after the
-  // denied writes' flits, so no latency bound applies and the figure is only printed.
+  // denied writes' flits, so the 10-cycle target does not apply. The figure is only printed.
   task write_behind_data();
     region_t regions[$];
     arn_tb_flit_source source = env.sources[0];
