@@ -28,6 +28,7 @@ module arn_axi_bridge
   localparam int unsigned MaxAtomicSize = (1 << AXI_SIZE_W) - 1;
   localparam int unsigned ArEntryW = TagW + $bits(bridge_burst_t);
   localparam int unsigned AwEntryW = TagW + $bits(bridge_write_t);
+  localparam int unsigned AddrFrontDepth = 16;
 
   req_t [1:0] req;
   logic [1:0] ar_push;
@@ -148,20 +149,37 @@ module arn_axi_bridge
   // Take records with room
   assign issue.ready = rst_n && ar_room && aw_room && write_room;
 
-  // Queue read bursts
-  arn_bridge_addr_queue #(
-      .Width(ArEntryW),
-      .Depth(ArDepth)
-  ) ar_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(ar_push),
-      .push_data(ar_entry_in),
-      .pop(ar_pop),
-      .head(ar_head_entry),
-      .empty(ar_empty),
-      .room_for_two(ar_room)
-  );
+  // Queue read bursts, deep ones behind a flop front
+  if (ArDepth > AddrFrontDepth) begin : gen_ar_deep
+    arn_bridge_addr_queue #(
+        .Width(ArEntryW),
+        .Depth(ArDepth),
+        .FrontDepth(AddrFrontDepth)
+    ) ar_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push(ar_push),
+        .push_data(ar_entry_in),
+        .pop(ar_pop),
+        .head(ar_head_entry),
+        .empty(ar_empty),
+        .room_for_two(ar_room)
+    );
+  end else begin : gen_ar_flat
+    arn_bridge_queue #(
+        .Width(ArEntryW),
+        .Depth(ArDepth)
+    ) ar_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push(ar_push),
+        .push_data(ar_entry_in),
+        .pop(ar_pop),
+        .head(ar_head_entry),
+        .empty(ar_empty),
+        .room_for_two(ar_room)
+    );
+  end
 
   assign {ar_head_id, ar_head} = ar_head_entry;
 
@@ -205,20 +223,37 @@ module arn_axi_bridge
   assign axi.arburst = AXI_BURST_INCR;
   assign axi.arprot  = AXI_PROT_DEFAULT;
 
-  // Queue write bursts
-  arn_bridge_addr_queue #(
-      .Width(AwEntryW),
-      .Depth(AwDepth)
-  ) aw_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(aw_push),
-      .push_data(aw_entry_in),
-      .pop(aw_pop),
-      .head(aw_head_entry),
-      .empty(aw_empty),
-      .room_for_two(aw_room)
-  );
+  // Queue write bursts, deep ones behind a flop front
+  if (AwDepth > AddrFrontDepth) begin : gen_aw_deep
+    arn_bridge_addr_queue #(
+        .Width(AwEntryW),
+        .Depth(AwDepth),
+        .FrontDepth(AddrFrontDepth)
+    ) aw_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push(aw_push),
+        .push_data(aw_entry_in),
+        .pop(aw_pop),
+        .head(aw_head_entry),
+        .empty(aw_empty),
+        .room_for_two(aw_room)
+    );
+  end else begin : gen_aw_flat
+    arn_bridge_queue #(
+        .Width(AwEntryW),
+        .Depth(AwDepth)
+    ) aw_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push(aw_push),
+        .push_data(aw_entry_in),
+        .pop(aw_pop),
+        .head(aw_head_entry),
+        .empty(aw_empty),
+        .room_for_two(aw_room)
+    );
+  end
 
   assign {aw_head_id, aw_head} = aw_head_entry;
 

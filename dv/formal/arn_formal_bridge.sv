@@ -277,24 +277,24 @@ module arn_formal_bridge
   logic aw_read_bank;
 
   // Read the queued records, each burst below its tag, and the dispositions from the head
-  assign {ar_id[0], ar_entry[0]} = bridge.ar_queue.front.gen_bank[0].fifo.entry[0];
-  assign {ar_id[1], ar_entry[1]} = bridge.ar_queue.front.gen_bank[1].fifo.entry[0];
-  assign {aw_id[0], aw_entry[0]} = bridge.aw_queue.front.gen_bank[0].fifo.entry[0];
-  assign {aw_id[1], aw_entry[1]} = bridge.aw_queue.front.gen_bank[1].fifo.entry[0];
+  assign {ar_id[0], ar_entry[0]} = bridge.gen_ar_flat.ar_queue.gen_bank[0].fifo.entry[0];
+  assign {ar_id[1], ar_entry[1]} = bridge.gen_ar_flat.ar_queue.gen_bank[1].fifo.entry[0];
+  assign {aw_id[0], aw_entry[0]} = bridge.gen_aw_flat.aw_queue.gen_bank[0].fifo.entry[0];
+  assign {aw_id[1], aw_entry[1]} = bridge.gen_aw_flat.aw_queue.gen_bank[1].fifo.entry[0];
   assign disposition_bank[0] = bridge.write_data.disposition_queue.gen_bank[0].fifo.entry[0];
   assign disposition_bank[1] = bridge.write_data.disposition_queue.gen_bank[1].fifo.entry[0];
   assign ar_held = {
-    bridge.ar_queue.front.gen_bank[1].fifo.count, bridge.ar_queue.front.gen_bank[0].fifo.count
+    bridge.gen_ar_flat.ar_queue.gen_bank[1].fifo.count, bridge.gen_ar_flat.ar_queue.gen_bank[0].fifo.count
   };
   assign aw_held = {
-    bridge.aw_queue.front.gen_bank[1].fifo.count, bridge.aw_queue.front.gen_bank[0].fifo.count
+    bridge.gen_aw_flat.aw_queue.gen_bank[1].fifo.count, bridge.gen_aw_flat.aw_queue.gen_bank[0].fifo.count
   };
   assign disposition_bank_held = {
     bridge.write_data.disposition_queue.gen_bank[1].fifo.count,
     bridge.write_data.disposition_queue.gen_bank[0].fifo.count
   };
-  assign ar_read_bank = bridge.ar_queue.front.read_bank;
-  assign aw_read_bank = bridge.aw_queue.front.read_bank;
+  assign ar_read_bank = bridge.gen_ar_flat.ar_queue.read_bank;
+  assign aw_read_bank = bridge.gen_aw_flat.aw_queue.read_bank;
 
   always_comb begin
     logic head_bank;
