@@ -35,6 +35,9 @@ export DESIGN_NAME = arn_req_tracker_syn
 export VERILOG_TOP_PARAMS = NumTags 32 NumFaultSlots 32 NumReadLines 32
 else ifeq ($(SYN_UNIT),bridge)
 export DESIGN_NAME = arn_axi_bridge_syn
+# Build the address queues for 128 tags, whose back stores take eight register files. At 1,024
+# tags they take 32 of 128x64 beside the 16 of the write data buffer.
+export VERILOG_TOP_PARAMS = NumTags 128
 # Spread the die and widen the channels between the register files, because global routing
 # overflowed across the whole die at 40% utilization and a 2 um halo
 export CORE_UTILIZATION = 25
