@@ -585,6 +585,27 @@ model, and they also compare their figure with the specification's number.
        flit leave the head of the receive buffer, plus the cycles in which
        other response flits leave. A flit is not taken after the release, or
        a request stays unanswered for 20,000 cycles.
+   * - ``ar_stall_faults`` (48)
+     - Port 0 with ARREADY low and every other channel ready. Single header
+       flits offered back to back carry 128 permitted 64-byte reads on 24
+       ordered keys of partition 1. Eight faults on idle keys follow the
+       first 24 reads (a denied write with its data flit, a denied read, reads
+       of length 0, a reserved opcode, a read with a data flit and a read of
+       300 bytes), and one more follows every eighth read after that.
+       ARREADY rises once every flit is taken and every fault answered, or
+       after 1,000 cycles.
+     - An AR handshake happens, or ARVALID is low, before the release. A flit
+       is not taken, or the link has a flit to send and no credit, while
+       ARREADY is low. A fault is not answered while ARREADY is low, or its
+       response header is valid after more than 12 cycles with ``tx_valid``
+       low. The count starts at the handshake of the header flit, or at its
+       credit pulse less 2 cycles when that is later, or at the handshake of
+       the data flit. A read is not answered OK after the release.
+   * - ``aw_stall_faults`` (49)
+     - The same with AWREADY low and 128 permitted one-line writes, each
+       followed by its data flit. WREADY stays high.
+     - As in ``ar_stall_faults`` for AW, and also when fewer than 128 W beats
+       pass while AWREADY is low.
    * - ``second_pair_fault_latency`` (35)
      - Single header flits on an idle port. Slots 0 and 1 hold two permitted
        or two denied headers on two keys, and slot 2, slot 3 or both hold a
@@ -717,6 +738,16 @@ model, and they also compare their figure with the specification's number.
        traffic spread over four partitions, each under a regulator at the
        largest rate (2\ :sup:`17` - 1), a burst of 64 and a limit of 2,047
      - As ``throughput``, or a request is refused
+
+The fault count of ``ar_stall_faults`` and ``aw_stall_faults`` counts the
+cycles that the progress bound of the interface specification counts (section
+Flow control and freedom from deadlock). That bound starts only once a request
+is the oldest one outstanding on its port, which these faults never are while
+the address channel is held low, so the tests start the count at the fault's
+own header flit instead. They rely on the rule of the same section that a
+fault waits for a fabric response that its own key does not require only when
+a tag, read line, fault slot or order-list entry has run out. The 128
+permitted requests on 24 keys are far from every one of these limits.
 
 The regulator tests take their figures from the link alone, through a monitor
 that frames the request and response flits of each port. A request is

@@ -81,6 +81,7 @@ class arn_tb_test;
         if (!found) run_reg_test(name, found);
         if (!found) run_order_test(name, found);
         if (!found) run_gap_test(name, found);
+        if (!found) run_stall_test(name, found);
         if (!found) arn_tb_xlat_edge_tests::run_edge_test(this, name, found);
         if (!found) arn_tb_rate_tests::run_rate_test(this, name, found);
         if (!found) arn_tb_rate_perf_tests::run_rate_test(this, name, found);
@@ -1879,4 +1880,5 @@ class arn_tb_test;
   `include "arn_tb_reg_tests.svh"
   `include "arn_tb_order_tests.svh"
   `include "arn_tb_gap_tests.svh"
+  `include "arn_tb_stall_tests.svh"
 endclass
