@@ -606,7 +606,8 @@ model, and they also compare their figure with the specification's number.
      - The same with AWREADY low and 128 permitted one-line writes, each
        followed by its data flit. WREADY stays high.
      - As in ``ar_stall_faults`` for AW, and also when fewer than 128 W beats
-       pass while AWREADY is low.
+       pass while AWREADY is low, within 16 cycles after the last flit is
+       taken.
    * - ``second_pair_fault_latency`` (35)
      - Single header flits on an idle port. Slots 0 and 1 hold two permitted
        or two denied headers on two keys, and slot 2, slot 3 or both hold a

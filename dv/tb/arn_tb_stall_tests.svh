@@ -8,6 +8,7 @@
   localparam int unsigned StallSources = 8;
   localparam int unsigned StallStreams = 3;
   localparam int unsigned StallWaitCycles = 1000;
+  localparam int unsigned StallWDrainCycles = 16;
   localparam int unsigned StallCreditLag = 2;
   localparam bit [SRC_W-1:0] StallSource = 12'h600;
   localparam bit [SRC_W-1:0] StallFaultSource = 12'hA00;
@@ -190,10 +191,14 @@
     check(source.held_off_cycles == 0, $sformatf(
           "link held off for %0d cycles with %sREADY low, first %0d flits taken",
           source.held_off_cycles, channel, source.flits_sent));
-    if (writes)
+    // Let the last data flits reach W, which they do a few cycles after their handshake
+    if (writes) begin
+      for (int cycle = 0; cycle < StallWDrainCycles && memory.w_count < permitted.size(); cycle++)
+        env.wait_cycles(1);
       check(memory.w_count == permitted.size(), $sformatf(
             "%0d W beats of %0d permitted writes while AWREADY was low", memory.w_count,
             permitted.size()));
+    end
 
     // Judge every fault by the count of the progress bound, from its header flit
     foreach (faults[i]) begin
