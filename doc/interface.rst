@@ -125,6 +125,16 @@ two per word, and written through the register file bit mask.
      - 64 x 1,024
      - 16 x 64x64
      - 65,536
+   * - Read address queue, back store
+     - ``arn_bridge_addr_queue``
+     - 2 banks of 512 x 115
+     - 16 x 128x64
+     - 117,760
+   * - Write address queue, back store
+     - ``arn_bridge_addr_queue``
+     - 2 banks of 512 x 124
+     - 16 x 128x64
+     - 126,976
    * - Read data buffer
      - ``arn_merger_flit_packer``
      - 1,024 x 1,024
@@ -188,14 +198,23 @@ two per word, and written through the register file bit mask.
 
 The slot space of 3,072 (1,024 tags and 2,048 fault slots) is not a power of
 two, so the slot pointer is 12 bits wide and the merger arrays indexed by slot
-have 3,072 entries. A port uses 337 register files (33 of 64x64 and 304 of
+have 3,072 entries. A port uses 369 register files (33 of 64x64 and 336 of
 128x64). This count is calculated from the arrays in the table by the tiling
-rule of ``arn_ram_1r1w``, and ``make synth-port`` counts the same on the RTL
-with regulators.
+rule of ``arn_ram_1r1w``. ``make synth-port`` counted the other 337 on the
+RTL of commit 66c3869, which had no back stores, and has not been run with
+them.
 
 The shared violation log, 8 banks of 256 x 192 bits, takes 48 more register
-files of 128x64 (each bank three 64-bit words wide), so the block uses 1,396.
+files of 128x64 (each bank three 64-bit words wide), so the block uses 1,524.
 The windows and regions of both banks are flops.
+
+The AR and AW queues of the bridge hold ``NumTags`` + 2 entries each, one
+for each permitted request, so that a held ARREADY or AWREADY never holds back
+a decision. A queue of 16 entries or fewer is built from flops. A deeper one
+keeps its 16 oldest entries in flops, which give the head, and the rest in a
+back store of two banks (even and odd positions). The back store holds the
+power of two at or above ``NumTags`` - 10 entries in all and moves one entry
+per cycle to the flops.
 
 The slot successor and the order-list keys and tails are written by two lanes
 and read by two ports in every cycle, and the two writes of one cycle can fall
@@ -226,7 +245,7 @@ No full-size layout has been run. The read data buffer and the slot context
 are the structures that a full-size layout is least likely to hold, because
 together they need 224 register files per port and 896 in the block. With the
 2 um placement halo the 289 register files of the earlier 1,024-slot port
-covered about 0.17 mm2, and that figure has not been redone for 337.
+covered about 0.17 mm2, and that figure has not been redone for 369.
 
 Slot context
 ~~~~~~~~~~~~
