@@ -227,7 +227,11 @@ The block is four ports and the shared units. Added from the unit runs above,
 it is 3,224,497 cells, 319,375 flops, 1,396 register files and 775,002 um2.
 The shared units gained the REFUSED counters and the regulator window with
 the regulators, and ``make synth-shared`` has not been run on that RTL, so
-their share of this sum is that of the RTL with translation.
+their share of this sum is that of the RTL with translation. The port column
+and this sum were also measured without the back stores of the bridge's
+address queues, which add 32 register files of 128x64 to each port by the
+tiling rule. A port needs 369 and the block 1,524, and ``make synth-port`` has
+not been run with the back stores.
 
 Regulators
 ==========
@@ -392,6 +396,9 @@ figures of ``merger_small`` and ``receive`` come from the release 1.0 RTL, and
 both changed for the regulators: the merger carries each request's regulator
 to its retire event, and the receive unit returns a flit's credit as the flit
 leaves the head. Neither has been laid out on the RTL with regulators.
+``bridge`` is built with 128 tags and deep address queues and has not been
+laid out in that form, so its row in the results comes from the full-size
+bridge on the RTL with address translation.
 
 .. list-table::
    :header-rows: 1
@@ -441,11 +448,12 @@ leaves the head. Neither has been laid out on the RTL with regulators.
      - 37,249
    * - ``bridge``
      - ``arn_axi_bridge_syn``
-     - The AXI5 bridge of one port with ``arn_bridge_queue`` and
-       ``arn_bridge_wdata``, and its write data buffer on 16
-       ``fakeregfile_64x64``
-     - Full size
-     - 36,759
+     - The AXI5 bridge of one port with ``arn_bridge_queue``,
+       ``arn_bridge_addr_queue`` and ``arn_bridge_wdata``, its write data
+       buffer on 16 ``fakeregfile_64x64`` and the back stores of its address
+       queues on 8 more
+     - 128 tags, write data buffer at full size
+     - TBD-CELLS
    * - ``translate_small``
      - ``arn_addr_translate_syn``
      - The two translation lanes of one port (``arn_addr_translate``), with
@@ -486,8 +494,10 @@ differ:
   layout on the RTL with translation stopped with 10,300 placed and a hold
   slack of -21.2 ps left unrepaired.
 - ``bridge`` uses a 5 um halo at a ``CORE_UTILIZATION`` of 25. At 40% and
-  2 um, with 36,831 cells after synthesis of an earlier RTL and 16 register files, global
-  routing overflowed across the whole die on the wide data buses to its pins.
+  2 um, the full-size bridge of an earlier RTL (36,831 cells after synthesis
+  and 16 register files) overflowed global routing across the whole die on
+  the wide data buses to its pins. The unit at 128 tags holds 24 register
+  files and keeps these settings.
 - ``matcher_small`` uses a ``CORE_UTILIZATION`` of 20, because its 3,114
   inputs and outputs need a longer die edge. The pin placer keeps two tracks
   between pins, and at 40% the edge holds about 3,100. At 20% it offers 4,512
@@ -524,11 +534,21 @@ shorten others. Note these when you read the results.
   straddle for both lanes, but picks the lowest hit among 16 windows instead
   of 64. Its lowest-hit chain therefore takes 4 doubling steps instead of 6,
   and its window select is an OR of 16 terms instead of 64.
-- The logger, the receive unit and the bridge are placed at full size, the
-  bridge with its write data buffer of 64 flits and 10-bit AXI IDs.
+- The bridge is built for 128 tags instead of 1,024, so that one layout run
+  can hold it. At 1,024 tags the back stores of its address queues add 32
+  register files of 128x64 to the 16 of its write data buffer, and the
+  full-size layout with those 16 alone peaked at 22.3 GB of memory. The write
+  data buffer (64 flits) and the disposition queue keep their full size. The
+  AXI IDs are 7 bits wide instead of 10, and each address queue holds 130
+  entries instead of 1,026, with a back store of two banks of 64 words on
+  ``fakeregfile_64x64`` instead of 512 words on ``fakeregfile_128x64``. A
+  back store read therefore passes no row select after the register files,
+  where the full size selects one of four rows, and the room flags that form
+  the issue ready compare 8-bit counts instead of 11-bit ones.
+- The logger and the receive unit are placed at full size.
 
-Three handshakes of a port cross a unit boundary with no register, so each is
-timed in two parts against the boundary delays, never as one path:
+Four handshakes of a port cross a unit boundary with no register. The layouts
+time each in two parts against the boundary delays:
 
 - The receiver's head select feeds the bridge's write data buffer, and the
   bridge's write data ready steers the receiver's head register.
@@ -536,6 +556,11 @@ timed in two parts against the boundary delays, never as one path:
   cycle.
 - The tracker's allocation valid depends on the merger's allocation ready in
   the same cycle.
+- The regulator check leaves the matcher's decision cycle on ``check_valid``,
+  the index and the costs, passes the regulators and returns on
+  ``check_accept`` to the matcher's decision register in the same cycle. It
+  crosses the boundary between ``matcher_small`` and ``regulator`` twice, and
+  only ``make synth-port`` times it as one path.
 
 Results
 -------
