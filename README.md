@@ -65,7 +65,7 @@ make lint test elab coverage formal mutants
 
 `BUILD` sets the build folder (`build` by default) and `JOBS` the number of parallel jobs (every core by default). `COVERAGE=0` builds the simulators without coverage, and `MUTANT_JOBS` sets the number of mutant copies that run at a time. Lint waivers and their reasons are in `rtl/lint_waivers.vlt`, coverage exclusions in `dv/coverage/exclusions.txt`, runs that are expected to fail in `dv/known_failures.txt`, and the wall-clock limit of each run of `make test` in `dv/time_limits.txt`.
 
-The block is laid out unit by unit, from one flow configuration (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). The logger, the receive path, the AXI5 bridge of one port and the regulators of one port are placed at full size, and the response merger (8 tags, 2 order-list sets of 2 ways), the registers with the region table and statistics (8 regions and 4 windows), the range matcher (16 regions), the translation stage (16 windows) and the request tracker (32 tags) at reduced sizes. The Arnsberg-FW implementation guide gives every unit with its sizes.
+The block is laid out unit by unit, from one flow configuration (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). The logger, the receive path and the regulators of one port are placed at full size, and the response merger (8 tags, 2 order-list sets of 2 ways), the registers with the region table and statistics (8 regions and 4 windows), the range matcher (16 regions), the translation stage (16 windows), the request tracker (32 tags) and the AXI5 bridge of one port (128 tags, with its write data buffer at full size) at reduced sizes. The Arnsberg-FW implementation guide gives every unit with its sizes.
 
 ## Measured results
 
@@ -130,7 +130,7 @@ The checks of five translation tests were rewritten after that run. Each test wa
 
 Each line is a limit of the block or of its verification as built, or work still open, with the reason it stands.
 
-- Release 1.2 is not marked. On the RTL with regulators `tracker_small`, `regulator` and `table_small` have been laid out and only the port and the regulators have been synthesized at full size. `merger_small` and `receive`, which both changed for the regulators, still need layouts, the shared units, the merger, the range matcher and the logger need `make synth` on that RTL, the port needs it again after the per-regulator check (its figure of +327.1 ps is from commit 66c3869, whose worst path ran through the BURST less RATE registers that the check removed). `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` (with `reg_ports`) and `make top-macros` pass on it (commit f9b269a).
+- Release 1.2 is not marked. On the RTL with regulators `tracker_small`, `regulator` and `table_small` have been laid out and only the port and the regulators have been synthesized at full size. `merger_small` and `receive`, which both changed for the regulators, and `bridge`, which is built with 128 tags and deep address queues, still need layouts, the shared units, the merger, the range matcher and the logger need `make synth` on that RTL, the port needs it again after the per-regulator check (its figure of +327.1 ps is from commit 66c3869, whose worst path ran through the BURST less RATE registers that the check removed). `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` (with `reg_ports`) and `make top-macros` pass on it (commit f9b269a).
 - Detailed routing of `logger` needs more memory than the 24 GB of the machine it was run on. With eight threads it was stopped by the out-of-memory killer at 24.3 GB, and `make pnr-logger` completed only from its saved global route, with four threads and 8 GB of swap space added (implementation guide, section Layout).
 - A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds. For the same reason AR or AW of the third or fourth header is valid at cycle 10, which leaves no cycle of the 10-cycle target for a further stage (`make test`, `latency` and `xlat_stage_timing`).
 - The test command takes 56 min 6 s on two cores (commit f9b269a), which leaves about 19 minutes of the 75-minute limit for the tests of later features. Long top-level runs decide most of it: the test step takes 23 min 45 s on two cores, and the mutant step 23 min 14 s. The regulator model's open cases for repeated requester tags, merged after that run, made `throughput` seed 30 take 95.4 CPU seconds instead of 84.6 in a side-by-side run of both builds, and added about 13 minutes of CPU time to the eight-core run (commit 4337d9c). Half of that on two cores would put the test command near 63 minutes, but the two-core time has not been measured with it.
@@ -146,10 +146,10 @@ Each line is a limit of the block or of its verification as built, or work still
 - The cover bin `commit_in_translation` (`cg_translation`) takes a request's translation cycle as its zero-load cycle, 2 or 3 cycles after its header flit. A hit in a loaded run therefore does not show that the COMMIT met the request's real translation cycle. Only a hit from a request at zero load does, as in `xlat_commit_edge` and in the lone reads of `xlat_commit`.
 - Verilator gives continuous assignments and package functions no coverage counter, so `arn_firewall.sv`, `arn_src_check.sv` and `arn_pkg.sv` add nothing to the line and branch figures of `make coverage`.
 - Verilator 5.052 ignores the scope argument of `$assertoff`, so the `viol_logger` unit testbench turns every assertion off for the two clock edges that sample its SLVERR, DECERR and NONE records on the full log. Its drop-counter checks and its model comparison still run on those cycles.
-- The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the three handshakes that cross a unit boundary without a register are timed only in two parts, because the block is laid out unit by unit.
+- The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the four handshakes that cross a unit boundary without a register are timed in two parts in the layouts, because the block is laid out unit by unit. Of these, only the regulator check, from the matcher's decision cycle through the regulators and back to its decision register, is also timed as one path, and only after synthesis by `make synth-port`, without wires.
 - The hold checks at the unit boundary are no bound for the block. The minimum input delay of 416.6 ps and the minimum output delay of zero take the clock of a neighbouring unit to arrive at the ideal edge. In the routed layouts, however, the clock reached a receive-buffer register file 174.7 ps after the edge at BC (first run of `make pnr-receive`, release 1.0 RTL) and a read pointer register of the logger 392.6 ps after it at WC (`make pnr-logger`, RTL with translation). A neighbour with such a tree can launch earlier and capture later than these delays assume.
-- Several paths are placed only at reduced depth, because each layout unit must stay within 40,000 cells. The range matcher resolves 16 regions instead of 128, the translation stage picks among 16 windows instead of 64, the tracker reads its per-tag counters through 5 multiplexer levels instead of 10, the register read multiplexer of the table unit holds 8 regions instead of 128, and the merger's path from the pick to the context RAM is shallower. At full size these paths have been timed only after synthesis (`make synth`).
-- A port needs 337 register files on the RTL with regulators and 2,048 fault slots (`make synth-port`, commit 66c3869), and the block 1,396 with the 48 of the log, of which the read data buffer and the slot context take 224 per port. No full-size layout has been run, because the block is far above the 40,000 cells that one layout run here takes, and these two structures are the most likely not to fit.
+- Several paths are placed only at reduced depth, because each layout unit must stay within 40,000 cells. The range matcher resolves 16 regions instead of 128, the translation stage picks among 16 windows instead of 64, the tracker reads its per-tag counters through 5 multiplexer levels instead of 10, the register read multiplexer of the table unit holds 8 regions instead of 128, and the merger's path from the pick to the context RAM is shallower. The bridge is laid out with 128 tags so that one layout run can hold its register files, and its address queues then read their back stores without the select among four register file rows and form their room flags from 8-bit counts instead of 11-bit ones. At full size these paths have been timed only after synthesis (`make synth`), and those of the address queues not at all, because `make synth-port` has not been run with them.
+- A port needs 369 register files and the block 1,524 with the 48 of the log, counted from the arrays by the tiling rule of `arn_ram_1r1w`. The read data buffer and the slot context take 224 of them per port, and the back stores of the bridge's address queues 32. `make synth-port` counted the other 337 on the RTL with regulators and 2,048 fault slots (commit 66c3869) and has not been run with the back stores. No full-size layout has been run, because the block is far above the 40,000 cells that one layout run here takes, and these two structures are the most likely not to fit.
 - The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle, that unwritten bits stay stable under a masked write, nor that the read data holds in cycles without a read. The design relies on all three, because in the macro build the read data of `arn_ram_1r1w` drives the W data, the response data flits and the receive buffer head with no register of its own, and these must hold while their handshakes wait. The models of `dv/macros/` return the old word, count the same-cycle cases in `make top-macros` and hold their read data. The platform's register files are placeholder macros, so the memories that replace them must be checked for all three at integration.
 - When the order-list set of a key and all 32 overflow entries hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port's decisions until an entry frees. Faults on idle keys of such a set are then answered one at a time three or four cycles apart, so a fault queued behind another can take more than 14 cycles (`order_full_churn` allows 4 cycles more for each fault queued ahead). This is a stall and not a hang, because an entry frees as soon as the last answer of one of those keys leaves.
 - A pair that waits in the merger's lookup stage, for an order-list entry or behind a set mark, looks up only every second cycle, because the rows it read miss the decisions of its failed lookup and its sets must be read again. Such a stall lasts up to one cycle longer than the wait.
