@@ -1301,6 +1301,31 @@ the harness record of issued requests, which rests on the input rules that
 these invariants, proved two of its three assertions within seconds but had
 not decided the third after three minutes.
 
+With queues of two the proofs build every queue from flops, so the deep
+address queue (``arn_bridge_addr_queue``, used above 16 entries) is in no
+proof. It is checked in simulation by ``arn_bridge_addr_queue_checker``, which
+asserts these rules:
+
+- No pop while the queue is empty, no more entries than its depth, and no
+  more in the flop front than the front depth. The front count is zero
+  exactly when the front is empty.
+- The entry count equals the front, the transfer in flight and the back store
+  together, and the back count equals the distance between its write and
+  read positions.
+- A push enters the front only while the back store is empty, and the two
+  pushes of a cycle go to the same side.
+- A transfer reads only from a back store that holds an entry, the front
+  takes its word in the next cycle, and it never reads a word written in its
+  own cycle.
+
+``arn_port_checker`` asserts that the bridge's issue ready is high in every
+cycle after reset, because the address queues hold the burst of every tag and
+the disposition queue more records than the link can frame ahead of a full
+write data buffer. The bridge's own checker cannot assert it, because the
+bridge unit testbench issues records on tags still in flight, which the room
+flags then hold off. The port proofs bind no checker, so the rule is checked
+in the top-level tests and in ``port.sim``.
+
 The drop proof marks one data flit that the solver picks with a one in bit 0,
 and every other flit is zero, which is all the proofs read of W data. The
 harness notes the permit of the record that claims the marked flit, whether
@@ -1420,7 +1445,8 @@ Port harness
 The port proofs (``dv/formal/port.sby``) check one ``arn_port`` at the proof
 size (8 regions, 4 windows, 8 tags, 8 fault slots, 8 read lines, 2 order-list sets of 2
 ways with 2 overflow entries, receive and write data buffers of 4, a decision
-queue of 8), with every RAM wrapper on its flop model. The request link, the
+queue of 8, and AR and AW queues of 10 entries in flops), with every RAM
+wrapper on its flop model. The request link, the
 AXI5 subordinate, the response link and the region table are driven from free
 inputs under the specification's rules:
 
@@ -2253,7 +2279,7 @@ probe.
      - 28 s
      - 52 s
 
-The table holds 76 rows, 38 in control logic and 38 in data paths. M51 to M62
+The table holds 80 rows, 40 in control logic and 40 in data paths. M51 to M62
 were drawn only from the lines that address translation added or changed since
 release 1.0 (``draw.py --since b06347b``), six in control logic and six in data
 paths. M63 to M74 were drawn in the same way from ``arn_rate_regulator.sv``
@@ -2261,12 +2287,15 @@ alone (``draw.py --since cde4b12``), six in control logic and six in data
 paths, M75 to M78 after the regulator's write path was restaged, and M80 to
 M83 and M93 to M95 after its check was restructured; each runs against the
 ``rate_regulator`` unit testbench. M85 to M92 were drawn from the regulator
-lines outside ``arn_rate_regulator.sv`` (section Regulator rows below). The
+lines outside ``arn_rate_regulator.sv`` (section Regulator rows below). M96
+to M99, two in control logic and two in data paths, were drawn from
+``arn_bridge_addr_queue.sv`` and run against the ``axi_bridge`` unit
+testbench, whose full-size bridge builds that queue. The
 rows of existing lines were moved to the lines that now hold them
 (``draw.py --relocate``). These rows need a note:
 
 - M03 and M40 apply the same fault to the same line of ``arn_regs.sv`` (the
-  reset test of its register process), so the table holds 62 distinct faults.
+  reset test of its register process), so the table holds 79 distinct faults.
   Both rows stay, because a row leaves only when it does not build or its line
   is gone.
 - M41 set the reserved bits of PARAMS to ones until PARAMS [31:28] took the
