@@ -4,7 +4,7 @@ Arnsberg-FW implementation guide
 
 Arnsberg-FW is built for the ASAP7 PDK with the stock OpenROAD flow, on one
 480 MHz clock (a period of 2,083 ps). At full size the block is
-3,166,925 cells after synthesis (``make synth``), which is too large
+3,267,013 cells after synthesis (``make synth``), which is too large
 for one synthesis run on a machine with 24 GB and far above the 40,000 cells
 that one layout run may hold. You
 therefore synthesize it unit by unit at full size, lay it out unit by unit at
@@ -155,7 +155,7 @@ with estimated wires.
      - +976.8 ps
      - +871.9 ps
      - +392.9 ps
-     - +327.1 ps
+     - +366.5 ps
      - +828.5 ps
    * - Worst setup slack as synthesized
      - +1,075.4 ps
@@ -173,25 +173,25 @@ with estimated wires.
      - 132,087
      - 259,337
      - 225,990
-     - 741,290
+     - 751,919
      - 26,104
    * - Flops
      - 2,334
      - 55,103
      - 21,153
-     - 66,068
+     - 66,338
      - 3,543
    * - Register files
      - 0
      - 48
      - 250
-     - 337
+     - 369
      - 48
    * - Area
      - 14,915 um2
      - 53,617 um2
      - 96,749 um2
-     - 180,346 um2
+     - 190,318 um2
      - 16,702 um2
    * - Worst endpoints
      - Compare-stage registers (``first_hit``, ``first_grant``), from a
@@ -200,9 +200,8 @@ with estimated wires.
        then the logger's write pointer
      - Write address pins of the context RAM's register files, from the
        registered context write through the fan-out to the macros
-     - The regulators' registered BURST less RATE, from the write strobe
-       of the regulator window at the port's boundary through the staged
-       write values
+     - Write data pins of the merger's context RAM register files, from
+       the registered context write through the fan-out to the macros
      - The ``log_threshold_event`` output, from the ``log_threshold`` input
        through the threshold compare, then the write pointer from the valid
        inputs of the violation records
@@ -211,27 +210,27 @@ The range matcher, shared and merger columns were measured on the RTL with
 address translation (commit 745b807). The merger column comes from
 ``make synth-merger`` on that RTL, in which the merger's code has changed only
 in comments since release 1.0. The port column was measured on the RTL with
-the regulators and 2,048 fault slots (commit 66c3869), on a machine that ran
-unit builds and simulations beside it. Of the port's 337 register files, 304
-are 128x64 and 33 are 64x64. The translation stage is 55,450 cells of each
-port and the regulators 37,872 (``addr_translate`` and ``rate_regulator`` in
-the module table of ``make synth-port``). Within the port the regulators'
-check path, which starts at the matcher's registered lookup result, meets the
-allowance, and the worst path enters the regulators at the register window
-with the input delay of a unit boundary. The logger column was measured on the
+the regulators and the deep address queues of the bridge (commit b68eda9,
+with the round-trip report of commit 5ef9c1f), in 28 minutes and 4.3 GB, on
+a machine that ran unit builds and simulations beside it. The next commit
+moved the flop-only case of the address queues into the bridge, which the
+full-size port does not build, and renamed two generate scopes, and the port
+has not been synthesized again since. Of the port's 369 register files, 336
+are 128x64 and 33 are 64x64, and the back stores of the address queues take
+32 of the 128x64. The regulator check of the decision cycle, from the
+matcher's resolve registers through ``check_valid``, the regulators and
+``check_accept`` back to the matcher's decision register, has a slack of
++942.6 ps after buffering, with 1,118.6 ps of data arrival
+(``round_trip.txt``). The logger column was measured on the
 RTL with translation after the two comment changes of commit 997ca91, with the
 192-bit entries on 48 register files. The shared units hold the logger as well,
 so its paths are also timed within the shared column.
 
 The block is four ports and the shared units. Added from the unit runs above,
-it is 3,224,497 cells, 319,375 flops, 1,396 register files and 775,002 um2.
+it is 3,267,013 cells, 320,455 flops, 1,524 register files and 814,889 um2.
 The shared units gained the REFUSED counters and the regulator window with
 the regulators, and ``make synth-shared`` has not been run on that RTL, so
-their share of this sum is that of the RTL with translation. The port column
-and this sum were also measured without the back stores of the bridge's
-address queues, which add 32 register files of 128x64 to each port by the
-tiling rule. A port needs 369 and the block 1,524, and ``make synth-port`` has
-not been run with the back stores.
+their share of this sum is that of the RTL with translation.
 
 Regulators
 ==========
@@ -391,7 +390,8 @@ was laid out on the RTL with address translation: ``translate_small``,
 ``matcher_small``, ``table_small``, ``tracker_small`` (whose decisions carry
 the translation fields), ``bridge`` (whose queue record types moved to the
 package) and ``logger`` (192-bit entries). On the RTL with regulators
-``regulator``, ``table_small`` and ``tracker_small`` have been laid out. The
+``regulator``, ``table_small``, ``tracker_small`` and ``matcher_small`` have
+been laid out. The
 figures of ``merger_small`` and ``receive`` come from the release 1.0 RTL, and
 both changed for the regulators: the merger carries each request's regulator
 to its retire event, and the receive unit returns a flit's credit as the flit
@@ -439,7 +439,7 @@ bridge on the RTL with address translation.
      - The two matcher lanes of one port, ``arn_range_matcher`` with
        ``arn_src_check``
      - 16 regions
-     - 18,982
+     - 18,869
    * - ``tracker_small``
      - ``arn_req_tracker_syn``
      - The request tracker of one port with its decision queue, free lists,
@@ -622,15 +622,15 @@ a unit above 40,000 cells.
      - +1,018.0 ps
      - +32.4 ps
    * - ``matcher_small``
-     - 24,110
-     - 2,809
-     - 23.0%
-     - 25,109 of 25,109
+     - 24,090
+     - 2,816
+     - 23.1%
+     - 25,094 of 25,094
      - 0
-     - +762.5 ps
-     - +77.4 ps
-     - +1,232.3 ps
-     - +36.7 ps
+     - +776.5 ps
+     - +72.9 ps
+     - +1,055.7 ps
+     - +39.4 ps
    * - ``table_small``
      - 38,321
      - 5,204
@@ -714,11 +714,14 @@ register file's clock arrived 174.7 ps after the edge through a leaf net with
 51 ps of routed wire, against the macro's hold time of 50 ps, where the global
 route had estimated +1.6 ps.
 
-``matcher_small`` meets every layout condition on the RTL with address
-translation, in 17 minutes, 8 of them in detailed routing, on eight cores
-beside unit builds, and detailed routing peaked at 11.5 GB. Its release 1.0
-run had met every condition as well, with +743.7 ps setup at WC and +33.3 ps
-hold at BC.
+``matcher_small`` meets every layout condition on the RTL with regulators
+(commit 678e05a, whose matcher files are those of the final RTL), with the
+regulator lookup and check ports at its boundary, in 23 minutes, 15 of them
+in detailed routing, with eight threads while unit builds ran beside it. It
+has 18,869 cells after synthesis, and detailed routing peaked at 11.6 GB of
+memory. Its run on the RTL with address translation had met every condition
+as well, with +762.5 ps setup at WC and +36.7 ps hold at BC, and its release
+1.0 run with +743.7 ps setup at WC and +33.3 ps hold at BC.
 
 ``table_small`` meets every layout condition on the RTL with regulators
 (commit 189b26c), whose register file holds the regulator window and the

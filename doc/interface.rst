@@ -200,9 +200,7 @@ The slot space of 3,072 (1,024 tags and 2,048 fault slots) is not a power of
 two, so the slot pointer is 12 bits wide and the merger arrays indexed by slot
 have 3,072 entries. A port uses 369 register files (33 of 64x64 and 336 of
 128x64). This count is calculated from the arrays in the table by the tiling
-rule of ``arn_ram_1r1w``. ``make synth-port`` counted the other 337 on the
-RTL of commit 66c3869, which had no back stores, and has not been run with
-them.
+rule of ``arn_ram_1r1w``, and ``make synth-port`` counts the same.
 
 The shared violation log, 8 banks of 256 x 192 bits, takes 48 more register
 files of 128x64 (each bank three 64-bit words wide), so the block uses 1,524.
