@@ -28,7 +28,10 @@ module arn_axi_bridge
   localparam int unsigned MaxAtomicSize = (1 << AXI_SIZE_W) - 1;
   localparam int unsigned ArEntryW = TagW + $bits(bridge_burst_t);
   localparam int unsigned AwEntryW = TagW + $bits(bridge_write_t);
-  localparam int unsigned AddrFrontDepth = 16;
+  // Keep queues of up to 16 entries in flops, and give deeper ones a front of 8, which a transfer
+  // of one back store word per cycle keeps filled
+  localparam int unsigned FlatDepth = 16;
+  localparam int unsigned AddrFrontDepth = 8;
 
   req_t [1:0] req;
   logic [1:0] ar_push;
@@ -150,7 +153,7 @@ module arn_axi_bridge
   assign issue.ready = rst_n && ar_room && aw_room && write_room;
 
   // Queue read bursts, deep ones behind a flop front
-  if (ArDepth > AddrFrontDepth) begin : gen_ar_deep
+  if (ArDepth > FlatDepth) begin : gen_ar_deep
     arn_bridge_addr_queue #(
         .Width(ArEntryW),
         .Depth(ArDepth),
@@ -224,7 +227,7 @@ module arn_axi_bridge
   assign axi.arprot  = AXI_PROT_DEFAULT;
 
   // Queue write bursts, deep ones behind a flop front
-  if (AwDepth > AddrFrontDepth) begin : gen_aw_deep
+  if (AwDepth > FlatDepth) begin : gen_aw_deep
     arn_bridge_addr_queue #(
         .Width(AwEntryW),
         .Depth(AwDepth),

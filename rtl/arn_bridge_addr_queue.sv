@@ -3,7 +3,7 @@
 module arn_bridge_addr_queue #(
     parameter int unsigned Width = 8,
     parameter int unsigned Depth = 32,
-    parameter int unsigned FrontDepth = 16,
+    parameter int unsigned FrontDepth = 8,
     // While the back holds entries, the front and the transfer in flight hold at least
     // FrontDepth - 2, so a back of Depth - FrontDepth + 4 always has room for two.
     localparam int unsigned BackDepth = 2 ** $clog2(Depth - FrontDepth + 4),

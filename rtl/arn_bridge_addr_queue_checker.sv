@@ -2,7 +2,7 @@
 
 module arn_bridge_addr_queue_checker #(
     parameter int unsigned Depth = 32,
-    parameter int unsigned FrontDepth = 16,
+    parameter int unsigned FrontDepth = 8,
     localparam int unsigned BackDepth = 2 ** $clog2(Depth - FrontDepth + 4),
     localparam int unsigned CountW = $clog2(Depth + 1),
     localparam int unsigned BackCountW = $clog2(BackDepth + 1),
