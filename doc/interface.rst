@@ -209,9 +209,9 @@ The windows and regions of both banks are flops.
 The AR and AW queues of the bridge hold ``NumTags`` + 2 entries each, one
 for each permitted request, so that a held ARREADY or AWREADY never holds back
 a decision. A queue of 16 entries or fewer is built from flops. A deeper one
-keeps its 16 oldest entries in flops, which give the head, and the rest in a
+keeps its 8 oldest entries in flops, which give the head, and the rest in a
 back store of two banks (even and odd positions). The back store holds the
-power of two at or above ``NumTags`` - 10 entries in all and moves one entry
+power of two at or above ``NumTags`` - 2 entries in all and moves one entry
 per cycle to the flops.
 
 The slot successor and the order-list keys and tails are written by two lanes
