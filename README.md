@@ -88,7 +88,7 @@ The figures below were measured on the RTL with address translation, with transl
 | Header flits of four 64-byte headers, two of them writes, with their data flits offered in every cycle | 1 flit per cycle by the specification | 1.000 flits per cycle | `make unit-hdr_unpack` (`intake_rate_4h_2w`), `make unit-flit_rx` (`unpacker_rate_4h_2w`) |
 | Faults behind a full write data buffer, with WREADY low until the link is held off and for 400 cycles more, 115 headers queued behind 72 write data flits, then high | Responses after the first W beat, each fault on an idle key within the stage budget from the cycle its header flit can leave the receive buffer | No flit taken and nothing answered while WREADY was low. 86 faults and poisons on idle keys valid 19 to 124 cycles after the first W beat, each at least 2 cycles inside its bound | `make test` (`wdb_full_faults`) |
 | Key space at scale, 30,000 cycles of the throughput mix with four headers per flit over all source and stream pairs, fabric latency 1,400 to 2,200 cycles | no target | 1,110 to 1,113 requests in flight at most per port, 1,000 or more in 84% to 90% of cycles on ports 1 to 3, up to 15 live keys in one order-list set, 31 or 32 of the 32 overflow entries in use at the peak, 93% to 95% of offered load (tags and read lines run out at this latency) | `make test` (`key_space_scale`) |
-| Faults on idle keys behind 128 permitted reads waiting on a held ARREADY, or 128 permitted one-line writes waiting on a held AWREADY, with a fault on another idle key every eighth request (20 faults, a denied write with its data flit among them) | answered within the progress bound of the specification, intake unchanged | every fault answered while the channel was held, within 11 idle link cycles behind reads and 12 behind writes counted from its own header flit, every one of 154 and 282 flits taken with no cycle held off, all 128 W beats sent while AWREADY was low | `make test` (`ar_stall_faults`, `aw_stall_faults`) |
+| Faults on idle keys behind 128 permitted reads waiting on a held ARREADY, or 128 permitted one-line writes waiting on a held AWREADY, with a fault on another idle key every eighth request (20 faults, a denied write with its data flit among them) | each fault within 12 idle link cycles of its header flit (the count of the progress bound), no flit held off | every fault answered while the channel was held, within 11 idle link cycles behind reads and 12 behind writes counted from its own header flit, every one of 154 and 282 flits taken with no cycle held off, all 128 W beats sent while AWREADY was low | `make test` (`ar_stall_faults`, `aw_stall_faults`) |
 | Commit to the first decision under the new table | 8 cycles | 4 cycles, taken from the stage budget (the first ARVALID under the new table 8 cycles after the COMMIT access) | `make test` (`commit_latency`) |
 | COMMIT_DONE with 1,024 reads in flight at the commit | after the last response of the old table | 3 cycles after it | `make test` (`commit_inflight`) |
 | Violation flood over 100,000 cycles, port 0 violating on every request, ports 1 to 3 on the throughput mix | 97% of offered load on ports 1 to 3, no entry lost before the log fills | Ports 1 to 3 at 100%. All 2,048 entries logged in order, every later record counted in its reason's drop counter, also with all four ports flooding at up to eight records per cycle. Port 0, offered a flit in every cycle, takes 0.810 flits per cycle and gives 1.798 records per cycle, bound by its two header checks per cycle. With translation on and TRANSLATE misses among the violations the other ports also stay at 100% with exact drop counts | `make test` (`log_flood`, `xlat_flood`) |
