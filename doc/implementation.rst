@@ -390,15 +390,12 @@ was laid out on the RTL with address translation: ``translate_small``,
 ``matcher_small``, ``table_small``, ``tracker_small`` (whose decisions carry
 the translation fields), ``bridge`` (whose queue record types moved to the
 package) and ``logger`` (192-bit entries). On the RTL with regulators
-``regulator``, ``table_small``, ``tracker_small`` and ``matcher_small`` have
-been laid out. The
+``regulator``, ``table_small``, ``tracker_small``, ``matcher_small`` and
+``bridge`` have been laid out. The
 figures of ``merger_small`` and ``receive`` come from the release 1.0 RTL, and
 both changed for the regulators: the merger carries each request's regulator
 to its retire event, and the receive unit returns a flit's credit as the flit
 leaves the head. Neither has been laid out on the RTL with regulators.
-``bridge`` is built with 128 tags and deep address queues and has not been
-laid out in that form, so its row in the results comes from the full-size
-bridge on the RTL with address translation.
 
 .. list-table::
    :header-rows: 1
@@ -453,7 +450,7 @@ bridge on the RTL with address translation.
        buffer on 16 ``fakeregfile_64x64`` and the back stores of its address
        queues on 8 more
      - 128 tags, write data buffer at full size
-     - TBD-CELLS
+     - 28,547
    * - ``translate_small``
      - ``arn_addr_translate_syn``
      - The two translation lanes of one port (``arn_addr_translate``), with
@@ -652,15 +649,15 @@ a unit above 40,000 cells.
      - +1,170.8 ps
      - +40.6 ps
    * - ``bridge``
-     - 55,936
-     - 10,125
+     - 50,845
+     - 10,888
      - 28.7%
-     - 51,967 of 51,967
+     - 45,611 of 45,611
      - 0
-     - +459.2 ps
-     - +100.3 ps
-     - +1,053.1 ps
-     - +32.7 ps
+     - +496.4 ps
+     - +103.0 ps
+     - +987.6 ps
+     - +44.8 ps
 
    * - ``translate_small``
      - 12,701
@@ -743,14 +740,20 @@ translation had met every condition as well, with 37,249 cells after
 synthesis, +389.2 ps setup at WC and +39.2 ps hold at BC, and its release 1.0
 run with +391.0 ps setup at WC and +39.4 ps hold at BC.
 
-``bridge`` meets every layout condition at 25% utilization with a 5 um halo
-on the RTL with address translation, in 34 minutes, 17 of them in detailed
-routing, with 36,759 cells after synthesis and 16 register files. Clock tree
-synthesis placed 7,627 hold buffers for the 40 ps margin and global routing
-one more, and the cell count after layout also includes the buffers that the
-larger die needs. Its figures come from each corner timed alone. Detailed
-routing peaked at 22.3 GB of memory, so nothing else of size can run beside
-it on a machine with 24 GB. Its release 1.0 layout, with +411.0 ps setup at WC
+``bridge`` meets every layout condition at 25% utilization with a 5 um halo,
+built with 128 tags and deep address queues (commit 35e2591, whose RTL is the
+final RTL), in 45 minutes, 24 of them in detailed routing, with eight threads
+while testbench builds and simulations used the machine beside it. It has
+28,547 cells after synthesis and 24 register files. Clock tree synthesis
+placed 7,727 hold buffers for the 40 ps margin and global routing 2 more, and
+the cell count after layout also includes the buffers that the larger die
+needs. Its figures come from each corner timed alone. Detailed routing peaked
+at 21.6 GB of memory, so nothing else of size can run beside it on a machine
+with 24 GB. A first run, with a front of 16 entries per address queue and a
+pending write queue of 72 (commit f1191f5), had 42,374 cells after synthesis,
+above the limit, and stopped there. The full-size bridge on the RTL with address translation had
+met every condition as well, with 36,759 cells after synthesis, +459.2 ps
+setup at WC and +32.7 ps hold at BC. Its release 1.0 layout, with +411.0 ps setup at WC
 and +50.3 ps hold at BC, was made before the last change of the bridge for
 that release (the WRAP burst of an AtomicCompare aligned only to half its
 length), so it did not hold the release 1.0 RTL. An earlier run at 40% with a

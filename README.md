@@ -104,13 +104,14 @@ The figures below were measured on the RTL with address translation, with transl
 | Worst setup slack of one port, as above, on the RTL with regulators and deep address queues (commit b68eda9) | 300 ps or more | +366.5 ps (751,919 cells, 369 register files, worst endpoints the write data pins of the merger's context RAM). The regulator check from the matcher through the regulators and back to the matcher's decision register, timed as one path: +942.6 ps | `make synth-port` |
 | Layout of the units whose code changed since release 1.0, on the RTL with translation | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `translate_small`, `matcher_small`, `table_small`, `tracker_small`, `bridge` and `logger` meet every condition, each timed at each corner alone, with worst slacks over the six of +323.3 ps setup and +77.4 ps hold at WC and +883.0 ps setup and +32.7 ps hold at BC | `make pnr-translate_small`, `make pnr-matcher_small`, `make pnr-table_small`, `make pnr-tracker_small`, `make pnr-bridge`, `make pnr-logger` |
 | Layout of the units laid out again on the RTL with regulators: `tracker_small` (commit 9198ef9), `regulator` at full size and `table_small` with the regulator window (both commit 189b26c) | as above | all three meet every condition. `regulator` +180.1 ps setup and +103.5 ps hold at WC, +685.7 ps and +48.2 ps at BC. `table_small` +521.8 ps and +93.2 ps at WC, +884.6 ps and +43.9 ps at BC. `tracker_small` +392.9 ps and +81.6 ps at WC, +1,170.8 ps and +40.6 ps at BC | `make pnr-regulator`, `make pnr-table_small`, `make pnr-tracker_small` |
+| Layout of `matcher_small` with the regulator lookup and check ports (commit 678e05a) and of `bridge` with 128 tags and deep address queues (commit 35e2591), both on the final RTL of their units | as above | both meet every condition. `matcher_small` +776.5 ps setup and +72.9 ps hold at WC, +1,055.7 ps and +39.4 ps at BC. `bridge` +496.4 ps and +103.0 ps at WC, +987.6 ps and +44.8 ps at BC | `make pnr-matcher_small`, `make pnr-bridge` |
 | Layout of `merger_small` and `receive`, release 1.0 RTL | as above | both meet every condition, with worst slacks over the two of +348.5 ps setup and +83.0 ps hold at WC and +1,018.0 ps setup and +32.4 ps hold at BC (each unit in the implementation guide). Both changed for the regulators and have not been laid out on that RTL | `make pnr-merger_small`, `make pnr-receive` |
 | Line coverage of the shipped RTL, RTL with regulators (commit bd9d146) | 90% | 99.3% (2,408 of 2,424 lines) | `make coverage` |
 | Branch coverage of the shipped RTL, as above | 90% | 97.7% (749 of 767 branches) | `make coverage` |
 | Cover points of the test plan, as above | every bin hit or listed with its reason | 266 of 266 bins hit, the regulator bins among them | `make coverage` |
 | Proofs at 8 regions, 4 windows and 8 tags | every proof passes | 20 proofs pass at commit 789c224, and the matcher and port harness simulations beside them: tag, fault-slot, read-line and AXI ID ownership on the tracker and the access decision through the translation stage on the range matcher by k-induction, ordering, exactly-once answers and the fault-path bound (every cycle counted at zero load, and idle link cycles counted under backpressure) on the merger bounded at 10 to 16 cycles, no denied request or its data on AXI on the bridge by k-induction and its burst order bounded at 10, the four port proofs bounded at 11 to 16 with two regulators, refusals included, and the three cover tasks. The whole target took 10 min 52 s and 1,108 CPU seconds with two jobs on a shared 8-core machine. | `make formal` |
 | Bandwidth regulator proof at 2 regulators | every proof passes | `rate.regulator` passes by k-induction at depth 1 (levels within 0 and BURST, lane B never accepted on a level that lane A emptied, outstanding counts exact without wrapping) and `rate.reach` reaches its four covers by step 4 of 8, in 2 s of wall time each at commit 789c224 | `make formal` (`rate.regulator`, `rate.reach`) |
-| Top-level tests `smoke`, `random` and `latency` on the register file models, RTL with regulators (commit f9b269a) | every run passes | 3 of 3 passed (6,979, 104,096 and 497 checks), with the same latency as the default build (9, 10 and 12 cycles) | `make top-macros` |
+| Top-level tests `smoke`, `random` and `latency` on the register file models, RTL with regulators and deep address queues (commit 35e2591) | every run passes | 3 of 3 passed (6,979, 104,096 and 497 checks), with the same latency as the default build (9, 10 and 12 cycles) | `make top-macros` |
 | Control outputs of the proof-size netlist after reset from X, as above | known in every cycle | 43 outputs known in each of 200 cycles | `make gate-xcheck` |
 | Top-level tests `smoke`, `xlat_ports` and `reg_ports` on the proof-size netlist, as above | every run passes | `smoke` passed with 7,910 checks and 300 of 300 requests answered, `xlat_ports` with 21,860 checks and 1,200 of 1,200 requests answered on four ports with translation enabled per port, and `reg_ports` with 42,788 checks and 1,600 of 1,600 requests answered, 316 of them refused by the regulators of their own port | `make gate-smoke` |
 | Run time of the test command | 30 minutes on eight cores, within 75 minutes on two | On eight cores 20 min 51 s for the test command and 20 min 53 s for the whole of `.ci/run` (commit 4030185). Pinned to two cores (`taskset -c 4,5`) 56 min 6 s and 56 min 8 s (commit f9b269a), with gate-level runs and a test run on the other six cores for part of it. Both on the RTL with regulators, on fresh clones with an empty HOME, and every step passed: 99 tests and the one listed known failure failing as listed, 22 proofs and both harness simulations, coverage as above, 69 of 76 mutants killed, 5 proved equivalent by eqy and 2 waived. The testbench of commit 4337d9c, whose regulator model keeps open cases for repeated requester tags, passed every step on eight cores in 21 min 1 s for the test command and 21 min 3 s in all, with 100 tests and 124.6 minutes of CPU time against 111.3, and has not been timed on two cores. On the RTL with translation the eight-core time was 16 min 9 s (commit ebd00cd) and the two-core time 51 min 37 s (commit 17c5884) | `.ci/run` |
@@ -131,7 +132,7 @@ The checks of five translation tests were rewritten after that run. Each test wa
 
 Each line is a limit of the block or of its verification as built, or work still open, with the reason it stands.
 
-- Release 1.2 is not marked. On the RTL with regulators `tracker_small`, `regulator` and `table_small` have been laid out and only the port and the regulators have been synthesized at full size. `merger_small` and `receive`, which both changed for the regulators, and `bridge`, which is built with 128 tags and deep address queues, still need layouts, the shared units, the merger, the range matcher and the logger need `make synth` on that RTL, the port needs it again after the per-regulator check (its figure of +327.1 ps is from commit 66c3869, whose worst path ran through the BURST less RATE registers that the check removed). `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` (with `reg_ports`) and `make top-macros` pass on it (commit f9b269a).
+- Release 1.2 is not marked. On the RTL with regulators `tracker_small`, `regulator`, `table_small`, `matcher_small` and `bridge` have been laid out, and the port and the regulators have been synthesized at full size. `merger_small` and `receive`, which both changed for the regulators, still need layouts, and the shared units, the merger, the range matcher and the logger need `make synth` on that RTL. GATE_PLACEHOLDER
 - Detailed routing of `logger` needs more memory than the 24 GB of the machine it was run on. With eight threads it was stopped by the out-of-memory killer at 24.3 GB, and `make pnr-logger` completed only from its saved global route, with four threads and 8 GB of swap space added (implementation guide, section Layout).
 - A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds. For the same reason AR or AW of the third or fourth header is valid at cycle 10, which leaves no cycle of the 10-cycle target for a further stage (`make test`, `latency` and `xlat_stage_timing`).
 - The test command takes 56 min 6 s on two cores (commit f9b269a), which leaves about 19 minutes of the 75-minute limit for the tests of later features. Long top-level runs decide most of it: the test step takes 23 min 45 s on two cores, and the mutant step 23 min 14 s. The regulator model's open cases for repeated requester tags, merged after that run, made `throughput` seed 30 take 95.4 CPU seconds instead of 84.6 in a side-by-side run of both builds, and added about 13 minutes of CPU time to the eight-core run (commit 4337d9c). Half of that on two cores would put the test command near 63 minutes, but the two-core time has not been measured with it.
@@ -154,6 +155,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle, that unwritten bits stay stable under a masked write, nor that the read data holds in cycles without a read. The design relies on all three, because in the macro build the read data of `arn_ram_1r1w` drives the W data, the response data flits and the receive buffer head with no register of its own, and these must hold while their handshakes wait. The models of `dv/macros/` return the old word, count the same-cycle cases in `make top-macros` and hold their read data. The platform's register files are placeholder macros, so the memories that replace them must be checked for all three at integration.
 - When the order-list set of a key and all 32 overflow entries hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port's decisions until an entry frees. Faults on idle keys of such a set are then answered one at a time three or four cycles apart, so a fault queued behind another can take more than 14 cycles (`order_full_churn` allows 4 cycles more for each fault queued ahead). This is a stall and not a hang, because an entry frees as soon as the last answer of one of those keys leaves.
 - A pair that waits in the merger's lookup stage, for an order-list entry or behind a set mark, looks up only every second cycle, because the rows it read miss the decisions of its failed lookup and its sets must be read again. Such a stall lasts up to one cycle longer than the wait.
+- The progress bound of the specification (12 idle link cycles) is stated for the oldest request of a port only. It is not stated for every response that may leave, because that would not hold: a fault as the third or fourth header of its flit is valid at cycle 13 at zero load, and in the merger proof harness a fault with other keys' completed responses competing for the pick saw 6 idle link cycles against the 5 of its budget (`merger.fault_idle` run with `ZeroLoad=0` in scratch copies, not shown on a whole port). `ar_stall_faults` and `aw_stall_faults` hold faults behind requests of other keys that wait on AR or AW to 12 idle link cycles from their own header flit, a count of the tests' own, which no other test applies.
 - When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, because the data flit at the head of the receive buffer holds back the header flits behind it (`wdb_full_faults`).
 - A permitted write whose data flits follow those of other headers in its flit has AW valid only after its own last data flit, because AW waits for the write's data. Behind three three-line writes, AW is valid 14 cycles after the header flit, past the 10-cycle target, and 4 cycles after the write's own last data flit (`make test`, `write_behind_data` seed 43, in the two-core run of commit 17c5884 on the RTL with translation). That test checks only that AW follows the data and prints the latency, so the zero-load bound that the specification gives for this case is not checked, and the latency target is measured only on reads behind denied writes (`latency`).
 - The merger proofs and the bridge burst order proof are bounded (10 to 16 cycles), not unbounded, at 8 tags with order-list sets of one way and bridge queues of two, because deeper or larger runs did not finish within minutes. The bridge permit and drop proofs hold without a bound by k-induction, but only with queues of two. The port proofs see only the first requests to reach AXI and the first response flits, with header slots 0 and 1, at most six requests per trace and addresses in 16 pages. None of the bridge proofs checks W strobes, WLAST or the R and B path, and the merger proofs start from zeroed RAMs, so they do not show that the merger is independent of the initial RAM contents. The verification guide lists what each proof leaves out.
