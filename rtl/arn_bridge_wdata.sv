@@ -9,9 +9,9 @@ module arn_bridge_wdata
     localparam int unsigned WdbPtrW = (WdbDepth > 1) ? $clog2(WdbDepth) : 1,
     localparam int unsigned WdbCountW = $clog2(WdbDepth + 1),
     localparam int unsigned AwCountW = $clog2(AwDepth + 1),
-    // A write waits here only for the data flits of its own header flit, which the link delivers
-    // before the next header flit, and leaves at one per cycle once they are in
-    localparam int unsigned PendingDepth = 16
+    // A write waits here only while it holds a disposition record, and only for the data flits of
+    // its own header flit, which the link delivers before the next header flit
+    localparam int unsigned PendingDepth = (DispositionDepth < 16) ? DispositionDepth : 16
 ) (
     input logic clk,
     input logic rst_n,
