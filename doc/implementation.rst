@@ -4,7 +4,7 @@ Arnsberg-FW implementation guide
 
 Arnsberg-FW is built for the ASAP7 PDK with the stock OpenROAD flow, on one
 480 MHz clock (a period of 2,083 ps). At full size the block is
-3,267,013 cells after synthesis (``make synth``), which is too large
+3,217,409 cells after synthesis (``make synth``), which is too large
 for one synthesis run on a machine with 24 GB and far above the 40,000 cells
 that one layout run may hold. You
 therefore synthesize it unit by unit at full size, lay it out unit by unit at
@@ -173,13 +173,13 @@ with estimated wires.
      - 132,087
      - 259,337
      - 225,990
-     - 751,919
+     - 739,518
      - 26,104
    * - Flops
      - 2,334
      - 55,103
      - 21,153
-     - 66,338
+     - 63,770
      - 3,543
    * - Register files
      - 0
@@ -191,7 +191,7 @@ with estimated wires.
      - 14,915 um2
      - 53,617 um2
      - 96,749 um2
-     - 190,318 um2
+     - 188,473 um2
      - 16,702 um2
    * - Worst endpoints
      - Compare-stage registers (``first_hit``, ``first_grant``), from a
@@ -210,24 +210,22 @@ The range matcher, shared and merger columns were measured on the RTL with
 address translation (commit 745b807). The merger column comes from
 ``make synth-merger`` on that RTL, in which the merger's code has changed only
 in comments since release 1.0. The port column was measured on the RTL with
-the regulators and the deep address queues of the bridge (commit b68eda9,
-with the round-trip report of commit 5ef9c1f), in 28 minutes and 4.3 GB, on
-a machine that ran unit builds and simulations beside it. The next commit
-moved the flop-only case of the address queues into the bridge, which the
-full-size port does not build, and renamed two generate scopes, and the port
-has not been synthesized again since. Of the port's 369 register files, 336
+the regulators and the deep address queues of the bridge (commit 12d13f9),
+in 30 minutes and 4.3 GB, on a machine that ran a CI run beside it. The one
+later RTL change bounds the pending write queue by the disposition queue,
+which leaves it at 16 entries at full size. Of the port's 369 register files, 336
 are 128x64 and 33 are 64x64, and the back stores of the address queues take
 32 of the 128x64. The regulator check of the decision cycle, from the
 matcher's resolve registers through ``check_valid``, the regulators and
 ``check_accept`` back to the matcher's decision register, has a slack of
-+942.6 ps after buffering, with 1,118.6 ps of data arrival
++916.4 ps after buffering, with 1,144.8 ps of data arrival
 (``round_trip.txt``). The logger column was measured on the
 RTL with translation after the two comment changes of commit 997ca91, with the
 192-bit entries on 48 register files. The shared units hold the logger as well,
 so its paths are also timed within the shared column.
 
 The block is four ports and the shared units. Added from the unit runs above,
-it is 3,267,013 cells, 320,455 flops, 1,524 register files and 814,889 um2.
+it is 3,217,409 cells, 310,183 flops, 1,524 register files and 807,509 um2.
 The shared units gained the REFUSED counters and the regulator window with
 the regulators, and ``make synth-shared`` has not been run on that RTL, so
 their share of this sum is that of the RTL with translation.

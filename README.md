@@ -101,7 +101,7 @@ The figures below were measured on the RTL with address translation, with transl
 | Worst setup slack of the response merger, as above | 300 ps or more | +392.9 ps | `make synth-merger` |
 | Worst setup slack of the shared units, as above | 300 ps or more | +871.9 ps | `make synth-shared` |
 | Worst setup slack of the regulators of one port, as above, on the RTL of commit 67bf973 | 300 ps or more | +328.1 ps (32,845 cells, 2,026 flops, worst endpoints LEVEL flops behind the fan-out of the register write strobe) | `make synth-regulator` |
-| Worst setup slack of one port, as above, on the RTL with regulators and deep address queues (commit b68eda9) | 300 ps or more | +366.5 ps (751,919 cells, 369 register files, worst endpoints the write data pins of the merger's context RAM). The regulator check from the matcher through the regulators and back to the matcher's decision register, timed as one path: +942.6 ps | `make synth-port` |
+| Worst setup slack of one port, as above, on the RTL with regulators and deep address queues (commit 12d13f9) | 300 ps or more | +366.5 ps (739,518 cells, 369 register files, worst endpoints the write data pins of the merger's context RAM). The regulator check from the matcher through the regulators and back to the matcher's decision register, timed as one path: +916.4 ps | `make synth-port` |
 | Layout of the units whose code changed since release 1.0, on the RTL with translation | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `translate_small`, `matcher_small`, `table_small`, `tracker_small`, `bridge` and `logger` meet every condition, each timed at each corner alone, with worst slacks over the six of +323.3 ps setup and +77.4 ps hold at WC and +883.0 ps setup and +32.7 ps hold at BC | `make pnr-translate_small`, `make pnr-matcher_small`, `make pnr-table_small`, `make pnr-tracker_small`, `make pnr-bridge`, `make pnr-logger` |
 | Layout of the units laid out again on the RTL with regulators: `tracker_small` (commit 9198ef9), `regulator` at full size and `table_small` with the regulator window (both commit 189b26c) | as above | all three meet every condition. `regulator` +180.1 ps setup and +103.5 ps hold at WC, +685.7 ps and +48.2 ps at BC. `table_small` +521.8 ps and +93.2 ps at WC, +884.6 ps and +43.9 ps at BC. `tracker_small` +392.9 ps and +81.6 ps at WC, +1,170.8 ps and +40.6 ps at BC | `make pnr-regulator`, `make pnr-table_small`, `make pnr-tracker_small` |
 | Layout of `matcher_small` with the regulator lookup and check ports (commit 678e05a) and of `bridge` with 128 tags and deep address queues (commit 35e2591), both on the final RTL of their units | as above | both meet every condition. `matcher_small` +776.5 ps setup and +72.9 ps hold at WC, +1,055.7 ps and +39.4 ps at BC. `bridge` +496.4 ps and +103.0 ps at WC, +987.6 ps and +44.8 ps at BC | `make pnr-matcher_small`, `make pnr-bridge` |
@@ -148,10 +148,10 @@ Each line is a limit of the block or of its verification as built, or work still
 - The cover bin `commit_in_translation` (`cg_translation`) takes a request's translation cycle as its zero-load cycle, 2 or 3 cycles after its header flit. A hit in a loaded run therefore does not show that the COMMIT met the request's real translation cycle. Only a hit from a request at zero load does, as in `xlat_commit_edge` and in the lone reads of `xlat_commit`.
 - Verilator gives continuous assignments and package functions no coverage counter, so `arn_firewall.sv`, `arn_src_check.sv` and `arn_pkg.sv` add nothing to the line and branch figures of `make coverage`.
 - Verilator 5.052 ignores the scope argument of `$assertoff`, so the `viol_logger` unit testbench turns every assertion off for the two clock edges that sample its SLVERR, DECERR and NONE records on the full log. Its drop-counter checks and its model comparison still run on those cycles.
-- The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the four handshakes that cross a unit boundary without a register are timed in two parts in the layouts, because the block is laid out unit by unit. Of these, only the regulator check, from the matcher's decision cycle through the regulators and back to its decision register, is also timed as one path, and only after synthesis by `make synth-port` (+942.6 ps, commit b68eda9), without wires.
+- The connections in `arn_firewall` and the boundary registers of `arn_port` are in no layout unit, and the four handshakes that cross a unit boundary without a register are timed in two parts in the layouts, because the block is laid out unit by unit. Of these, only the regulator check, from the matcher's decision cycle through the regulators and back to its decision register, is also timed as one path, and only after synthesis by `make synth-port` (+916.4 ps, commit 12d13f9), without wires.
 - The hold checks at the unit boundary are no bound for the block. The minimum input delay of 416.6 ps and the minimum output delay of zero take the clock of a neighbouring unit to arrive at the ideal edge. In the routed layouts, however, the clock reached a receive-buffer register file 174.7 ps after the edge at BC (first run of `make pnr-receive`, release 1.0 RTL) and a read pointer register of the logger 392.6 ps after it at WC (`make pnr-logger`, RTL with translation). A neighbour with such a tree can launch earlier and capture later than these delays assume.
 - Several paths are placed only at reduced depth, because each layout unit must stay within 40,000 cells. The range matcher resolves 16 regions instead of 128, the translation stage picks among 16 windows instead of 64, the tracker reads its per-tag counters through 5 multiplexer levels instead of 10, the register read multiplexer of the table unit holds 8 regions instead of 128, and the merger's path from the pick to the context RAM is shallower. The bridge is laid out with 128 tags so that one layout run can hold its register files, and its address queues then read their back stores without the select among four register file rows and form their room flags from 8-bit counts instead of 11-bit ones. At full size these paths have been timed only after synthesis (`make synth`).
-- A port needs 369 register files and the block 1,524 with the 48 of the log (`make synth-port`, commit b68eda9). The read data buffer and the slot context take 224 of them per port, and the back stores of the bridge's address queues 32. No full-size layout has been run, because the block is far above the 40,000 cells that one layout run here takes, and these structures are the most likely not to fit.
+- A port needs 369 register files and the block 1,524 with the 48 of the log (`make synth-port`, commit 12d13f9). The read data buffer and the slot context take 224 of them per port, and the back stores of the bridge's address queues 32. No full-size layout has been run, because the block is far above the 40,000 cells that one layout run here takes, and these structures are the most likely not to fit.
 - The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle, that unwritten bits stay stable under a masked write, nor that the read data holds in cycles without a read. The design relies on all three, because in the macro build the read data of `arn_ram_1r1w` drives the W data, the response data flits and the receive buffer head with no register of its own, and these must hold while their handshakes wait. The models of `dv/macros/` return the old word, count the same-cycle cases in `make top-macros` and hold their read data. The platform's register files are placeholder macros, so the memories that replace them must be checked for all three at integration.
 - When the order-list set of a key and all 32 overflow entries hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port's decisions until an entry frees. Faults on idle keys of such a set are then answered one at a time three or four cycles apart, so a fault queued behind another can take more than 14 cycles (`order_full_churn` allows 4 cycles more for each fault queued ahead). This is a stall and not a hang, because an entry frees as soon as the last answer of one of those keys leaves.
 - A pair that waits in the merger's lookup stage, for an order-list entry or behind a set mark, looks up only every second cycle, because the rows it read miss the decisions of its failed lookup and its sets must be read again. Such a stall lasts up to one cycle longer than the wait.
