@@ -845,7 +845,7 @@ own. The test ``reg_ports`` of ``make gate-smoke`` fails when the traffic of
 a port is governed by the regulators written for another port, or when a
 register access reaches the regulators of another port.
 
-.. list-table:: Netlist (``make gate-netlist``, RTL with regulators, commit f9b269a)
+.. list-table:: Netlist (``make gate-netlist``, RTL with regulators and deep address queues, commit 2175f86)
    :header-rows: 1
    :widths: 46 18 18 18
 
@@ -854,16 +854,16 @@ register access reaches the regulators of another port.
      - Flops
      - Register files
    * - ``arn_port``, each of four
-     - 104,751
-     - 21,631
+     - 98,590
+     - 20,248
      - 33
    * - ``arn_firewall`` outside the ports
-     - 43,496
+     - 43,432
      - 9,833
      - 48
    * - Whole top
-     - 462,500
-     - 96,357
+     - 437,792
+     - 90,825
      - 180
 
 Two netlists are written. ``arn_firewall.v`` holds the cells.
@@ -963,35 +963,32 @@ The build differs from the RTL build in these points:
 
 The testbench's own checks are unchanged.
 
-.. list-table:: Gate-level runs on the RTL with regulators (commit f9b269a), on three cores beside a two-core CI run
+.. list-table:: Gate-level runs on the RTL with regulators and deep address queues (commit 2175f86), on three cores beside an eight-core CI run
    :header-rows: 1
    :widths: 34 40 26
 
    * - Run
      - Wall time
      - Result
-   * - ``make gate-netlist``
-     - 2 min 42 s
-     - 462,500 cells
+   * - ``make gate-netlist``, ``make gate-xcheck`` and ``make gate-smoke``
+     - 12 min 16 s in all
+     - 437,792 cells
    * - ``make gate-xcheck``
-     - 1 min 50 s
+     - (in the above)
      - 43 outputs known in each of 200 cycles
-   * - ``make gate-smoke``, build and the three tests
-     - 3 min 56 s
-     - Built, each test under 6 s
    * - ``make gate-smoke``, ``smoke``
-     - Under 6 s
+     - 6.9 s
      - Passed, 7,910 checks, 300 of 300 requests answered
    * - ``make gate-smoke``, ``xlat_ports``
-     - Under 6 s
+     - 8.0 s
      - Passed, 21,860 checks, 1,200 of 1,200 requests answered
    * - ``make gate-smoke``, ``reg_ports``
-     - Under 6 s
+     - 16.2 s
      - Passed, 42,788 checks, 1,600 of 1,600 requests answered, 289
        accepted and 316 refused by the regulators, 1,240 regulator reads
        checked
 
-No step took more than 4.5 GB of memory. On the RTL with translation the
+No step took more than 4.3 GB of memory. On the RTL with translation the
 netlist had 445,207 cells, and ``smoke`` and ``xlat_ports`` passed with 6,331
 and 15,204 checks.
 
