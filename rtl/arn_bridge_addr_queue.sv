@@ -144,7 +144,8 @@ module arn_bridge_addr_queue #(
     front_push_data[1] = push_data[1];
   end
 
-  // Track counts and positions
+  // Track counts and positions. The entry count is kept in its own register, although it is
+  // the sum of the other three, so that the room flag on the tracker's ready path adds nothing.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held <= '0;

@@ -284,10 +284,12 @@ module arn_formal_bridge
   assign disposition_bank[0] = bridge.write_data.disposition_queue.gen_bank[0].fifo.entry[0];
   assign disposition_bank[1] = bridge.write_data.disposition_queue.gen_bank[1].fifo.entry[0];
   assign ar_held = {
-    bridge.gen_ar_flat.ar_queue.gen_bank[1].fifo.count, bridge.gen_ar_flat.ar_queue.gen_bank[0].fifo.count
+    bridge.gen_ar_flat.ar_queue.gen_bank[1].fifo.count,
+    bridge.gen_ar_flat.ar_queue.gen_bank[0].fifo.count
   };
   assign aw_held = {
-    bridge.gen_aw_flat.aw_queue.gen_bank[1].fifo.count, bridge.gen_aw_flat.aw_queue.gen_bank[0].fifo.count
+    bridge.gen_aw_flat.aw_queue.gen_bank[1].fifo.count,
+    bridge.gen_aw_flat.aw_queue.gen_bank[0].fifo.count
   };
   assign disposition_bank_held = {
     bridge.write_data.disposition_queue.gen_bank[1].fifo.count,
