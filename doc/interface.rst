@@ -2294,14 +2294,20 @@ The block must meet these targets.
        limit of outstanding reads, and two other tenants offer the throughput
        mix at up to 0.1 requests per cycle each, these two keep at least 97%
        of their offered load over 100,000 cycles under the AXI model of the
-       throughput target, and their faults still meet 14 cycles.
+       throughput target, and their faults still meet 14 cycles. The target
+       applies while the flits offered to the port need at most 0.95 intake
+       cycles per cycle by the rule of `Intake rate`_, with the response link
+       taking a flit in every cycle.
 
-The other targets hold unchanged with regulators enabled, also at the
-largest RATE. Under the isolation load a header flit can wait in the receive
-buffer behind those of the flooding tenant, so there the fault latency is
-counted from the credit pulse of the header flit less its zero-load lag of 2
-cycles (see `Decision cycle`_). The cycles in which other response flits leave
-are not counted, and neither are those with ``tx_ready`` low.
+The other targets hold unchanged with regulators enabled, also at the largest
+RATE. The isolation target is bounded by the intake because a tenant that
+sends 1.5 requests per cycle in header flits of four already needs 0.75 intake
+cycles per cycle, so beyond the bound the other tenants' share depends on how
+their requests are packed. Under the isolation load a header flit can wait in
+the receive buffer behind those of the flooding tenant, so there the fault
+latency is counted from the credit pulse of the header flit less its zero-load
+lag of 2 cycles (see `Decision cycle`_). The cycles in which other response
+flits leave are not counted, and neither are those with ``tx_ready`` low.
 
 For throughput, request flits are offered and response flits taken at 0.81
 flits per cycle per port (50 GB/s at 480 MHz). The AXI subordinate raises

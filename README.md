@@ -95,7 +95,7 @@ The figures below were measured on the RTL with address translation, with transl
 | Flit to response valid for a refusal with nothing pending, and to AR or AW valid for an accepted request, in every slot (RTL with regulators, commit 0915e3c) | 14 and 10 cycles | refusals 12 cycles alone and 13 as the third or fourth header, accepted requests 9 cycles alone and 10 as the third or fourth header | `make test` (`reg_latency`) |
 | Regulator conformance, accepted beats of each regulator in every window of a 100,000-cycle run of the throughput mix, 16 regulators over 4 ports (commit 0915e3c) | at most RATE x T / 2^16 + BURST | every regulator within its bound, the closest by 0.01 beats (port 0, RATE 655, BURST 3: 658 beats in cycles 390 to 65,926 against 658.01) | `make test` (`reg_conformance`) |
 | No over-policing, one tenant per port offered 3.9 to 9.7 times its rate with a BURST of 6 beats (commit 0915e3c) | 97% of RATE x T / 2^16 | 100.01% to 100.05% on the four ports | `make test` (`reg_no_overpolicing`) |
-| Isolation, one tenant of port 0 offering 1.36 to 1.37 requests per cycle far above its rate and then above a LIMIT of 32 with long reads, two other tenants offering the throughput mix at about 0.1 requests per cycle each, the mission's AXI model (commit 0915e3c) | 97% of offered load for the others, their faults within 14 cycles | 100.00% for both, none of their 19,485 requests refused. Their 3,837 denials on idle streams took at most 13 cycles counted as the specification gives it under this load, from the credit pulse less 2 cycles and without the cycles in which other response flits leave, and at most 29 cycles from the same start with every cycle included. From the header flit's handshake to that of the response header flit with every cycle included, 1,857 of them took more than 14 cycles, the slowest 31 and the mean 15.07, and `reg_isolation_handshake` fails on this figure (Known issues) | `make test` (`reg_isolation`), and `make top-run TEST=reg_isolation SEED=933` for the figure from the handshake |
+| Isolation, one tenant of port 0 offering 1.36 to 1.37 requests per cycle far above its rate and then above a LIMIT of 32 with long reads, two other tenants offering the throughput mix at about 0.1 requests per cycle each, the mission's AXI model, response flits taken in every cycle (commit 0915e3c) | 97% of offered load for the others, their faults within 14 cycles | 100.00% for both, none of their 19,485 requests refused. Their 3,837 denials on idle streams took at most 13 cycles counted as the specification gives it under this load, from the credit pulse less 2 cycles and without the cycles in which other response flits leave, and at most 29 cycles from the same start with every cycle included. From the header flit's handshake to that of the response header flit with every cycle included, 1,857 of them took more than 14 cycles, the slowest 31 and the mean 15.07, and `reg_isolation_handshake` fails on this figure (Known issues) | `make test` (`reg_isolation`), and `make top-run TEST=reg_isolation SEED=933` for the figure from the handshake |
 | Mission throughput with every tenant under a regulator at the largest RATE and a LIMIT that never binds (commit 0915e3c) | 97% of offered load | 100.00% on every port, no request refused | `make test` (`reg_throughput`) |
 | Worst setup slack of the range matcher after synthesis and buffering, slow corner | 300 ps or more (wire allowance) | +976.8 ps | `make synth-range_matcher` |
 | Worst setup slack of the response merger, as above | 300 ps or more | +392.9 ps | `make synth-merger` |
@@ -141,7 +141,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - The regulator rows outside `arn_rate_regulator.sv` (M85 to M92) were drawn from the port, the matcher, the merger and the register file, and none of the tracker's three candidate lines was drawn. The regulator window steering of `arn_firewall.sv` was not drawn from. Four of the rows run against top-level regulator tests, because the port has no unit testbench and the `range_matcher` unit testbench governs no request.
 - Rows M85 to M92 add about 430 CPU seconds to `make mutants`, of which the top-level builds of M86, M88, M91 and M92 take about 330 (eight-core run of commit 4030185). Before the top-level C++ was compiled in fixed groups they took about 1,690 and 1,000.
 - No row of the mutant table is a translation fault caught by a top-level translation test. M61 and M62 are caught by the `range_matcher` unit testbench, and M56 is proved equivalent. Planted faults in scratch copies have been caught by `xlat_corners`, `xlat_ports`, `xlat_commit`, `xlat_stage_timing` and `xlat_flood`, outside the mutant table.
-- The isolation target asks that the other tenants' faults still meet 14 cycles, which the requirements define from the flit's handshake at zero load. Under the isolation flood a header flit of another tenant can wait in the receive buffer behind the flooding tenant's flits, and its response waits on the response link behind the response flits of others. The specification counts this target from the credit pulse of the header flit less its zero-load lag of 2 cycles, without the cycles in which other response flits leave, and `reg_isolation` meets it at 13 cycles. In that test the flooding tenant sends 1.36 to 1.37 requests per cycle, below the 1.5 that the target allows, and the two other tenants send the throughput mix at about 0.1 requests per cycle each (19,485 requests together in 100,000 cycles), one request in every second header flit beside three reads of the flooding tenant. Counted from the same start with every cycle included, the slowest of its 3,837 judged denials took 29 cycles. Counted from the header flit's handshake to the handshake of the response header flit, which adds the wait in the receive buffer, 1,857 of the 3,837 took more than 14 cycles, the slowest 31 cycles and the mean 15.07, and the header flits waited up to 9 cycles in the receive buffer beyond the lag of 2 (`make top-run TEST=reg_isolation SEED=933`, RTL of commit 0915e3c). The test `reg_isolation_handshake` runs the stimulus of `reg_isolation` on its own seed and holds this figure to 14 cycles. It fails, with 1,853 of 3,917 judged denials late, the slowest at 35 cycles and the mean at 15.02 (`make top-run TEST=reg_isolation_handshake SEED=935`), so it is listed in `dv/known_failures.txt`. `reg_isolation` still reports this figure without checking it. These figures grow with the load. No test of the project offers another load, so they have not been measured at the flooding tenant's 1.5 requests per cycle, where they are expected to be higher.
+- The isolation target asks that the other tenants' faults still meet 14 cycles, which the requirements define from the flit's handshake at zero load. Under the isolation flood a header flit of another tenant can wait in the receive buffer behind the flooding tenant's flits, and its response waits on the response link behind the response flits of others. The specification counts this target from the credit pulse of the header flit less its zero-load lag of 2 cycles, without the cycles in which other response flits leave, and `reg_isolation` meets it at 13 cycles. In that test the flooding tenant sends 1.36 to 1.37 requests per cycle, below the 1.5 that the target allows, and the two other tenants send the throughput mix at about 0.1 requests per cycle each (19,485 requests together in 100,000 cycles), one request in every second header flit beside three reads of the flooding tenant, and the response link takes a flit in every cycle. By the rule of the specification's Intake rate these flits need 0.86 intake cycles per cycle, within the 0.95 to which the target is bounded (counted with `make top-run TEST=reg_isolation SEED=933` and `TEST=reg_isolation_handshake SEED=935` on a scratch copy of the testbench with an intake counter added, which the project does not have). Counted from the same start with every cycle included, the slowest of its 3,837 judged denials took 29 cycles. Counted from the header flit's handshake to the handshake of the response header flit, which adds the wait in the receive buffer, 1,857 of the 3,837 took more than 14 cycles, the slowest 31 cycles and the mean 15.07, and the header flits waited up to 9 cycles in the receive buffer beyond the lag of 2 (`make top-run TEST=reg_isolation SEED=933`, RTL of commit 0915e3c). The test `reg_isolation_handshake` runs the stimulus of `reg_isolation` on its own seed and holds this figure to 14 cycles. It fails, with 1,853 of 3,917 judged denials late, the slowest at 35 cycles and the mean at 15.02 (`make top-run TEST=reg_isolation_handshake SEED=935`), so it is listed in `dv/known_failures.txt`. `reg_isolation` still reports this figure without checking it. These figures grow with the load. No test of the project offers another load or another response link, so they have not been measured at the flooding tenant's 1.5 requests per cycle, where they are expected to be higher, nor with a response link that takes a flit in fewer than every cycle.
 - `make draws` compares the draws within each function that Verilator writes, not the order in which the scheduler calls those functions. Two processes that draw on the same edge and are written to different functions could therefore draw in another order without coverage and go unreported. The `rsp_merger` testbench had such a pair in one function, and it now drives both from one process (verification guide, section Running the tests).
 - Three case statements of the top-level testbench draw in their case expression (two in `malformed_request` of the flit source and one in `registers`). Verilator 5.052 draws again for every arm it compares, in both builds, so the arms are not equally likely. With four arms the shares are 25%, 19%, 14% and 42%, with three 33%, 22% and 44%. They were kept to leave the stimulus of the fixed seeds unchanged.
 - When two outstanding requests of one source and tag would get identical responses and both hold AXI IDs, the scoreboard cannot tell which one the block answered, and it trades their IDs when the block reuses the ID it still holds. No test reaches the trade at 1,024 tags (`repeated_rtags` seed 47 traded none), so this path of the scoreboard is unexercised.
@@ -155,7 +155,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - The ASAP7 LIB does not say what a register file returns when the word being read is written in the same cycle, that unwritten bits stay stable under a masked write, nor that the read data holds in cycles without a read. The design relies on all three, because in the macro build the read data of `arn_ram_1r1w` drives the W data, the response data flits and the receive buffer head with no register of its own, and these must hold while their handshakes wait. The models of `dv/macros/` return the old word, count the same-cycle cases in `make top-macros` and hold their read data. The platform's register files are placeholder macros, so the memories that replace them must be checked for all three at integration.
 - When the order-list set of a key and all 32 overflow entries hold other live keys, which needs at least 40 live ordered keys with nine or more in one set, a permitted request of a further key stops the port's decisions until an entry frees. Faults on idle keys of such a set are then answered one at a time three or four cycles apart, so a fault queued behind another can take more than 14 cycles (`order_full_churn` allows 4 cycles more for each fault queued ahead). This is a stall and not a hang, because an entry frees as soon as the last answer of one of those keys leaves.
 - A pair that waits in the merger's lookup stage, for an order-list entry or behind a set mark, looks up only every second cycle, because the rows it read miss the decisions of its failed lookup and its sets must be read again. Such a stall lasts up to one cycle longer than the wait.
-- The progress bound of the specification (12 idle link cycles) is stated for the oldest request of a port only. It is not stated for every response that may leave, because that would not hold: a fault as the third or fourth header of its flit is valid at cycle 13 at zero load, and in the merger proof harness a fault with other keys' completed responses competing for the pick saw 6 idle link cycles against the 5 of its budget (`merger.fault_idle` run with `ZeroLoad=0` in scratch copies, not shown on a whole port). `ar_stall_faults` and `aw_stall_faults` hold faults behind requests of other keys that wait on AR or AW to 12 idle link cycles from their own header flit, a count of the tests' own, which no other test applies.
+- The progress bound of the specification (12 cycles with `tx_ready` high and `tx_valid` low) is stated for the oldest request of a port only. Counted for any other response from the latest of its decision cycle, its last data flit, its last R beat or B response and the previous response header of its key, 12 such cycles do not always suffice, also while none of the stops of the specification's flow control section is in force. A fault on an idle key of a set with free ways, decided behind faults on new keys of a set whose ways and 32 overflow entries hold other live keys, waited 20 such cycles in `order_full_churn` (seed 818) and up to 27 in directed tests, because the faults of the full set are answered about 4 cycles apart. With every free tag of one parity (the 512 odd tags held by reads) the tracker takes one read per cycle, and a fault behind four header flits of four one-line reads waited 14. A fault decided during a tag stop behind 14 faults of the stopped key waited 16 counted from the end of the stop. Completed one-line writes on 100 to 200 distinct keys, queued while `tx_ready` was low, waited 13 to 31 once it rose, because the picks of their successors, which are not complete, take turns with them and header flits of two headers then leave in three cycles of four. These counts were taken with a monitor and directed tests on a scratch copy of the testbench, which the project does not have. In the other top-level tests of `make test` that monitor counted at most 10 such cycles for faults (`key_space_scale`) and 6 for permitted responses. `ar_stall_faults` and `aw_stall_faults` hold their faults to 12 idle link cycles from their own header flit, a count of the tests' own, which no other test applies.
 - When WREADY stays low and the write data buffer is full, the FAULT or POISON of a later denied or malformed header waits for W, because the data flit at the head of the receive buffer holds back the header flits behind it (`wdb_full_faults`).
 - A permitted write whose data flits follow those of other headers in its flit has AW valid only after its own last data flit, because AW waits for the write's data. Behind three three-line writes, AW is valid 14 cycles after the header flit, past the 10-cycle target, and 4 cycles after the write's own last data flit (`make test`, `write_behind_data` seed 43, in the two-core run of commit 17c5884 on the RTL with translation). That test checks only that AW follows the data and prints the latency, so the zero-load bound that the specification gives for this case is not checked, and the latency target is measured only on reads behind denied writes (`latency`).
 - The merger proofs and the bridge burst order proof are bounded (10 to 16 cycles), not unbounded, at 8 tags with order-list sets of one way and bridge queues of two, because deeper or larger runs did not finish within minutes. The bridge permit and drop proofs hold without a bound by k-induction, but only with queues of two. The port proofs see only the first requests to reach AXI and the first response flits, with header slots 0 and 1, at most six requests per trace and addresses in 16 pages. None of the bridge proofs checks W strobes, WLAST or the R and B path, and the merger proofs start from zeroed RAMs, so they do not show that the merger is independent of the initial RAM contents. The verification guide lists what each proof leaves out.
