@@ -114,9 +114,9 @@ The figures below were measured on the RTL with address translation, with transl
 | Top-level tests `smoke`, `random` and `latency` on the register file models, RTL with regulators and deep address queues (commit 35e2591) | every run passes | 3 of 3 passed (6,979, 104,096 and 497 checks), with the same latency as the default build (9, 10 and 12 cycles) | `make top-macros` |
 | Control outputs of the proof-size netlist after reset from X, RTL with regulators and deep address queues (commit 2175f86) | known in every cycle | 43 outputs known in each of 200 cycles (437,792 cells) | `make gate-xcheck` |
 | Top-level tests `smoke`, `xlat_ports` and `reg_ports` on the proof-size netlist, RTL with regulators and deep address queues (commit 2175f86) | every run passes | `smoke` passed with 7,910 checks and 300 of 300 requests answered, `xlat_ports` with 21,860 checks and 1,200 of 1,200 requests answered on four ports with translation enabled per port, and `reg_ports` with 42,788 checks and 1,600 of 1,600 requests answered, 316 of them refused by the regulators of their own port | `make gate-smoke` |
-| Run time of the test command | 30 minutes on eight cores, within 75 minutes on two | On eight cores 26 min 3 s for the test command and 26 min 5 s for the whole of `.ci/run` (commit 2175f86, RTL with regulators and deep address queues, on a fresh clone with an empty HOME, with the gate-level runs on three more cores beside it for part of it). Every step passed: 102 tests and the one listed known failure failing as listed, 22 proofs and both harness simulations, coverage as above, 73 of 80 mutants killed, 5 proved equivalent by eqy and 2 waived. It has not been timed on two cores. Earlier runs: on eight cores 20 min 51 s for the test command and 20 min 53 s for the whole of `.ci/run` (commit 4030185). Pinned to two cores (`taskset -c 4,5`) 56 min 6 s and 56 min 8 s (commit f9b269a), with gate-level runs and a test run on the other six cores for part of it. Both on the RTL with regulators, on fresh clones with an empty HOME, and every step passed: 99 tests and the one listed known failure failing as listed, 22 proofs and both harness simulations, coverage as above, 69 of 76 mutants killed, 5 proved equivalent by eqy and 2 waived. The testbench of commit 4337d9c, whose regulator model keeps open cases for repeated requester tags, passed every step on eight cores in 21 min 1 s for the test command and 21 min 3 s in all, with 100 tests and 124.6 minutes of CPU time against 111.3, and has not been timed on two cores. On the RTL with translation the eight-core time was 16 min 9 s (commit ebd00cd) and the two-core time 51 min 37 s (commit 17c5884) | `.ci/run` |
+| Run time of the test command | 30 minutes on eight cores, within 75 minutes on two | On eight cores 26 min 3 s for the test command and 26 min 5 s for the whole of `.ci/run` (commit 2175f86, RTL with regulators and deep address queues, on a fresh clone with an empty HOME, with the gate-level runs on three more cores beside it for part of it). Every step passed: 102 tests and the one listed known failure failing as listed, 22 proofs and both harness simulations, coverage as above, 73 of 80 mutants killed, 5 proved equivalent by eqy and 2 waived. Pinned to two cores (`taskset -c 0,1`) with no other run on the machine, the same RTL and tests took 75 min 18 s for the test command and 75 min 20 s in all (commit 0cfe668, fresh clone, empty HOME), 18 s over the 75-minute limit (Known issues), and passed every step with the same counts. A two-core run of the same commit beside scratch test runs on the other six cores took 78 min 43 s and 78 min 46 s. Earlier runs: on eight cores 20 min 51 s for the test command and 20 min 53 s for the whole of `.ci/run` (commit 4030185). Pinned to two cores (`taskset -c 4,5`) 56 min 6 s and 56 min 8 s (commit f9b269a), with gate-level runs and a test run on the other six cores for part of it. Both on the RTL with regulators, on fresh clones with an empty HOME, and every step passed: 99 tests and the one listed known failure failing as listed, 22 proofs and both harness simulations, coverage as above, 69 of 76 mutants killed, 5 proved equivalent by eqy and 2 waived. The testbench of commit 4337d9c, whose regulator model keeps open cases for repeated requester tags, passed every step on eight cores in 21 min 1 s for the test command and 21 min 3 s in all, with 100 tests and 124.6 minutes of CPU time against 111.3, and has not been timed on two cores. On the RTL with translation the eight-core time was 16 min 9 s (commit ebd00cd) and the two-core time 51 min 37 s (commit 17c5884) | `.ci/run` |
 
-The eight-core run of commit 2175f86 took 2 min 3 s for lint, 10 min 52 s for test, 1 min 1 s for elab, 7 s for coverage, 2 min 26 s for formal and 9 min 34 s for mutants, with 148.5 minutes of CPU time (user and system) while the gate-level runs used the machine beside it for its first 13 minutes. The two-core run of commit f9b269a took 1 min 40 s for lint, 23 min 45 s for test, 57 s for elab, 5 s for coverage, 6 min 25 s for formal and 23 min 14 s for mutants, and the eight-core run of commit 4030185 took 1 min 24 s for lint, 7 min 19 s for test, 52 s for elab, 5 s for coverage, 2 min 4 s for formal and 9 min 7 s for mutants, with 111 minutes of CPU time in all. The eight-core run of commit 4337d9c took 1 min 40 s for lint, 8 min 23 s for test, 54 s for elab, 6 s for coverage, 2 min 5 s for formal and 7 min 53 s for mutants. The mutant step of the eight-core run spent 2,851 CPU seconds, 1,923 of them building, 75 running and 853 in the eqy proofs. Before the fixed C++ groups (two-core run of commit bd9d146) lint took 1 min 38 s, test 24 min 9 s, elab 1 min 6 s, coverage 6 s, formal 7 min 3 s and mutants 40 min 3 s, 74 min 8 s in all. The two-core run of commit 17c5884, on the RTL with translation, took 31 s for lint, 18 min 1 s for test, 49 s for elab, 5 s for coverage, 5 min 16 s for formal and 26 min 52 s for mutants, and the eight-core run of commit ebd00cd took 24 s for lint, 5 min 29 s for test, 47 s for elab, 4 s for coverage, 1 min 38 s for formal and 7 min 45 s for mutants. In the two-core run of commit 745b807, on the RTL with translation and two fewer top-level tests, the top-level build took 409 CPU seconds, the ten unit testbenches 701 s (the check pipeline 177 s of them) and the 75 top-level runs 1,044 s, of which the ten longest took 794 s, and the mutant step spent 4,606 CPU seconds building its 52 copies through the compiler cache, 128 s running them and 1,690 s in the four eqy proofs. Before the testbench and build changes of that RTL, lint, test and elab alone took about 7,200 CPU seconds and 28 minutes on eight cores. The AXI memory model and the scoreboard then spent 40 to 65% of a long top-level test searching lists that grow with the requests in flight, and the check-pipeline unit testbench took 484 CPU seconds to build. A long top-level test now simulates about 1,250 cycles per CPU second (`throughput`, seed 30), about half of it in the RTL model. Line and covergroup coverage add about 40% to a run. These last figures were measured test by test on a shared machine.
+The eight-core run of commit 2175f86 took 2 min 3 s for lint, 10 min 52 s for test, 1 min 1 s for elab, 7 s for coverage, 2 min 26 s for formal and 9 min 34 s for mutants, with 148.5 minutes of CPU time (user and system) while the gate-level runs used the machine beside it for its first 13 minutes. The two-core run of commit 0cfe668 with no other run beside it took 2 min 17 s for lint, 33 min 15 s for test, 1 min 7 s for elab, 8 s for coverage, 8 min 43 s for formal and 29 min 48 s for mutants, with 146.8 minutes of CPU time. The two-core run of commit f9b269a took 1 min 40 s for lint, 23 min 45 s for test, 57 s for elab, 5 s for coverage, 6 min 25 s for formal and 23 min 14 s for mutants, and the eight-core run of commit 4030185 took 1 min 24 s for lint, 7 min 19 s for test, 52 s for elab, 5 s for coverage, 2 min 4 s for formal and 9 min 7 s for mutants, with 111 minutes of CPU time in all. The eight-core run of commit 4337d9c took 1 min 40 s for lint, 8 min 23 s for test, 54 s for elab, 6 s for coverage, 2 min 5 s for formal and 7 min 53 s for mutants. The mutant step of the eight-core run spent 2,851 CPU seconds, 1,923 of them building, 75 running and 853 in the eqy proofs. Before the fixed C++ groups (two-core run of commit bd9d146) lint took 1 min 38 s, test 24 min 9 s, elab 1 min 6 s, coverage 6 s, formal 7 min 3 s and mutants 40 min 3 s, 74 min 8 s in all. The two-core run of commit 17c5884, on the RTL with translation, took 31 s for lint, 18 min 1 s for test, 49 s for elab, 5 s for coverage, 5 min 16 s for formal and 26 min 52 s for mutants, and the eight-core run of commit ebd00cd took 24 s for lint, 5 min 29 s for test, 47 s for elab, 4 s for coverage, 1 min 38 s for formal and 7 min 45 s for mutants. In the two-core run of commit 745b807, on the RTL with translation and two fewer top-level tests, the top-level build took 409 CPU seconds, the ten unit testbenches 701 s (the check pipeline 177 s of them) and the 75 top-level runs 1,044 s, of which the ten longest took 794 s, and the mutant step spent 4,606 CPU seconds building its 52 copies through the compiler cache, 128 s running them and 1,690 s in the four eqy proofs. Before the testbench and build changes of that RTL, lint, test and elab alone took about 7,200 CPU seconds and 28 minutes on eight cores. The AXI memory model and the scoreboard then spent 40 to 65% of a long top-level test searching lists that grow with the requests in flight, and the check-pipeline unit testbench took 484 CPU seconds to build. A long top-level test now simulates about 1,250 cycles per CPU second (`throughput`, seed 30), about half of it in the RTL model. Line and covergroup coverage add about 40% to a run. These last figures were measured test by test on a shared machine.
 
 The checks of five translation tests were rewritten after that run. Each test was then timed with `make top-run` on the RTL with translation, one run at a time before and after the change, on a shared eight-core machine under load, so the figures are user and system CPU seconds of single runs. Together they add about 4 CPU seconds to the test command, and the top-level build time did not change measurably (410 and 420 CPU seconds).
 
@@ -135,7 +135,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - Release 1.2 is not marked. On the RTL with regulators `tracker_small`, `regulator`, `table_small`, `matcher_small` and `bridge` have been laid out, and the port and the regulators have been synthesized at full size. `merger_small` and `receive`, which both changed for the regulators, still need layouts, and the shared units, the merger, the range matcher and the logger need `make synth` on that RTL. `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` (commit 2175f86) and `make top-macros` (commit 35e2591, RTL as final at full size) pass on it.
 - Detailed routing of `logger` needs more memory than the 24 GB of the machine it was run on. With eight threads it was stopped by the out-of-memory killer at 24.3 GB, and `make pnr-logger` completed only from its saved global route, with four threads and 8 GB of swap space added (implementation guide, section Layout).
 - A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds. For the same reason AR or AW of the third or fourth header is valid at cycle 10, which leaves no cycle of the 10-cycle target for a further stage (`make test`, `latency` and `xlat_stage_timing`).
-- The test command takes 56 min 6 s on two cores (commit f9b269a), which leaves about 19 minutes of the 75-minute limit for the tests of later features. Long top-level runs decide most of it: the test step takes 23 min 45 s on two cores, and the mutant step 23 min 14 s. The regulator model's open cases for repeated requester tags, merged after that run, made `throughput` seed 30 take 95.4 CPU seconds instead of 84.6 in a side-by-side run of both builds, and added about 13 minutes of CPU time to the eight-core run (commit 4337d9c). Half of that on two cores would put the test command near 63 minutes. The run of commit 2175f86, with the deep address queues, their tests and four more mutant rows, used 148.5 minutes of CPU time on eight cores beside gate-level runs, against 124.6 for commit 4337d9c, so at the same ratio of wall time to CPU time its two-core time would come near the 75-minute limit. The two-core time has not been measured with either, and the share of the increase that the gate-level runs beside it caused has not been measured.
+- The test command misses its two-core limit. Pinned to two cores with nothing else on the machine it took 75 min 18 s (commit 0cfe668), 18 s over the 75 minutes, so no time is left for the tests of later features. It took 56 min 6 s on two cores at commit f9b269a. Since then the test step grew from 23 min 45 s to 33 min 15 s, the mutant step from 23 min 14 s to 29 min 48 s and the formal step from 6 min 25 s to 8 min 43 s. The regulator model's open cases for repeated requester tags made `throughput` seed 30 take 95.4 CPU seconds instead of 84.6 in a side-by-side run of both builds and added about 13 minutes of CPU time to the eight-core run (commit 4337d9c), and the deep address queues added their tests and four mutant rows (commit 2175f86). Long top-level runs and the mutant builds decide most of the time. Nothing has been shortened yet.
 - Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
 - M71 (the reset value of the regulator's registered refusal indices) survived and could not be proved equivalent by eqy with no waiver left; the reset of those data registers, which are read only under their reset valid bits, was taken out of the design, so its line and row are gone (verification guide, section Mutants).
 - The regulator rows outside `arn_rate_regulator.sv` (M85 to M92) were drawn from the port, the matcher, the merger and the register file, and none of the tracker's three candidate lines was drawn. The regulator window steering of `arn_firewall.sv` was not drawn from. Four of the rows run against top-level regulator tests, because the port has no unit testbench and the `range_matcher` unit testbench governs no request.
