@@ -135,7 +135,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - Release 1.2 is not marked. On the RTL with regulators `tracker_small`, `regulator`, `table_small`, `matcher_small` and `bridge` have been laid out, and the port and the regulators have been synthesized at full size. `merger_small` and `receive`, which both changed for the regulators, still need layouts, and the shared units, the merger, the range matcher and the logger need `make synth` on that RTL. `make gate-netlist`, `make gate-xcheck`, `make gate-smoke` (commit 2175f86) and `make top-macros` (commit 35e2591, RTL as final at full size) pass on it.
 - Detailed routing of `logger` needs more memory than the 24 GB of the machine it was run on. With eight threads it was stopped by the out-of-memory killer at 24.3 GB, and `make pnr-logger` completed only from its saved global route, with four threads and 8 GB of swap space added (implementation guide, section Layout).
 - A fault with nothing earlier pending on its key is eligible at cycle 9 and its response header flit is valid by cycle 12 (13 as the third or fourth header of its flit), one cycle later than in release 1.0, because the translation stage lies on the fault path as well and no later stage gave up a cycle for it. The 14-cycle target holds. For the same reason AR or AW of the third or fourth header is valid at cycle 10, which leaves no cycle of the 10-cycle target for a further stage (`make test`, `latency` and `xlat_stage_timing`).
-- The test command misses its two-core limit. Pinned to two cores with nothing else on the machine it took 75 min 18 s (commit 0cfe668), 18 s over the 75 minutes, so no time is left for the tests of later features. It took 56 min 6 s on two cores at commit f9b269a. Since then the test step grew from 23 min 45 s to 33 min 15 s, the mutant step from 23 min 14 s to 29 min 48 s and the formal step from 6 min 25 s to 8 min 43 s. The regulator model's open cases for repeated requester tags made `throughput` seed 30 take 95.4 CPU seconds instead of 84.6 in a side-by-side run of both builds and added about 13 minutes of CPU time to the eight-core run (commit 4337d9c), and the deep address queues added their tests and four mutant rows (commit 2175f86). Long top-level runs and the mutant builds decide most of the time. Nothing has been shortened yet.
+- The test command misses its two-core limit. Pinned to two cores with nothing else on the machine it took 75 min 18 s (commit 0cfe668), 18 s over the 75 minutes, so no time is left for the tests of later features. It took 56 min 6 s on two cores at commit f9b269a. Between the two runs, whose step times are given below the results table, the test step grew by 9 min 30 s, the mutant step by 6 min 34 s and the formal step by 2 min 18 s. The regulator model's open cases for repeated requester tags made `throughput` seed 30 take 95.4 CPU seconds instead of 84.6 in a side-by-side run of both builds and added about 13 minutes of CPU time to the eight-core run (commit 4337d9c), and the deep address queues added their tests and four mutant rows (commit 2175f86). Long top-level runs and the mutant builds decide most of the time. Nothing has been shortened yet.
 - Both mutant waivers are used (M43 and M59), so a later survivor must be killed by a test or proved equivalent.
 - M71 (the reset value of the regulator's registered refusal indices) survived and could not be proved equivalent by eqy with no waiver left; the reset of those data registers, which are read only under their reset valid bits, was taken out of the design, so its line and row are gone (verification guide, section Mutants).
 - The regulator rows outside `arn_rate_regulator.sv` (M85 to M92) were drawn from the port, the matcher, the merger and the register file, and none of the tracker's three candidate lines was drawn. The regulator window steering of `arn_firewall.sv` was not drawn from. Four of the rows run against top-level regulator tests, because the port has no unit testbench and the `range_matcher` unit testbench governs no request.
