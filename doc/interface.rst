@@ -2527,22 +2527,24 @@ request of its key is waiting for, and a request that waits for an entry waits
 only for older keys of its set and of the overflow table, which complete by the
 argument above.
 
-A complete response does not wait on an idle link. Once a request is the
-oldest one outstanding on its port, every data flit it declares has been
-accepted and, for a permitted request, every R beat and B response it expects
-has arrived, the port leaves ``tx_valid`` low in at most 12 cycles with
-``tx_ready`` high before it hands over that response header flit. The count
-starts no earlier than 2 cycles before the credit pulse of the request's
-header flit, because that flit can wait in the receive buffer behind data
-flits, also behind those of requests that have already been answered. Cycles
-in which another flit leaves are not counted, because data flits of older
-responses and responses of other keys may leave first. The 12 cycles are the
-zero-load path of a lone fault from its header flit handshake to ``tx_valid``
-(see `Latency and throughput`_), in which the credit pulse comes 2 cycles
-after the handshake. ``make formal`` checks the bound for malformed and
-permitted requests, counted from the header flit's handshake, within the
-depth of its response proof. The bound is reached there, since a bound of 11
-fails.
+The response of a port's oldest request does not wait long on an idle link.
+Once a request is the oldest one outstanding on its port, every data flit it
+declares has been accepted and, for a permitted request, every R beat and B
+response it expects has arrived, the port leaves ``tx_valid`` low in at most 12
+cycles with ``tx_ready`` high before it hands over that response header flit.
+The count starts no earlier than 2 cycles before the credit pulse of the
+request's header flit, because that flit can wait in the receive buffer behind
+data flits, also behind those of requests that have already been answered.
+Cycles in which another flit leaves are not counted, because data flits of
+older responses and responses of other keys may leave first. The 12 cycles are
+the zero-load path of a lone fault from its header flit handshake to
+``tx_valid`` (see `Latency and throughput`_), in which the credit pulse comes 2
+cycles after the handshake. ``make formal`` checks the bound for malformed and
+permitted requests, counted from the header flit's handshake, within the depth
+of its response proof. The bound is reached there, since a bound of 11 fails.
+
+No such count is given for any other response that may leave. It can wait
+longer behind requests and responses ahead of it on its port.
 
 The port stops taking requests, in decision order, when the next decided
 request needs a tag, read lines, a fault slot or an order-list way and none is
