@@ -2307,7 +2307,7 @@ their requests are packed. Under the isolation load a header flit can wait in
 the receive buffer behind those of the flooding tenant, so there the fault
 latency is counted from the credit pulse of the header flit less its zero-load
 lag of 2 cycles (see `Decision cycle`_). The cycles in which other response
-flits leave are not counted, and neither are those with ``tx_ready`` low.
+flits leave are not counted.
 
 For throughput, request flits are offered and response flits taken at 0.81
 flits per cycle per port (50 GB/s at 480 MHz). The AXI subordinate raises

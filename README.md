@@ -141,7 +141,7 @@ Each line is a limit of the block or of its verification as built, or work still
 - The regulator rows outside `arn_rate_regulator.sv` (M85 to M92) were drawn from the port, the matcher, the merger and the register file, and none of the tracker's three candidate lines was drawn. The regulator window steering of `arn_firewall.sv` was not drawn from. Four of the rows run against top-level regulator tests, because the port has no unit testbench and the `range_matcher` unit testbench governs no request.
 - Rows M85 to M92 add about 430 CPU seconds to `make mutants`, of which the top-level builds of M86, M88, M91 and M92 take about 330 (eight-core run of commit 4030185). Before the top-level C++ was compiled in fixed groups they took about 1,690 and 1,000.
 - No row of the mutant table is a translation fault caught by a top-level translation test. M61 and M62 are caught by the `range_matcher` unit testbench, and M56 is proved equivalent. Planted faults in scratch copies have been caught by `xlat_corners`, `xlat_ports`, `xlat_commit`, `xlat_stage_timing` and `xlat_flood`, outside the mutant table.
-- The isolation target asks that the other tenants' faults still meet 14 cycles, which the requirements define from the flit's handshake at zero load. Under the isolation flood a header flit of another tenant can wait in the receive buffer behind the flooding tenant's flits, and its response waits on the response link behind the response flits of others. The specification counts this target from the credit pulse of the header flit less its zero-load lag of 2 cycles, without the cycles in which other response flits leave, and `reg_isolation` meets it at 13 cycles. In that test the flooding tenant sends 1.36 to 1.37 requests per cycle, below the 1.5 that the target allows, and the two other tenants send the throughput mix at about 0.1 requests per cycle each (19,485 requests together in 100,000 cycles), one request in every second header flit beside three reads of the flooding tenant, and the response link takes a flit in every cycle. By the rule of the specification's Intake rate these flits need 0.86 intake cycles per cycle, within the 0.95 to which the target is bounded (counted with `make top-run TEST=reg_isolation SEED=933` and `TEST=reg_isolation_handshake SEED=935` on a scratch copy of the testbench with an intake counter added, which the project does not have). Counted from the same start with every cycle included, the slowest of its 3,837 judged denials took 29 cycles. Counted from the header flit's handshake to the handshake of the response header flit, which adds the wait in the receive buffer, 1,857 of the 3,837 took more than 14 cycles, the slowest 31 cycles and the mean 15.07, and the header flits waited up to 9 cycles in the receive buffer beyond the lag of 2 (`make top-run TEST=reg_isolation SEED=933`, RTL of commit 0915e3c). The test `reg_isolation_handshake` runs the stimulus of `reg_isolation` on its own seed and holds this figure to 14 cycles. It fails, with 1,853 of 3,917 judged denials late, the slowest at 35 cycles and the mean at 15.02 (`make top-run TEST=reg_isolation_handshake SEED=935`), so it is listed in `dv/known_failures.txt`. `reg_isolation` still reports this figure without checking it. These figures grow with the load. No test of the project offers another load or another response link, so they have not been measured at the flooding tenant's 1.5 requests per cycle, where they are expected to be higher, nor with a response link that takes a flit in fewer than every cycle.
+- The isolation target asks that the other tenants' faults still meet 14 cycles, which the requirements define from the flit's handshake at zero load. Under the isolation flood a header flit of another tenant can wait in the receive buffer behind the flooding tenant's flits, and its response waits on the response link behind the response flits of others. The specification counts this target from the credit pulse of the header flit less its zero-load lag of 2 cycles, without the cycles in which other response flits leave. `reg_isolation` meets it counted that way and misses it counted from the header flit's handshake; its load and both figures are in the isolation row of the results table. In that test a request of the two other tenants rides in every second header flit beside three reads of the flooding tenant, and by the rule of the specification's Intake rate the port's flits need 0.86 intake cycles per cycle, within the 0.95 to which the target is bounded (counted with `make top-run TEST=reg_isolation SEED=933` and `TEST=reg_isolation_handshake SEED=935` on a scratch copy of the testbench with an intake counter added, which the project does not have). Counted from the handshake, the header flits waited up to 9 cycles in the receive buffer beyond the lag of 2 (`make top-run TEST=reg_isolation SEED=933`, RTL of commit 0915e3c). The test `reg_isolation_handshake` runs the stimulus of `reg_isolation` on its own seed and holds this figure to 14 cycles. It fails, with 1,853 of 3,917 judged denials late, the slowest at 35 cycles and the mean at 15.02 (`make top-run TEST=reg_isolation_handshake SEED=935`), so it is listed in `dv/known_failures.txt`. `reg_isolation` still reports this figure without checking it. These figures grow with the load. No test of the project offers another load or another response link, so they have not been measured at the flooding tenant's 1.5 requests per cycle, where they are expected to be higher, nor with a response link that takes a flit in fewer than every cycle.
 - `make draws` compares the draws within each function that Verilator writes, not the order in which the scheduler calls those functions. Two processes that draw on the same edge and are written to different functions could therefore draw in another order without coverage and go unreported. The `rsp_merger` testbench had such a pair in one function, and it now drives both from one process (verification guide, section Running the tests).
 - Three case statements of the top-level testbench draw in their case expression (two in `malformed_request` of the flit source and one in `registers`). Verilator 5.052 draws again for every arm it compares, in both builds, so the arms are not equally likely. With four arms the shares are 25%, 19%, 14% and 42%, with three 33%, 22% and 44%. They were kept to leave the stimulus of the fixed seeds unchanged.
 - When two outstanding requests of one source and tag would get identical responses and both hold AXI IDs, the scoreboard cannot tell which one the block answered, and it trades their IDs when the block reuses the ID it still holds. No test reaches the trade at 1,024 tags (`repeated_rtags` seed 47 traded none), so this path of the scoreboard is unexercised.
